@@ -1,0 +1,263 @@
+// Structs passed between the units inside one slice
+
+package smn_slice_pkg;
+
+  import smn_pkg::*;
+
+  localparam int unsigned SetMaxW = 11;
+  localparam int unsigned TagBanks = 4;
+  localparam int unsigned DataBanks = 4;
+  localparam int unsigned ReservedTrackers = 2;
+
+  typedef logic [SetMaxW-1:0] set_t;
+
+  // A holder of a line lock: a tracker or a writeback buffer entry
+  typedef struct packed {
+    logic        wb;
+    tracker_id_t id;
+  } holder_t;
+
+  // ---------------------------------------------------------------------
+  // Arbiter to tag pipe (stage A to T1)
+  // ---------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    PassLookup   = 2'd0,  // new request or woken retry
+    PassComplete = 2'd1,  // tracker writes its final directory state
+    PassMaint    = 2'd2,  // flush or clean of one way or address
+    PassInit     = 2'd3   // reset walk, writes a whole row invalid
+  } pass_kind_e;
+
+  // Update of one locked way by a completion pass; the RRPV is left alone
+  // so that aging done by other passes in the meantime survives
+  typedef struct packed {
+    llc_state_e state;
+    core_vec_t  core_valid;
+    logic       owner_valid;
+    core_id_t   owner;
+  } way_update_t;
+
+  typedef struct packed {
+    pass_kind_e   kind;
+    tracker_id_t  tracker;
+    opcode_e      opcode;
+    line_addr_t   line_addr;
+    set_t         set;
+    agent_id_t    agent;
+    class_id_t    cls;
+    txn_id_t      txn_id;
+    maint_kind_e  maint_kind;
+    way_t         way;
+    way_update_t  update;
+  } pass_t;
+
+  // ---------------------------------------------------------------------
+  // Tag pipe and the lock table (retry chains)
+  // ---------------------------------------------------------------------
+
+  // Query in T2, answer registered into T3
+  typedef struct packed {
+    line_addr_t  line_addr;
+    set_t        set;
+    tracker_id_t tracker;
+  } lock_query_t;
+
+  typedef struct packed {
+    logic      line_locked;
+    holder_t   tail;
+    way_mask_t way_locked;
+  } lock_answer_t;
+
+  // ---------------------------------------------------------------------
+  // Directory decision, combinational, used by the tag pipe in T3
+  // ---------------------------------------------------------------------
+
+  typedef struct packed {
+    logic        write_way;    // write new_entry into the hit or fill way
+    dir_entry_t  new_entry;    // tag and RRPV are filled by the tag pipe
+    logic        allocate;     // a miss that takes a way
+    logic        error;        // complete at once with err, no allocation
+    resp_err_e   err;
+    logic        snoop;        // snoop the requested line's holders
+    snp_kind_e   snoop_kind;
+    core_vec_t   snoop_mask;
+    logic        read_array;   // hit whose array data goes to the requester
+    logic        read_memory;  // AXI read of the requested line
+    logic        want_wdat;    // DBIDResp, then write data
+    priv_state_e grant;
+  } dir_action_t;
+
+  // ---------------------------------------------------------------------
+  // Tag pipe result in T5, to the trackers and the lock table
+  // ---------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    OutcomeDone      = 3'd0,  // hit, miss or completion carried out
+    OutcomePark      = 3'd1,  // line locked, wait behind park_holder
+    OutcomeParkWay   = 3'd2,  // winning tier all locked, wait behind that way's line
+    OutcomeReplay    = 3'd3,  // issue the pass again (lock released meanwhile, no writeback entry)
+    OutcomeError     = 3'd4   // answered with an error, nothing allocated
+  } outcome_e;
+
+  typedef struct packed {
+    logic         valid;
+    pass_kind_e   kind;
+    tracker_id_t  tracker;
+    opcode_e      opcode;
+    line_addr_t   line_addr;
+    set_t         set;
+    agent_id_t    agent;
+    class_id_t    cls;
+    outcome_e     outcome;
+    logic         hit;
+    way_t         way;          // hit way or fill way
+    dir_entry_t   old_entry;    // the way's entry before this pass
+    dir_action_t  action;
+    // victim of a miss
+    logic         victim_valid; // a valid line is evicted
+    line_addr_t   victim_line;
+    dir_entry_t   victim_entry;
+    logic         victim_wb;    // a writeback entry was taken for it
+    wb_id_t       victim_wb_id;
+    // where a parked pass waits
+    holder_t      park_holder;
+    line_addr_t   park_line;
+  } lookup_result_t;
+
+  // ---------------------------------------------------------------------
+  // Trackers, arbiter and lock table
+  // ---------------------------------------------------------------------
+
+  typedef struct packed {
+    tracker_id_t tracker;
+    slice_req_t  request;
+    logic        maint;
+    maint_req_t  maint_req;
+  } tracker_alloc_t;
+
+  // Release of all the tracker's locks; keep_way hands its way lock to the
+  // successor on the requested line, because that line stays in the way
+  typedef struct packed {
+    tracker_id_t tracker;
+    logic        keep_way;
+  } lock_release_t;
+
+  // ---------------------------------------------------------------------
+  // Snoop engine
+  // ---------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    SinkLineBuffer = 2'd0,
+    SinkWriteback  = 2'd1,
+    SinkDrop       = 2'd2
+  } snoop_sink_e;
+
+  typedef struct packed {
+    tracker_id_t tracker;
+    snp_kind_e   kind;
+    line_addr_t  line_addr;
+    core_vec_t   cores;
+    snoop_sink_e sink;
+    wb_id_t      wb_id;
+  } snoop_request_t;
+
+  typedef struct packed {
+    tracker_id_t tracker;
+    logic        dirty;        // data arrived in the sink
+    core_vec_t   kept;         // cores that answered with state S
+    logic        error;        // an unexpected answer was dropped
+  } snoop_done_t;
+
+  // Snoop data beat steered by the snoop engine
+  typedef struct packed {
+    snoop_sink_e sink;
+    tracker_id_t tracker;
+    wb_id_t      wb_id;
+    logic        beat;
+    beat_t       data;
+  } snoop_data_t;
+
+  // ---------------------------------------------------------------------
+  // Data array controller
+  // ---------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    DestResponse   = 2'd0,  // response queue toward an agent
+    DestLineBuffer = 2'd1,
+    DestWriteback  = 2'd2,
+    DestScrub      = 2'd3   // corrected and written back, no other sink
+  } data_dest_e;
+
+  // Header of the RDAT beats that a read or write produces
+  typedef struct packed {
+    agent_id_t   agent;
+    txn_id_t     txn_id;
+    handle_t     handle;
+    priv_state_e state;
+    logic        stash;
+  } rdat_header_t;
+
+  typedef struct packed {
+    set_t         set;
+    way_t         way;
+    data_dest_e   dest;
+    tracker_id_t  tracker;
+    wb_id_t       wb_id;
+    rdat_header_t header;
+  } data_read_t;
+
+  // Line write from a tracker's line buffer; respond also queues the same
+  // beats for the requester
+  typedef struct packed {
+    set_t         set;
+    way_t         way;
+    tracker_id_t  tracker;
+    logic         write;
+    logic         respond;
+    rdat_header_t header;
+    line_t        data;
+  } data_write_t;
+
+  typedef struct packed {
+    tracker_id_t tracker;
+    logic        beat;
+    beat_t       data;
+    logic        error;
+  } linebuf_write_t;
+
+  typedef struct packed {
+    wb_id_t wb_id;
+    logic   beat;
+    beat_t  data;
+  } wb_data_t;
+
+  // ---------------------------------------------------------------------
+  // Writeback buffer and AXI master
+  // ---------------------------------------------------------------------
+
+  typedef struct packed {
+    tracker_id_t tracker;
+    line_addr_t  line_addr;
+  } mem_read_t;
+
+  typedef struct packed {
+    tracker_id_t tracker;
+    logic        error;
+  } mem_read_done_t;
+
+  typedef struct packed {
+    wb_id_t      wb_id;
+    line_addr_t  line_addr;
+    logic        notify;       // tell the tracker when B arrives
+    tracker_id_t tracker;
+  } wb_alloc_t;
+
+  typedef struct packed {
+    wb_id_t      wb_id;
+    line_addr_t  line_addr;
+    logic        notify;
+    tracker_id_t tracker;
+    logic        error;
+  } wb_done_t;
+
+endpackage
