@@ -1,0 +1,13 @@
+#!/usr/bin/env bash
+# Run cocotb tests on the simulator: tools/cocotb_sim.sh TOPLEVEL TEST_MODULES [simulator arguments]
+# The results land in ./results.xml of the current folder; a failed test still exits 0.
+set -euo pipefail
+toplevel=$1
+modules=$2
+shift 2
+python_bin=$(cocotb-config --python-bin)
+export COCOTB_TOPLEVEL=$toplevel
+export COCOTB_TEST_MODULES=$modules
+export PYGPI_PYTHON_BIN=$python_bin
+export GPI_USERS="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)"
+exec poppy sim --timescale 1ns/1ps -vpi "$(cocotb-config --lib-name-path vpi icarus)" --top "$toplevel" "$@"

@@ -1,0 +1,13 @@
+# Tool commands for the make targets; everything that names a commercial-style tool of this team lives here
+
+SIM_SCRIPT    := tools/sim.sh
+COCOTB_SCRIPT := tools/cocotb_sim.sh
+
+# Elaboration check: no latch, no combinational loop, no undriven or multiply driven net
+ELAB_CHECK = gatesyn lint --rules chip --no-latches --top smn_llc_top
+
+tool-versions:
+	@gatesyn --version
+	@poppy --version 2>&1 | head -n 1
+	@laypnr -version 2>&1 | head -n 1 || true
+	@eqcheck --version 2>&1 | head -n 1 || true
