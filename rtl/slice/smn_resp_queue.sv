@@ -1,0 +1,274 @@
+// Response queue of the data array: line slots in one RAM, read out by destination
+
+// Slots are reserved by credit when a read or responding write is accepted, allocated when its
+// bank operation starts, and linked onto their agent's list when beat 0 is written. Each agent's
+// list is a FIFO, and an agent that is slow to take its lines does not hold up the others. A grant
+// streams the head line of one agent, beat 0 in the next cycle and beat 1 right after it.
+
+`include "smn_assert.svh"
+
+module smn_resp_queue
+  import smn_pkg::*;
+  import smn_slice_pkg::*;
+#(
+    parameter int unsigned LINES = 32,
+    parameter int unsigned SLICE_INDEX = 0,
+    localparam int unsigned SlotW = $clog2(LINES),
+    localparam int unsigned CreditW = $clog2(LINES + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Credits
+    input  logic [        1:0] reserve_count_i,
+    output logic [CreditW-1:0] credit_o,
+
+    // Slot allocation when a bank operation starts
+    input  logic             alloc_i,
+    output logic [SlotW-1:0] alloc_slot_o,
+
+    // Beats from the sink stage
+    input logic                     write_valid_i,
+    input logic         [SlotW-1:0] write_slot_i,
+    input logic                     write_beat_i,
+    input beat_t                    write_data_i,
+    input logic                     write_error_i,
+    input rdat_header_t             write_header_i,
+
+    // Toward the router
+    output agent_vec_t  rdat_pending_o,
+    input  grant_t      rdat_grant_i,
+    output logic        rdat_valid_o,
+    output slice_rdat_t rdat_o
+);
+
+  localparam int unsigned RowW = SlotW + 1;
+  localparam int unsigned RowDataW = BeatW + 1;
+  localparam logic [LINES-1:0] OneSlot = LINES'(1'b1);
+
+  // Slot state
+  logic [LINES-1:0] free_q, free_d;
+  logic [LINES-1:0] alloc_onehot;
+  logic [LINES-1:0] release_onehot;
+  logic             slot_available;
+  logic [CreditW-1:0] credit_q, credit_d;
+
+  // Per-agent lists
+  logic [NumAgents-1:0][SlotW-1:0] head_q, head_d;
+  logic [NumAgents-1:0][SlotW-1:0] tail_q, tail_d;
+  logic [NumAgents-1:0] nonempty_q, nonempty_d;
+  logic         [   LINES-1:0][SlotW-1:0] next_q;
+  rdat_header_t [   LINES-1:0]            header_q;
+
+  // Streaming
+  logic                                   out_valid_q;
+  logic                                   out_beat_q;
+  logic         [   SlotW-1:0]            out_slot_q;
+  rdat_header_t                           out_header_q;
+  logic                                   grant_valid;
+  logic         [   SlotW-1:0]            grant_slot;
+  logic                                   link_valid;
+  agent_id_t                              link_agent;
+  logic                                   link_nonempty;
+  logic         [   SlotW-1:0]            link_tail;
+
+  // Storage
+  logic                                   ram_re;
+  logic         [    RowW-1:0]            ram_raddr;
+  logic         [RowDataW-1:0]            ram_rdata;
+
+  assign grant_valid = rdat_grant_i.valid;
+  assign link_valid  = write_valid_i && !write_beat_i;
+  assign link_agent  = write_header_i.agent;
+
+  // Agent-indexed reads; an agent number past the last reads as zero
+  always_comb begin
+    grant_slot = '0;
+    link_tail = '0;
+    link_nonempty = 1'b0;
+    for (int unsigned agent = 0; agent < NumAgents; agent++) begin
+      if (rdat_grant_i.agent == AgentW'(agent)) begin
+        grant_slot = head_q[agent];
+      end
+      if (link_agent == AgentW'(agent)) begin
+        link_tail = tail_q[agent];
+        link_nonempty = nonempty_q[agent];
+      end
+    end
+  end
+
+  // Slot allocation
+  smn_lowest_one #(
+      .N(LINES)
+  ) u_free_slot (
+      .in_i    (free_q),
+      .onehot_o(alloc_onehot),
+      .index_o (alloc_slot_o),
+      .valid_o (slot_available)
+  );
+
+  // A slot is free again once beat 1 has been read out
+  assign release_onehot = (out_valid_q && !out_beat_q) ? (OneSlot << out_slot_q) : '0;
+
+  always_comb begin
+    free_d = free_q;
+    if (alloc_i) begin
+      free_d &= ~alloc_onehot;
+    end
+    free_d |= release_onehot;
+  end
+
+  assign credit_d = credit_q - CreditW'(reserve_count_i) + CreditW'(|release_onehot);
+  assign credit_o = credit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q   <= '1;
+      credit_q <= CreditW'(LINES);
+    end else begin
+      free_q   <= free_d;
+      credit_q <= credit_d;
+    end
+  end
+
+  // List update, one link and one grant a cycle
+  logic [NumAgents-1:0] pop, push;
+
+  always_comb begin
+    head_d = head_q;
+    tail_d = tail_q;
+    nonempty_d = nonempty_q;
+    for (int unsigned agent = 0; agent < NumAgents; agent++) begin
+      pop[agent]  = grant_valid && (rdat_grant_i.agent == AgentW'(agent));
+      push[agent] = link_valid && (link_agent == AgentW'(agent));
+      if (pop[agent]) begin
+        if (head_q[agent] == tail_q[agent]) begin
+          nonempty_d[agent] = push[agent];
+          head_d[agent] = write_slot_i;
+        end else begin
+          head_d[agent] = next_q[grant_slot];
+        end
+      end else if (push[agent] && !nonempty_q[agent]) begin
+        head_d[agent] = write_slot_i;
+        nonempty_d[agent] = 1'b1;
+      end
+      if (push[agent]) begin
+        tail_d[agent] = write_slot_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+      nonempty_q <= '0;
+    end else begin
+      head_q <= head_d;
+      tail_q <= tail_d;
+      nonempty_q <= nonempty_d;
+    end
+  end
+
+  // Links and headers are only read behind a valid list entry
+  always_ff @(posedge clk_i) begin
+    if (link_valid) begin
+      header_q[write_slot_i] <= write_header_i;
+      if (link_nonempty) begin
+        next_q[link_tail] <= write_slot_i;
+      end
+    end
+  end
+
+  // Beat stream
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_beat_q  <= 1'b0;
+      out_slot_q  <= '0;
+    end else if (grant_valid) begin
+      out_valid_q <= 1'b1;
+      out_beat_q  <= 1'b0;
+      out_slot_q  <= grant_slot;
+    end else if (out_valid_q && !out_beat_q) begin
+      out_beat_q <= 1'b1;
+    end else begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant_valid) begin
+      out_header_q <= header_q[grant_slot];
+    end
+  end
+
+  assign ram_re = grant_valid || (out_valid_q && !out_beat_q);
+  assign ram_raddr = grant_valid ? {grant_slot, 1'b0} : {out_slot_q, 1'b1};
+
+  smn_ram_1r1w #(
+      .WIDTH(RowDataW),
+      .DEPTH(2 * LINES)
+  ) u_storage (
+      .clk_i  (clk_i),
+      .we_i   (write_valid_i),
+      .waddr_i({write_slot_i, write_beat_i}),
+      .wdata_i({write_error_i, write_data_i}),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
+  );
+
+  // A grant is legal in the cycle of beat 1 but not in the cycle of beat 0, whose following
+  // cycle is taken. We leave pending unmasked in that cycle anyway: a router that registers its
+  // grant from pending then sees the next line in time to grant it two cycles after the last.
+  assign rdat_pending_o = nonempty_q;
+
+  assign rdat_valid_o   = out_valid_q;
+  always_comb begin
+    rdat_o = '0;
+    rdat_o.agent = out_header_q.agent;
+    rdat_o.rdat.data = ram_rdata[BeatW-1:0];
+    rdat_o.rdat.beat = out_beat_q;
+    rdat_o.rdat.last = out_beat_q;
+    rdat_o.rdat.txn_id = out_header_q.txn_id;
+    rdat_o.rdat.slice = slice_id_t'(SLICE_INDEX);
+    rdat_o.rdat.handle = out_header_q.handle;
+    rdat_o.rdat.state = out_header_q.state;
+    rdat_o.rdat.err = ram_rdata[BeatW] ? ErrData : ErrNone;
+    rdat_o.rdat.stash = out_header_q.stash;
+  end
+
+  // Assertions
+  logic [CreditW:0] slots_in_use;
+  always_comb begin
+    slots_in_use = '0;
+    for (int unsigned slot = 0; slot < LINES; slot++) begin
+      slots_in_use += (CreditW + 1)'(!free_q[slot]);
+    end
+  end
+
+  `SMN_ASSERT(CreditNoUnderflow, credit_q >= CreditW'(reserve_count_i))
+  `SMN_ASSERT(CreditNoOverflow, credit_q <= CreditW'(LINES))
+  `SMN_ASSERT(SlotsWithinReservations,
+              slots_in_use + (CreditW + 1)'(credit_q) <= (CreditW + 1)'(LINES))
+  `SMN_ASSERT(AllocHasSlot, alloc_i |-> slot_available)
+  `SMN_ASSERT(WriteToAllocatedSlot, write_valid_i |-> !free_q[write_slot_i])
+  `SMN_ASSERT(BeatOneFollowsBeatZero,
+              write_valid_i && !write_beat_i |=> write_valid_i && write_beat_i && $stable
+              (write_slot_i))
+  `SMN_ASSERT(GrantPending, grant_valid |-> |(nonempty_q & (agent_vec_t'(1) << rdat_grant_i.agent)))
+  `SMN_ASSERT(GrantNotWhileBeatZero, grant_valid |-> !(out_valid_q && !out_beat_q))
+  `SMN_ASSERT(GrantAgentInRange, grant_valid |-> 32'(rdat_grant_i.agent) < NumAgents)
+  `SMN_ASSERT(LinkAgentInRange, link_valid |-> 32'(link_agent) < NumAgents)
+  `SMN_ASSERT(StreamTwoBeats,
+              rdat_valid_o && !rdat_o.rdat.beat |=> rdat_valid_o && rdat_o.rdat.beat)
+  `SMN_ASSERT_KNOWN(GrantKnown, rdat_grant_i.valid)
+  `SMN_ASSERT_VALID_KNOWN(GrantAgentKnown, rdat_grant_i.valid, rdat_grant_i.agent)
+  `SMN_ASSERT_KNOWN(PendingKnown, rdat_pending_o)
+  `SMN_ASSERT_KNOWN(ValidKnown, rdat_valid_o)
+  `SMN_ASSERT_VALID_KNOWN(RdatKnown, rdat_valid_o, rdat_o)
+  `SMN_ASSERT_KNOWN(WriteValidKnown, write_valid_i)
+  `SMN_COVER(BackToBackGrant, grant_valid ##2 grant_valid)
+
+endmodule
