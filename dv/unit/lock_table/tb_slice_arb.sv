@@ -1,0 +1,738 @@
+// Slice arbiter testbench: pick order, bank and set rules, tracker limits and
+// the pass rate on uniform random traffic
+
+`timescale 1ns / 1ps
+
+module tb_slice_arb #(
+    parameter int unsigned NUM_SLICES = 16,
+    parameter int unsigned SETS = 2048
+);
+  import smn_pkg::*;
+  import smn_slice_pkg::*;
+
+  localparam int unsigned TRACKERS = 48;
+  localparam int unsigned SliceBits = $clog2(NUM_SLICES);
+  localparam int unsigned SetBits = $clog2(SETS);
+  localparam int unsigned MaintPatience = 8;
+
+  // ---------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------
+
+  logic                          clk;
+  logic                          rst_n;
+  logic                          init_done;
+  slice_cfg_t                    cfg;
+  logic                          req_valid;
+  slice_req_t                    req;
+  logic                          req_ready;
+  logic                          pr_valid;
+  pass_t                         pr;
+  logic                          pr_ready;
+  logic                          maint_valid;
+  maint_req_t                    maint;
+  logic                          maint_ready;
+  logic           [TRACKERS-1:0] free;
+  logic                          retire_valid;
+  agent_id_t                     retire_agent;
+  logic                          alloc_valid;
+  tracker_alloc_t                alloc;
+  logic                          pass_valid;
+  pass_t                         pass;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  smn_slice_arb #(
+      .NUM_SLICES(NUM_SLICES),
+      .SETS      (SETS),
+      .TRACKERS  (TRACKERS)
+  ) dut (
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .init_done_i           (init_done),
+      .cfg_i                 (cfg),
+      .req_valid_i           (req_valid),
+      .req_i                 (req),
+      .req_ready_o           (req_ready),
+      .pass_request_valid_i  (pr_valid),
+      .pass_request_i        (pr),
+      .pass_request_ready_o  (pr_ready),
+      .maint_valid_i         (maint_valid),
+      .maint_i               (maint),
+      .maint_ready_o         (maint_ready),
+      .hit_read_ready_i      (1'b1),
+      .tracker_free_i        (free),
+      .tracker_retire_valid_i(retire_valid),
+      .tracker_retire_agent_i(retire_agent),
+      .alloc_valid_o         (alloc_valid),
+      .alloc_o               (alloc),
+      .pass_valid_o          (pass_valid),
+      .pass_o                (pass)
+  );
+
+  // ---------------------------------------------------------------------
+  // Bookkeeping
+  // ---------------------------------------------------------------------
+
+  int unsigned     test_errors;
+  int unsigned     tests_passed;
+  int unsigned     tests_failed;
+  longint unsigned cycle_count;
+
+  function automatic void fail(string what);
+    test_errors++;
+    if (test_errors <= 10) $display("ERROR cycle %0d: %s", cycle_count, what);
+  endfunction
+
+  function automatic line_addr_t line_of(addr_t addr);
+    return addr[AddrW-1:LineOffsetW];
+  endfunction
+
+  function automatic int unsigned set_of(line_addr_t line);
+    return int'(line >> SliceBits) % SETS;
+  endfunction
+
+  // Address of a line in a given set, with the other bits from seed
+  function automatic addr_t addr_in_set(int unsigned set, int unsigned seed);
+    line_addr_t line;
+    line = line_addr_t'(seed) << (SliceBits + SetBits);
+    line |= line_addr_t'(set) << SliceBits;
+    line |= line_addr_t'(seed % NUM_SLICES);
+    return {line, 6'(seed)};
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Tracker unit stand-in
+  // ---------------------------------------------------------------------
+
+  logic        tr_busy        [ TRACKERS];
+  logic        tr_new         [ TRACKERS];
+  logic        tr_maint       [ TRACKERS];
+  agent_id_t   tr_agent       [ TRACKERS];
+  int          tr_timer       [ TRACKERS];
+  int          retire_queue   [        $];
+  int          busy_agent     [NumAgents];
+  int          hold_min;
+  int          hold_max;
+  logic        hold_forever;
+
+  // Passes seen at T1, newest first
+  logic        seen_valid     [        5];
+  int unsigned seen_set       [        5];
+
+  // Requests accepted and not yet issued, oldest first
+  slice_req_t  waiting        [        $];
+  longint      waiting_since  [        $];
+  txn_id_t     next_txn       [NumAgents];
+  longint      max_wait;
+  int unsigned issued_new;
+  int unsigned issued_track;
+  int unsigned issued_maint;
+  int unsigned issued_order   [        $];
+  longint      maint_since;
+  longint      maint_max_wait;
+
+  // Traffic
+  logic        random_mode;
+  int unsigned load_percent;
+  int unsigned track_percent;
+  int unsigned maint_percent;
+  slice_req_t  next_req;
+  logic        have_req;
+
+  function automatic void clear_tb();
+    for (int t = 0; t < TRACKERS; t++) begin
+      tr_busy[t]  = 0;
+      tr_new[t]   = 0;
+      tr_maint[t] = 0;
+      tr_timer[t] = -1;
+    end
+    for (int a = 0; a < NumAgents; a++) begin
+      busy_agent[a] = 0;
+      next_txn[a]   = '0;
+    end
+    for (int k = 0; k < 5; k++) seen_valid[k] = 0;
+    retire_queue.delete();
+    waiting.delete();
+    waiting_since.delete();
+    issued_order.delete();
+    max_wait = 0;
+    issued_new = 0;
+    issued_track = 0;
+    issued_maint = 0;
+    maint_since = -1;
+    maint_max_wait = 0;
+    have_req = 0;
+    req_valid = 0;
+    req = '0;
+    pr_valid = 0;
+    pr = '0;
+    maint_valid = 0;
+    maint = '0;
+    retire_valid = 0;
+    retire_agent = '0;
+    hold_min = 10;
+    hold_max = 30;
+    hold_forever = 0;
+  endfunction
+
+  function automatic int free_count();
+    int count;
+    count = 0;
+    for (int t = 0; t < TRACKERS; t++) if (!tr_busy[t]) count++;
+    return count;
+  endfunction
+
+  function automatic logic tb_blocked(int unsigned set);
+    logic blocked;
+    blocked = 0;
+    for (int k = 0; k < 4; k++) begin
+      if (seen_valid[k] && seen_set[k] == set) blocked = 1;
+    end
+    if (seen_valid[3] && seen_set[3] % 4 == set % 4) blocked = 1;
+    return blocked;
+  endfunction
+
+  function automatic slice_req_t make_req(int unsigned agent, addr_t addr, int unsigned cls);
+    slice_req_t r;
+    r = '0;
+    r.agent = agent_id_t'(agent);
+    r.req.opcode = opcode_e'($urandom_range(9));
+    r.req.addr = addr;
+    r.req.core_id = core_id_t'(agent);
+    r.req.cls = class_id_t'(cls);
+    r.req.txn_id = next_txn[agent];
+    next_txn[agent]++;
+    return r;
+  endfunction
+
+  // Outputs of one cycle, checked against the requests the testbench made
+  task automatic check_outputs(logic pr_was_valid, pass_t pr_was, logic pr_was_taken,
+                               logic maint_was_taken, maint_req_t maint_was, int free_before,
+                               int limit_was);
+    int found;
+    int unsigned set;
+    if (!pass_valid) begin
+      if (alloc_valid) fail("allocation without a pass");
+      return;
+    end
+    set = int'(pass.set);
+    for (int k = 1; k <= 4; k++) begin
+      if (seen_valid[k-1] && seen_set[k-1] == set)
+        fail($sformatf("set %0d again after %0d", set, k));
+    end
+    if (seen_valid[3] && seen_set[3] % 4 == set % 4) fail("T1 read meets a T5 write");
+
+    if (pr_was_taken) begin
+      issued_track++;
+      if (pass !== pr_was) fail("tracker pass changed on its way");
+      if (alloc_valid) fail("tracker pass took a tracker");
+      return;
+    end
+    if (!alloc_valid) begin
+      fail("new pass without a tracker");
+      return;
+    end
+    if (tr_busy[alloc.tracker]) fail($sformatf("tracker %0d taken twice", alloc.tracker));
+    if (pass.tracker != alloc.tracker) fail("pass and allocation name different trackers");
+    for (int t = 0; t < int'(alloc.tracker); t++) begin
+      if (!tr_busy[t]) fail($sformatf("tracker %0d taken while %0d free", alloc.tracker, t));
+    end
+
+    if (maint_was_taken) begin
+      issued_maint++;
+      if (!alloc.maint || alloc.maint_req != maint_was || pass.kind != PassMaint) begin
+        fail("maintenance pass wrong");
+      end
+      if (pass.set != ((maint_was.kind == MaintFlushWay) ? set_t'(maint_was.set % SETS) :
+                       set_t'(set_of(
+              maint_was.line_addr
+          )))) begin
+        fail("maintenance set wrong");
+      end
+      if (free_before < 1) fail("maintenance without a free tracker");
+      tr_maint[alloc.tracker] = 1;
+      return;
+    end
+
+    issued_new++;
+    if (alloc.maint || pass.kind != PassLookup) fail("request pass wrong kind");
+    if (free_before <= 2)
+      fail($sformatf("request took one of the last trackers (%0d free)", free_before));
+    if (busy_agent[alloc.request.agent] >= limit_was) begin
+      fail($sformatf("agent %0d over its limit", alloc.request.agent));
+    end
+    found = -1;
+    for (int i = 0; i < waiting.size(); i++) begin
+      if (waiting[i].agent == alloc.request.agent && waiting[i].req.txn_id == alloc.request.req.txn_id) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) begin
+      fail("issued a request that was not waiting");
+      return;
+    end
+    if (alloc.request != waiting[found]) fail("request changed in the buffer");
+    for (int i = 0; i < found; i++) begin
+      if (line_of(waiting[i].req.addr) == line_of(waiting[found].req.addr)) begin
+        fail("request overtook an older one for its line");
+      end
+    end
+    if (pass.line_addr != line_of(
+            waiting[found].req.addr
+        ) || pass.agent != waiting[found].agent || pass.cls != waiting[found].req.cls || pass.opcode
+            != waiting[found].req.opcode || pass.txn_id != waiting[found].req.txn_id) begin
+      fail("pass fields differ from the request");
+    end
+    if (int'(pass.set) != set_of(pass.line_addr)) fail("set index wrong");
+    if (cycle_count - waiting_since[found] > max_wait)
+      max_wait = cycle_count - waiting_since[found];
+    issued_order.push_back(int'(alloc.request.req.txn_id) + 256 * int'(alloc.request.agent));
+    tr_agent[alloc.tracker] = alloc.request.agent;
+    tr_maint[alloc.tracker] = 0;
+    waiting.delete(found);
+    waiting_since.delete(found);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // One clock cycle
+  // ---------------------------------------------------------------------
+
+  task automatic cycle();
+    logic pr_was_valid, pr_was_taken, maint_was_taken, must_take;
+    pass_t      pr_was;
+    maint_req_t maint_was;
+    int         free_before;
+    int         limit_was;
+    int         t;
+
+    // Inputs of this cycle
+    retire_valid = 0;
+    for (int u = 0; u < TRACKERS; u++) begin
+      if (tr_busy[u] && tr_timer[u] > 0) begin
+        tr_timer[u]--;
+        if (tr_timer[u] == 0) retire_queue.push_back(u);
+      end
+    end
+    if (retire_queue.size() != 0) begin
+      t = retire_queue.pop_front();
+      tr_busy[t] = 0;
+      if (!tr_maint[t]) begin
+        retire_valid = 1;
+        retire_agent = tr_agent[t];
+        busy_agent[tr_agent[t]]--;
+      end
+    end
+    // A tracker taken shows busy from the cycle after alloc_valid_o
+    for (int u = 0; u < TRACKERS; u++) begin
+      free[u]   = !tr_busy[u] || tr_new[u];
+      tr_new[u] = 0;
+    end
+
+    if (random_mode) begin
+      if (!have_req && $urandom_range(99) < load_percent) begin
+        next_req = make_req(
+            $urandom_range(
+                NumAgents - 1
+            ),
+            {$urandom(), $urandom()} & {AddrW{1'b1}},
+            $urandom_range(
+                15)
+        );
+        have_req = 1;
+      end
+      if (!pr_valid && $urandom_range(99) < track_percent) begin
+        pr = '0;
+        pr.kind = $urandom_range(1) ? PassComplete : PassLookup;
+        pr.tracker = tracker_id_t'($urandom_range(TRACKERS - 1));
+        pr.line_addr = {$urandom(), $urandom()};
+        pr.set = set_t'($urandom_range(SETS - 1));
+        pr.way = way_t'($urandom_range(15));
+        pr_valid = 1;
+      end
+      if (!maint_valid && $urandom_range(999) < maint_percent) begin
+        maint.kind = maint_kind_e'($urandom_range(2));
+        maint.set = 11'($urandom_range(SETS - 1));
+        maint.way = way_t'($urandom_range(15));
+        maint.line_addr = {$urandom(), $urandom()};
+        maint_valid = 1;
+        maint_since = cycle_count;
+      end
+    end
+    req_valid = have_req;
+    req = next_req;
+
+    #1;
+    // Independent view of what stage A may and must do
+    pr_was_valid = pr_valid;
+    pr_was = pr;
+    maint_was = maint;
+    must_take = init_done && pr_valid && !tb_blocked(int'(pr.set));
+    if (pr_ready !== must_take)
+      fail($sformatf("tracker pass ready %b, expected %b", pr_ready, must_take));
+    if (!init_done && (req_ready || maint_ready || pr_ready)) fail("ready before init");
+    pr_was_taken = pr_valid && pr_ready;
+    maint_was_taken = maint_valid && maint_ready;
+    if (maint_was_taken && tb_blocked(
+            (maint.kind == MaintFlushWay) ? maint.set % SETS : set_of(maint.line_addr)
+        )) begin
+      fail("maintenance taken into a busy set or bank");
+    end
+    free_before = free_count();
+    limit_was   = int'(cfg.agent_tracker_limit);
+    if (req_valid && req_ready) begin
+      waiting.push_back(req);
+      waiting_since.push_back(cycle_count);
+      have_req = 0;
+    end
+    if (maint_was_taken && cycle_count - maint_since > maint_max_wait) begin
+      maint_max_wait = cycle_count - maint_since;
+    end
+
+    @(posedge clk);
+    #1;
+    cycle_count++;
+    if (pr_was_taken) pr_valid = 0;
+    if (maint_was_taken) maint_valid = 0;
+    check_outputs(pr_was_valid, pr_was, pr_was_taken, maint_was_taken, maint_was, free_before,
+                  limit_was);
+    if (alloc_valid && pass_valid && !tr_busy[alloc.tracker]) begin
+      tr_busy[alloc.tracker]  = 1;
+      tr_new[alloc.tracker]   = 1;
+      tr_timer[alloc.tracker] = hold_forever ? -1 : int'($urandom_range(hold_max, hold_min));
+      if (!alloc.maint) busy_agent[alloc.request.agent]++;
+    end
+    for (int k = 4; k > 0; k--) begin
+      seen_valid[k] = seen_valid[k-1];
+      seen_set[k]   = seen_set[k-1];
+    end
+    seen_valid[0] = pass_valid;
+    seen_set[0]   = int'(pass.set);
+  endtask
+
+  task automatic run(int n);
+    repeat (n) cycle();
+  endtask
+
+  task automatic reset_all();
+    rst_n = 0;
+    init_done = 0;
+    clear_tb();
+    for (int u = 0; u < TRACKERS; u++) free[u] = 1;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1;
+    run(3);
+    init_done = 1;
+  endtask
+
+  task automatic begin_test();
+    test_errors = 0;
+    random_mode = 0;
+    cfg = '0;
+    cfg.agent_tracker_limit = 6'd16;
+    reset_all();
+  endtask
+
+  task automatic end_test(string name);
+    if (test_errors == 0) begin
+      tests_passed++;
+      $display("TEST %s PASS", name);
+    end else begin
+      tests_failed++;
+      $display("TEST %s FAIL (%0d errors)", name, test_errors);
+    end
+  endtask
+
+  task automatic send(slice_req_t r);
+    next_req = r;
+    have_req = 1;
+    while (have_req) cycle();
+  endtask
+
+  // Keeps all but n trackers busy until release_trackers
+  task automatic hold_trackers(int n);
+    for (int t = 0; t < TRACKERS - n; t++) begin
+      tr_busy[TRACKERS-1-t]  = 1;
+      tr_maint[TRACKERS-1-t] = 1;
+      tr_timer[TRACKERS-1-t] = -1;
+    end
+    // The arbiter counts free trackers a cycle late
+    run(2);
+  endtask
+
+  task automatic release_trackers();
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (tr_busy[t] && tr_maint[t] && tr_timer[t] < 0) tr_timer[t] = 1;
+    end
+  endtask
+
+  function automatic int tag(slice_req_t r);
+    return int'(r.req.txn_id) + 256 * int'(r.agent);
+  endfunction
+
+  task automatic expect_order(int expected[$], string what);
+    if (issued_order.size() != expected.size()) begin
+      fail($sformatf("%s: %0d issued, expected %0d", what, issued_order.size(), expected.size()));
+      return;
+    end
+    foreach (expected[i]) begin
+      if (issued_order[i] != expected[i]) begin
+        fail($sformatf("%s: order %p, expected %p", what, issued_order, expected));
+        return;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Directed tests
+  // ---------------------------------------------------------------------
+
+  task automatic test_init_and_bypass();
+    slice_req_t r;
+    begin_test();
+    init_done = 0;
+    run(4);
+    if (req_ready) fail("ready before init");
+    init_done = 1;
+    r = make_req(3, addr_in_set(9, 77), 4);
+    next_req = r;
+    have_req = 1;
+    cycle();
+    if (have_req) fail("request not accepted");
+    if (!pass_valid || pass.txn_id != r.req.txn_id || pass.agent != 3)
+      fail("no pass the next cycle");
+    run(4);
+    end_test("init_and_bypass");
+  endtask
+
+  // One request forms the first batch; the three behind it go round robin
+  // over agents, starting after the first one's agent
+  task automatic test_agent_round_robin();
+    slice_req_t a, b, c, d;
+    int expected[$];
+    begin_test();
+    hold_trackers(2);
+    a = make_req(3, addr_in_set(100, 1), 0);
+    b = make_req(1, addr_in_set(101, 2), 0);
+    c = make_req(3, addr_in_set(103, 3), 0);
+    d = make_req(2, addr_in_set(102, 4), 0);
+    send(a);
+    send(b);
+    send(c);
+    send(d);
+    run(2);
+    if (issued_new != 0) fail("request issued with only two trackers free");
+    release_trackers();
+    run(20);
+    expected = '{tag(a), tag(b), tag(d), tag(c)};
+    expect_order(expected, "agents");
+    end_test("agent_round_robin");
+  endtask
+
+  task automatic test_class_round_robin();
+    slice_req_t x, e1, e2, e3;
+    int expected[$];
+    begin_test();
+    hold_trackers(2);
+    x  = make_req(0, addr_in_set(200, 1), 0);
+    e1 = make_req(4, addr_in_set(201, 2), 9);
+    e2 = make_req(4, addr_in_set(202, 3), 2);
+    e3 = make_req(4, addr_in_set(203, 4), 9);
+    send(x);
+    send(e1);
+    send(e2);
+    send(e3);
+    release_trackers();
+    run(20);
+    expected = '{tag(x), tag(e2), tag(e1), tag(e3)};
+    expect_order(expected, "classes");
+    end_test("class_round_robin");
+  endtask
+
+  // The younger request for a line would win the round robin, but waits
+  task automatic test_same_line();
+    slice_req_t x, p, q;
+    int expected[$];
+    addr_t line_addr;
+    begin_test();
+    hold_trackers(2);
+    line_addr = addr_in_set(300, 5);
+    x = make_req(9, addr_in_set(301, 6), 0);
+    p = make_req(5, line_addr, 0);
+    q = make_req(2, line_addr ^ 46'h1f, 0);
+    send(x);
+    send(p);
+    send(q);
+    release_trackers();
+    run(24);
+    expected = '{tag(x), tag(p), tag(q)};
+    expect_order(expected, "same line");
+    end_test("same_line_order");
+  endtask
+
+  task automatic test_agent_limit();
+    slice_req_t r1, r2, r3, s1;
+    int expected[$];
+    begin_test();
+    cfg.agent_tracker_limit = 6'd2;
+    hold_forever = 1;
+    r1 = make_req(5, addr_in_set(400, 1), 0);
+    r2 = make_req(5, addr_in_set(401, 2), 0);
+    r3 = make_req(5, addr_in_set(402, 3), 0);
+    s1 = make_req(6, addr_in_set(403, 4), 0);
+    send(r1);
+    send(r2);
+    send(r3);
+    send(s1);
+    run(10);
+    expected = '{tag(r1), tag(r2), tag(s1)};
+    expect_order(expected, "limit");
+    // One of agent 5's trackers retires
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (tr_busy[t] && tr_agent[t] == 5) begin
+        tr_timer[t] = 1;
+        break;
+      end
+    end
+    run(6);
+    expected.push_back(tag(r3));
+    expect_order(expected, "limit after a retire");
+    end_test("agent_limit");
+  endtask
+
+  // With two trackers free a request waits and maintenance still goes
+  task automatic test_reserve();
+    slice_req_t r;
+    begin_test();
+    hold_trackers(2);
+    r = make_req(1, addr_in_set(500, 1), 0);
+    send(r);
+    maint = '{kind: MaintFlushWay, set: 11'(501 % SETS), way: 4'd3, line_addr: '0};
+    maint_valid = 1;
+    maint_since = cycle_count;
+    run(6);
+    if (issued_maint != 1 || issued_new != 0) fail("reserve not kept for maintenance");
+    release_trackers();
+    run(6);
+    if (issued_new != 1) fail("request did not go once trackers were free");
+    end_test("maintenance_reserve");
+  endtask
+
+  // A tracker pass beats a new request; maintenance waits behind a stream of
+  // requests for at most MaintPatience cycles
+  task automatic test_priority();
+    begin_test();
+    random_mode   = 1;
+    load_percent  = 100;
+    track_percent = 0;
+    maint_percent = 0;
+    run(20);
+    pr = '0;
+    pr.kind = PassComplete;
+    pr.set = set_t'(77);
+    pr_valid = 1;
+    run(8);
+    if (issued_track != 1) fail("tracker pass not taken");
+    maint = '{kind: MaintCleanShared, set: '0, way: '0, line_addr: 40'h12345};
+    maint_valid = 1;
+    maint_since = cycle_count;
+    run(30);
+    if (issued_maint != 1) fail("maintenance starved");
+    if (maint_max_wait > MaintPatience + 6)
+      fail($sformatf("maintenance waited %0d", maint_max_wait));
+    random_mode = 0;
+    run(40);
+    end_test("priority");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Random traffic and the pass rate
+  // ---------------------------------------------------------------------
+
+  task automatic test_random(int cycles);
+    longint start;
+    int unsigned new_start;
+    real rate;
+    begin_test();
+    random_mode = 1;
+    load_percent = 100;
+    track_percent = 0;
+    maint_percent = 0;
+    hold_min = 8;
+    hold_max = 24;
+    run(200);
+    start = cycle_count;
+    new_start = issued_new;
+    run(cycles);
+    rate = real'(issued_new - new_start) / real'(cycle_count - start);
+    $display("  uniform random requests: %0.3f passes a cycle, longest wait %0d cycles", rate,
+             max_wait);
+    if (rate < 0.9) fail($sformatf("pass rate %0.3f below 0.9", rate));
+
+    // Everything mixed, a tight agent limit and a reset in mid-traffic
+    cfg.agent_tracker_limit = 6'($urandom_range(16, 1));
+    track_percent = 20;
+    maint_percent = 50;
+    hold_min = 5;
+    hold_max = 120;
+    run(cycles / 2);
+    reset_all();
+    random_mode = 1;
+    run(cycles / 2);
+    random_mode = 0;
+    for (
+        int guard = 0;
+        guard < 4000 && (waiting.size() != 0 || have_req || pr_valid || maint_valid);
+        guard++
+    ) begin
+      cycle();
+    end
+    if (waiting.size() != 0) fail($sformatf("%0d requests never issued", waiting.size()));
+    if (pr_valid) fail("tracker pass never issued");
+    if (maint_valid) fail("maintenance never issued");
+    $display("  mixed: %0d requests, %0d tracker passes, %0d maintenance, longest wait %0d",
+             issued_new, issued_track, issued_maint, max_wait);
+    end_test("random");
+  endtask
+
+  initial begin
+    string which;
+    int cycles;
+    tests_passed = 0;
+    tests_failed = 0;
+    cycle_count = 0;
+    cfg = '0;
+    cfg.agent_tracker_limit = 6'd16;
+    clear_tb();
+    if (!$value$plusargs("test=%s", which)) which = "all";
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 10000;
+    if (which == "all" || which == "directed") begin
+      test_init_and_bypass();
+      test_agent_round_robin();
+      test_class_round_robin();
+      test_same_line();
+      test_agent_limit();
+      test_reserve();
+      test_priority();
+    end
+    if (which == "all" || which == "random") begin
+      test_random(cycles);
+    end
+    $display("slice arbiter: %0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed != 0) $error("slice arbiter tests failed");
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    #(10 * 200000);
+    $error("watchdog: simulation did not finish");
+    $finish;
+  end
+
+endmodule

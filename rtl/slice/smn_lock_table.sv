@@ -1,0 +1,776 @@
+// Line locks and retry chains of one slice
+//
+// Every tracker can lock two lines, its requested line in slot A and a victim
+// or parked-on line in slot B, and every writeback entry locks its line until
+// AXI B. The holders of one line form a FIFO kept as successor links, so a
+// lookup that finds its line locked parks behind the newest holder and is woken
+// when that holder lets go. Releases are registered and applied one cycle after
+// they arrive, and a park at T5 is checked against the table as it is then, so
+// a pass whose holder left after its T2 lookup replays instead of parking.
+
+`include "smn_assert.svh"
+
+module smn_lock_table
+  import smn_pkg::*;
+  import smn_slice_pkg::*;
+#(
+    parameter int unsigned SETS = 2048,
+    parameter int unsigned TRACKERS = 48
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Lookup in T2, answer in T3
+    input  logic         query_valid_i,
+    input  lock_query_t  query_i,
+    output lock_answer_t answer_o,
+
+    // Lookup result in T5; the table reads only its lock fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lookup_result_t result_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic           replay_o,
+
+    // Writeback entry taken by the same T5 result
+    input logic       wb_lock_valid_i,
+    input wb_id_t     wb_lock_id_i,
+    input line_addr_t wb_lock_line_i,
+
+    // Releases
+    input logic          release_valid_i,
+    input lock_release_t release_i,
+    input logic          wb_release_valid_i,
+    input wb_id_t        wb_release_id_i,
+
+    output logic [TRACKERS-1:0] wake_o
+);
+
+  localparam int unsigned SetW = unsigned'($clog2(SETS));
+  localparam int unsigned Handovers = 4;
+
+  typedef logic [SetW-1:0] set_index_t;
+  typedef logic [TRACKERS-1:0] tracker_vec_t;
+  typedef logic [WbEntries-1:0] wb_vec_t;
+
+  // Successor of a line lock; in_b tells which slot of a tracker successor
+  // holds the line, so that a way lock handed down lands in the right place
+  typedef struct packed {
+    logic    valid;
+    holder_t holder;
+    logic    in_b;
+  } link_t;
+
+  typedef struct packed {
+    logic valid;
+    way_t way;
+  } way_lock_t;
+
+  // A successor that becomes the head of its line, with the way lock it gets
+  typedef struct packed {
+    link_t     link;
+    way_lock_t way;
+  } handover_t;
+
+  // ---------------------------------------------------------------------
+  // Table
+  // ---------------------------------------------------------------------
+
+  tracker_vec_t a_valid_q, a_valid_d;
+  line_addr_t [TRACKERS-1:0] a_line_q, a_line_d;
+  link_t [TRACKERS-1:0] a_next_q, a_next_d;
+  tracker_vec_t b_valid_q, b_valid_d;
+  line_addr_t [TRACKERS-1:0] b_line_q, b_line_d;
+  link_t [TRACKERS-1:0] b_next_q, b_next_d;
+  way_lock_t [TRACKERS-1:0] way_a_q, way_a_d;
+  way_lock_t [TRACKERS-1:0] way_b_q, way_b_d;
+  set_index_t [TRACKERS-1:0] set_q, set_d;
+  tracker_vec_t parked_q, parked_d;
+  wb_vec_t wb_valid_q, wb_valid_d;
+  line_addr_t [WbEntries-1:0] wb_line_q, wb_line_d;
+  link_t [WbEntries-1:0] wb_next_q, wb_next_d;
+
+  tracker_vec_t a_linked, b_linked;
+  wb_vec_t wb_linked;
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      a_linked[t] = a_next_q[t].valid;
+      b_linked[t] = b_next_q[t].valid;
+    end
+    for (int unsigned w = 0; w < WbEntries; w++) begin
+      wb_linked[w] = wb_next_q[w].valid;
+    end
+  end
+
+  function automatic tracker_id_t encode_tracker(tracker_vec_t onehot);
+    tracker_id_t index;
+    index = '0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      index |= tracker_id_t'(t) & {TrackerIdW{onehot[t]}};
+    end
+    return index;
+  endfunction
+
+  function automatic wb_id_t encode_wb(wb_vec_t onehot);
+    wb_id_t index;
+    index = '0;
+    for (int unsigned w = 0; w < WbEntries; w++) begin
+      index |= wb_id_t'(w) & {WbIdW{onehot[w]}};
+    end
+    return index;
+  endfunction
+
+  // One-hot reads; a tracker or entry number past the table reads as empty
+  function automatic line_addr_t select_line(line_addr_t [TRACKERS-1:0] lines,
+                                             tracker_vec_t onehot);
+    line_addr_t value;
+    value = '0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      value |= lines[t] & {LineAddrW{onehot[t]}};
+    end
+    return value;
+  endfunction
+
+  function automatic link_t select_link(link_t [TRACKERS-1:0] links, tracker_vec_t onehot);
+    logic [$bits(link_t)-1:0] value;
+    value = '0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      value |= {links[t]} & {$bits(link_t) {onehot[t]}};
+    end
+    return link_t'(value);
+  endfunction
+
+  function automatic way_lock_t select_way(way_lock_t [TRACKERS-1:0] ways, tracker_vec_t onehot);
+    logic [$bits(way_lock_t)-1:0] value;
+    value = '0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      value |= {ways[t]} & {$bits(way_lock_t) {onehot[t]}};
+    end
+    return way_lock_t'(value);
+  endfunction
+
+  function automatic link_t select_wb_link(link_t [WbEntries-1:0] links, wb_vec_t onehot);
+    logic [$bits(link_t)-1:0] value;
+    value = '0;
+    for (int unsigned w = 0; w < WbEntries; w++) begin
+      value |= {links[w]} & {$bits(link_t) {onehot[w]}};
+    end
+    return link_t'(value);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Registered releases
+  // ---------------------------------------------------------------------
+
+  logic          release_q;
+  lock_release_t release_data_q;
+  logic          wb_release_q;
+  wb_id_t        wb_release_id_q;
+  tracker_vec_t  leaving_tracker;
+  wb_vec_t       leaving_wb;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= 1'b0;
+      release_data_q <= '0;
+      wb_release_q <= 1'b0;
+      wb_release_id_q <= '0;
+    end else begin
+      release_q <= release_valid_i;
+      wb_release_q <= wb_release_valid_i;
+      if (release_valid_i) begin
+        release_data_q <= release_i;
+      end
+      if (wb_release_valid_i) begin
+        wb_release_id_q <= wb_release_id_i;
+      end
+    end
+  end
+
+  assign leaving_tracker = release_q ? tracker_vec_t'(1) << release_data_q.tracker : '0;
+  assign leaving_wb = wb_release_q ? wb_vec_t'(1) << wb_release_id_q : '0;
+
+  // Locks of the tracker and the entry that are let go this cycle
+  logic      leave_a_valid;
+  logic      leave_b_valid;
+  link_t     leave_a_next;
+  link_t     leave_b_next;
+  way_lock_t leave_way_a;
+  way_lock_t leave_way_b;
+  link_t     leave_wb_next;
+
+  assign leave_a_valid = |(a_valid_q & leaving_tracker);
+  assign leave_b_valid = |(b_valid_q & leaving_tracker);
+  assign leave_a_next  = select_link(a_next_q, leaving_tracker);
+  assign leave_b_next  = select_link(b_next_q, leaving_tracker);
+  assign leave_way_a   = select_way(way_a_q, leaving_tracker);
+  assign leave_way_b   = select_way(way_b_q, leaving_tracker);
+  assign leave_wb_next = select_wb_link(wb_next_q, leaving_wb);
+
+  // ---------------------------------------------------------------------
+  // T2 lookup, answer registered into T3
+  // ---------------------------------------------------------------------
+
+  tracker_vec_t query_own;
+  tracker_vec_t query_match_a, query_match_b, query_tail;
+  wb_vec_t query_match_wb, query_tail_wb;
+  logic query_self;
+  lock_answer_t answer_d, answer_q;
+
+  assign query_own = tracker_vec_t'(1) << query_i.tracker;
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      query_match_a[t] = a_valid_q[t] && (a_line_q[t] == query_i.line_addr);
+      query_match_b[t] = b_valid_q[t] && (b_line_q[t] == query_i.line_addr);
+    end
+    for (int unsigned w = 0; w < WbEntries; w++) begin
+      query_match_wb[w] = wb_valid_q[w] && (wb_line_q[w] == query_i.line_addr);
+    end
+  end
+
+  // A tracker that already holds its own line in slot A heads that line's
+  // queue (it was woken, or it parked on another line), so the trackers
+  // queued behind it must not make it park again
+  assign query_self = |(query_match_a & query_own);
+  assign query_tail = ((query_match_a & ~a_linked) | (query_match_b & ~b_linked)) & ~query_own;
+  assign query_tail_wb = query_match_wb & ~wb_linked;
+
+  always_comb begin
+    answer_d = '0;
+    answer_d.line_locked = !query_self && (|((query_match_a | query_match_b) & ~query_own) ||
+                                           |query_match_wb);
+    if (answer_d.line_locked) begin
+      answer_d.tail.wb = |query_tail_wb;
+      answer_d.tail.id = encode_tracker(query_tail) | encode_wb(query_tail_wb);
+    end
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (!query_own[t] && set_q[t] == query_i.set[SetW-1:0]) begin
+        answer_d.way_locked |= way_mask_t'(way_a_q[t].valid) << way_a_q[t].way;
+        answer_d.way_locked |= way_mask_t'(way_b_q[t].valid) << way_b_q[t].way;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_q <= '0;
+    end else if (query_valid_i) begin
+      answer_q <= answer_d;
+    end
+  end
+
+  assign answer_o = answer_q;
+
+  // ---------------------------------------------------------------------
+  // T5 park check
+  // ---------------------------------------------------------------------
+
+  tracker_id_t  result_tracker;
+  logic         result_pass;
+  logic         result_park;
+  logic         result_park_way;
+  tracker_vec_t result_own;
+  tracker_vec_t park_match_a, park_match_b;
+  wb_vec_t park_match_wb;
+  tracker_vec_t park_tail_a, park_tail_b;
+  wb_vec_t      park_tail_wb;
+  tracker_vec_t named_tracker;
+  wb_vec_t      named_wb;
+  tracker_vec_t link_a, link_b;
+  wb_vec_t link_wb;
+  logic    link;
+
+  assign result_tracker = result_i.tracker;
+  assign result_pass = result_i.valid &&
+                       (result_i.kind == PassLookup || result_i.kind == PassMaint);
+  assign result_park = result_pass &&
+                       (result_i.outcome == OutcomePark || result_i.outcome == OutcomeParkWay);
+  assign result_park_way = result_i.outcome == OutcomeParkWay;
+  assign result_own = tracker_vec_t'(1) << result_tracker;
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      park_match_a[t] = a_valid_q[t] && (a_line_q[t] == result_i.park_line);
+      park_match_b[t] = b_valid_q[t] && (b_line_q[t] == result_i.park_line);
+    end
+    for (int unsigned w = 0; w < WbEntries; w++) begin
+      park_match_wb[w] = wb_valid_q[w] && (wb_line_q[w] == result_i.park_line);
+    end
+  end
+
+  // The tail as the table stands now; a holder whose release is being
+  // applied this cycle no longer counts
+  assign park_tail_a = park_match_a & ~a_linked & ~result_own & ~leaving_tracker;
+  assign park_tail_b = park_match_b & ~b_linked & ~result_own & ~leaving_tracker;
+  assign park_tail_wb = park_match_wb & ~wb_linked & ~leaving_wb;
+
+  // OutcomePark names its holder from T2, OutcomeParkWay takes whatever tail
+  // the victim's line has now
+  assign named_tracker = result_i.park_holder.wb ? '0 :
+                         tracker_vec_t'(1) << result_i.park_holder.id;
+  assign named_wb = result_i.park_holder.wb ? wb_vec_t'(1) << result_i.park_holder.id : '0;
+
+  always_comb begin
+    if (result_park_way) begin
+      link_a  = park_tail_a;
+      link_b  = park_tail_b;
+      link_wb = park_tail_wb;
+    end else begin
+      link_a  = park_tail_a & named_tracker;
+      link_b  = park_tail_b & named_tracker;
+      link_wb = park_tail_wb & named_wb;
+    end
+  end
+
+  assign link = result_park && (|link_a || |link_b || |link_wb);
+  assign replay_o = result_park && !link;
+
+  // ---------------------------------------------------------------------
+  // T5 installs
+  // ---------------------------------------------------------------------
+
+  logic       done;
+  logic       takes_way;
+  logic       evicts;
+  logic       keeps_b;
+  logic       moves_b;
+  logic       own_a_valid;
+  logic       own_b_valid;
+  line_addr_t own_a_line;
+  line_addr_t own_b_line;
+  link_t      own_a_next;
+  link_t      own_b_next;
+  way_lock_t  own_way_b;
+
+  assign own_a_valid = |(a_valid_q & result_own);
+  assign own_b_valid = |(b_valid_q & result_own);
+  assign own_a_line  = select_line(a_line_q, result_own);
+  assign own_b_line  = select_line(b_line_q, result_own);
+  assign own_a_next  = select_link(a_next_q, result_own);
+  assign own_b_next  = select_link(b_next_q, result_own);
+  assign own_way_b   = select_way(way_b_q, result_own);
+
+  // A flush of one way has no line of its own, so when it waits for a locked
+  // way it takes only slot B
+  logic installs_a;
+
+  assign installs_a = takes_way || (link && (!result_park_way || result_i.kind == PassLookup));
+  assign done = result_pass && result_i.outcome == OutcomeDone;
+  assign takes_way = done && (result_i.hit || result_i.action.allocate);
+  assign evicts = done && result_i.action.allocate && result_i.victim_valid;
+
+  // A tracker woken from OutcomeParkWay still heads the parked-on line in
+  // slot B. It keeps that lock if it now evicts that very line, and otherwise
+  // passes it to its successor as soon as its pass settles
+  assign keeps_b = own_b_valid && evicts && own_b_line == result_i.victim_line;
+  assign moves_b = own_b_valid && !keeps_b &&
+                   (done || (result_pass && result_i.outcome == OutcomeError) ||
+                    (link && result_park_way));
+
+  // The tracker's two slots as this result leaves them, for the writeback
+  // entry that queues behind one of them
+  logic       a_after_valid;
+  logic       b_after_valid;
+  line_addr_t a_after_line;
+  line_addr_t b_after_line;
+  link_t      a_after_next;
+  link_t      b_after_next;
+
+  assign a_after_valid = own_a_valid || installs_a;
+  assign a_after_line = own_a_valid ? own_a_line : result_i.line_addr;
+  assign a_after_next = own_a_valid ? own_a_next : '0;
+  assign b_after_valid = evicts || (link && result_park_way) || (own_b_valid && !moves_b);
+  assign b_after_line = (evicts && !keeps_b) ? result_i.victim_line :
+                        (link && result_park_way) ? result_i.park_line : own_b_line;
+  assign b_after_next = (own_b_valid && !moves_b && !(evicts && !keeps_b)) ? own_b_next : '0;
+
+  // ---------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------
+
+  handover_t [Handovers-1:0] handover;
+  tracker_vec_t wake_d, wake_q;
+  tracker_vec_t wb_pred_a, wb_pred_b;
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      wb_pred_a[t] = a_valid_q[t] && a_next_q[t].valid && a_next_q[t].holder.wb &&
+                     a_next_q[t].holder.id == wb_release_id_q;
+      wb_pred_b[t] = b_valid_q[t] && b_next_q[t].valid && b_next_q[t].holder.wb &&
+                     b_next_q[t].holder.id == wb_release_id_q;
+    end
+    wb_pred_a &= ~leaving_tracker;
+    wb_pred_b &= ~leaving_tracker;
+  end
+
+  always_comb begin
+    a_valid_d = a_valid_q;
+    a_line_d = a_line_q;
+    a_next_d = a_next_q;
+    b_valid_d = b_valid_q;
+    b_line_d = b_line_q;
+    b_next_d = b_next_q;
+    way_a_d = way_a_q;
+    way_b_d = way_b_q;
+    set_d = set_q;
+    parked_d = parked_q;
+    wb_valid_d = wb_valid_q;
+    wb_line_d = wb_line_q;
+    wb_next_d = wb_next_q;
+    handover = '0;
+    wake_d = '0;
+
+    // Tracker release
+    if (release_q) begin
+      if (leave_a_valid) begin
+        handover[0].link = leave_a_next;
+        if (release_data_q.keep_way) begin
+          handover[0].way = leave_way_a;
+        end
+      end
+      if (leave_b_valid) begin
+        handover[1].link = leave_b_next;
+        handover[1].way  = leave_way_b;
+      end
+      a_valid_d[release_data_q.tracker] = 1'b0;
+      a_next_d[release_data_q.tracker]  = '0;
+      b_valid_d[release_data_q.tracker] = 1'b0;
+      b_next_d[release_data_q.tracker]  = '0;
+      way_a_d[release_data_q.tracker]   = '0;
+      way_b_d[release_data_q.tracker]   = '0;
+      parked_d[release_data_q.tracker]  = 1'b0;
+    end
+
+    // Writeback release: behind a tracker still evicting the line, the entry
+    // is cut out of the chain; at the head, its successor is woken
+    if (wb_release_q) begin
+      if (|wb_pred_a || |wb_pred_b) begin
+        for (int unsigned t = 0; t < TRACKERS; t++) begin
+          if (wb_pred_a[t]) begin
+            a_next_d[t] = leave_wb_next;
+          end
+          if (wb_pred_b[t]) begin
+            b_next_d[t] = leave_wb_next;
+          end
+        end
+      end else begin
+        handover[2].link = leave_wb_next;
+      end
+      wb_valid_d[wb_release_id_q] = 1'b0;
+      wb_next_d[wb_release_id_q]  = '0;
+    end
+
+    // T5 result
+    if (installs_a && !own_a_valid) begin
+      a_valid_d[result_tracker] = 1'b1;
+      a_line_d[result_tracker]  = result_i.line_addr;
+      a_next_d[result_tracker]  = '0;
+    end
+    if (takes_way || link) begin
+      set_d[result_tracker] = result_i.set[SetW-1:0];
+    end
+    if (takes_way) begin
+      way_a_d[result_tracker] = '{valid: 1'b1, way: result_i.way};
+    end
+    if (moves_b) begin
+      handover[3].link = own_b_next;
+      handover[3].way = own_way_b;
+      b_valid_d[result_tracker] = 1'b0;
+      b_next_d[result_tracker] = '0;
+      way_b_d[result_tracker] = '0;
+    end
+    if (keeps_b) begin
+      way_b_d[result_tracker] = '0;
+    end
+    if (evicts && !keeps_b) begin
+      b_valid_d[result_tracker] = 1'b1;
+      b_line_d[result_tracker]  = result_i.victim_line;
+      b_next_d[result_tracker]  = '0;
+    end
+    if (link) begin
+      parked_d[result_tracker] = 1'b1;
+      if (result_park_way) begin
+        b_valid_d[result_tracker] = 1'b1;
+        b_line_d[result_tracker]  = result_i.park_line;
+        b_next_d[result_tracker]  = '0;
+      end
+    end
+
+    // The new writeback entry queues right behind the tracker slot that
+    // holds its line, so waiters on that line wait for both
+    if (wb_lock_valid_i) begin
+      wb_valid_d[wb_lock_id_i] = 1'b1;
+      wb_line_d[wb_lock_id_i]  = wb_lock_line_i;
+      wb_next_d[wb_lock_id_i]  = '0;
+      if (b_after_valid && b_after_line == wb_lock_line_i) begin
+        wb_next_d[wb_lock_id_i] = b_after_next;
+        b_next_d[result_tracker] = '{
+            valid: 1'b1,
+            holder: '{wb: 1'b1, id: wb_lock_id_i},
+            in_b: 1'b0
+        };
+      end else if (a_after_valid && a_after_line == wb_lock_line_i) begin
+        wb_next_d[wb_lock_id_i] = a_after_next;
+        a_next_d[result_tracker] = '{
+            valid: 1'b1,
+            holder: '{wb: 1'b1, id: wb_lock_id_i},
+            in_b: 1'b0
+        };
+      end
+    end
+
+    // Link behind the tail
+    if (link) begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if (link_a[t]) begin
+          a_next_d[t] = '{
+              valid: 1'b1,
+              holder: '{wb: 1'b0, id: result_tracker},
+              in_b: result_park_way
+          };
+        end
+        if (link_b[t]) begin
+          b_next_d[t] = '{
+              valid: 1'b1,
+              holder: '{wb: 1'b0, id: result_tracker},
+              in_b: result_park_way
+          };
+        end
+      end
+      for (int unsigned w = 0; w < WbEntries; w++) begin
+        if (link_wb[w]) begin
+          wb_next_d[w] = '{
+              valid: 1'b1,
+              holder: '{wb: 1'b0, id: result_tracker},
+              in_b: result_park_way
+          };
+        end
+      end
+    end
+
+    // Successors that became heads: wake them and hand down the way lock
+    for (int unsigned i = 0; i < Handovers; i++) begin
+      if (handover[i].link.valid && !handover[i].link.holder.wb) begin
+        wake_d[handover[i].link.holder.id]   = 1'b1;
+        parked_d[handover[i].link.holder.id] = 1'b0;
+        if (handover[i].way.valid) begin
+          if (handover[i].link.in_b) begin
+            way_b_d[handover[i].link.holder.id] = handover[i].way;
+          end else begin
+            way_a_d[handover[i].link.holder.id] = handover[i].way;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q <= '0;
+      a_next_q <= '0;
+      b_valid_q <= '0;
+      b_next_q <= '0;
+      way_a_q <= '0;
+      way_b_q <= '0;
+      set_q <= '0;
+      parked_q <= '0;
+      wb_valid_q <= '0;
+      wb_next_q <= '0;
+      wake_q <= '0;
+    end else begin
+      a_valid_q <= a_valid_d;
+      a_next_q <= a_next_d;
+      b_valid_q <= b_valid_d;
+      b_next_q <= b_next_d;
+      way_a_q <= way_a_d;
+      way_b_q <= way_b_d;
+      set_q <= set_d;
+      parked_q <= parked_d;
+      wb_valid_q <= wb_valid_d;
+      wb_next_q <= wb_next_d;
+      wake_q <= wake_d;
+    end
+  end
+
+  // Lines are read only behind their valid bits. The sets are reset because
+  // the way mask compares them before it looks at the way locks.
+  always_ff @(posedge clk_i) begin
+    a_line_q  <= a_line_d;
+    b_line_q  <= b_line_d;
+    wb_line_q <= wb_line_d;
+  end
+
+  assign wake_o = wake_q;
+
+  // ---------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------
+
+  `SMN_ASSERT_KNOWN(QueryValidKnown, query_valid_i)
+  `SMN_ASSERT_VALID_KNOWN(QueryKnown, query_valid_i, query_i)
+  `SMN_ASSERT_KNOWN(ResultValidKnown, result_i.valid)
+  `SMN_ASSERT_VALID_KNOWN(ResultKnown, result_i.valid, {result_i.kind, result_i.tracker,
+                                                        result_i.outcome})
+  `SMN_ASSERT_VALID_KNOWN(ParkKnown, result_park, {result_i.park_holder, result_i.park_line})
+  `SMN_ASSERT_KNOWN(ReleaseValidKnown, release_valid_i)
+  `SMN_ASSERT_VALID_KNOWN(ReleaseKnown, release_valid_i, release_i)
+  `SMN_ASSERT_KNOWN(WbLockValidKnown, wb_lock_valid_i)
+  `SMN_ASSERT_VALID_KNOWN(WbLockKnown, wb_lock_valid_i, {wb_lock_id_i, wb_lock_line_i})
+  `SMN_ASSERT_KNOWN(WbReleaseValidKnown, wb_release_valid_i)
+  `SMN_ASSERT_VALID_KNOWN(WbReleaseKnown, wb_release_valid_i, wb_release_id_i)
+  `SMN_ASSERT_KNOWN(WakeKnown, wake_o)
+
+  `SMN_ASSERT(QueryTrackerInRange, query_valid_i |-> 32'(query_i.tracker) < TRACKERS)
+  `SMN_ASSERT(ResultTrackerInRange, result_pass |-> 32'(result_tracker) < TRACKERS)
+  `SMN_ASSERT(ReleaseTrackerInRange, release_valid_i |-> 32'(release_i.tracker) < TRACKERS)
+  `SMN_ASSERT(WbLockInRange, wb_lock_valid_i |-> 32'(wb_lock_id_i) < WbEntries)
+  `SMN_ASSERT(WbReleaseInRange, wb_release_valid_i |-> 32'(wb_release_id_i) < WbEntries)
+
+  // Protocol of the tag pipe and the trackers
+  `SMN_ASSERT(ParkedTrackerHasNoPass, result_pass |-> !parked_q[result_tracker])
+  `SMN_ASSERT(ParkOnlyWithoutLineLock,
+              result_park && !result_park_way |-> !a_valid_q[result_tracker])
+  `SMN_ASSERT(ParkWayNotOnOwnLine,
+              result_park && result_park_way |-> !(own_b_valid && own_b_line == result_i.park_line))
+  `SMN_ASSERT(PassNotFromLeavingTracker, result_pass |-> !leaving_tracker[result_tracker])
+  `SMN_ASSERT(WbLockWithEviction, wb_lock_valid_i |-> done && result_i.victim_wb)
+  `SMN_ASSERT(WbLockEntryFree,
+              wb_lock_valid_i |-> !wb_valid_q[wb_lock_id_i] || leaving_wb[wb_lock_id_i])
+  `SMN_ASSERT(WbReleaseOfLockedEntry, wb_release_q |-> wb_valid_q[wb_release_id_q])
+  `SMN_ASSERT(ReleaseOfActiveTracker, release_q |-> !parked_q[release_data_q.tracker])
+  `SMN_ASSERT(OneQueryTail, query_valid_i |-> $onehot0({query_tail, query_tail_wb}))
+  `SMN_ASSERT(OneParkTail, result_park |-> $onehot0({park_tail_a | park_tail_b, park_tail_wb}))
+  `SMN_ASSERT(WakeOnlyParked, (wake_d & ~parked_q) == '0)
+  `SMN_ASSERT(
+      NoLookupAfterEviction,
+      result_pass |-> !(b_next_q[result_tracker].valid && b_next_q[result_tracker].holder.wb))
+
+  `SMN_COVER(CoverPark, link && !result_park_way)
+  `SMN_COVER(CoverParkWay, link && result_park_way)
+  `SMN_COVER(CoverReplay, replay_o)
+  `SMN_COVER(CoverReplayOnLeaving, result_park && |(park_match_a & leaving_tracker))
+  `SMN_COVER(CoverWbSplice, wb_release_q && (|wb_pred_a || |wb_pred_b))
+  `SMN_COVER(CoverMoveB, moves_b && handover[3].link.valid)
+  `SMN_COVER(CoverKeepB, keeps_b)
+  `SMN_COVER(CoverWayHandedDown, handover[0].link.valid && handover[0].way.valid)
+
+`ifndef SYNTHESIS
+  // Chain invariants, checked on the whole table every cycle: every link
+  // points at a live holder of the same line, no holder has two
+  // predecessors, every locked line has exactly one head and one chain
+  // through all its holders, a tracker behind another is parked, and a parked
+  // tracker has a predecessor
+  localparam int unsigned Entries = 2 * TRACKERS + WbEntries;
+
+  logic chains_ok;
+  logic parked_ok;
+
+  function automatic int unsigned link_index(holder_t holder, logic in_b);
+    if (holder.wb) begin
+      return 2 * TRACKERS + 32'(holder.id);
+    end
+    return in_b ? TRACKERS + 32'(holder.id) : 32'(holder.id);
+  endfunction
+
+  always_comb begin
+    logic        [Entries-1:0] entry_valid;
+    line_addr_t  [Entries-1:0] entry_line;
+    link_t       [Entries-1:0] entry_next;
+    int unsigned               preds       [Entries];
+    int unsigned               members;
+    int unsigned               walked;
+    int unsigned               reached;
+    int unsigned               held;
+    int unsigned               at;
+
+    chains_ok = 1'b1;
+    parked_ok = 1'b1;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      entry_valid[t] = a_valid_q[t];
+      entry_line[t] = a_line_q[t];
+      entry_next[t] = a_next_q[t];
+      entry_valid[TRACKERS+t] = b_valid_q[t];
+      entry_line[TRACKERS+t] = b_line_q[t];
+      entry_next[TRACKERS+t] = b_next_q[t];
+    end
+    for (int unsigned w = 0; w < WbEntries; w++) begin
+      entry_valid[2*TRACKERS+w] = wb_valid_q[w];
+      entry_line[2*TRACKERS+w]  = wb_line_q[w];
+      entry_next[2*TRACKERS+w]  = wb_next_q[w];
+    end
+    reached = 0;
+    held = 0;
+    members = 0;
+    walked = 0;
+    at = 0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      preds[e] = 0;
+    end
+
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (entry_valid[e] && entry_next[e].valid) begin
+        at = link_index(entry_next[e].holder, entry_next[e].in_b);
+        if (at >= Entries || !entry_valid[at] || entry_line[at] != entry_line[e]) begin
+          chains_ok = 1'b0;
+        end else begin
+          preds[at]++;
+        end
+      end else if (!entry_valid[e] && entry_next[e].valid) begin
+        chains_ok = 1'b0;
+      end
+    end
+
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (preds[e] > 1) begin
+        chains_ok = 1'b0;
+      end
+      if (entry_valid[e] && preds[e] == 0) begin
+        members = 0;
+        for (int unsigned f = 0; f < Entries; f++) begin
+          if (entry_valid[f] && entry_line[f] == entry_line[e]) begin
+            members++;
+          end
+        end
+        walked = 1;
+        at = e;
+        while (entry_next[at].valid && walked <= members) begin
+          at = link_index(entry_next[at].holder, entry_next[at].in_b);
+          walked++;
+        end
+        if (walked != members) begin
+          chains_ok = 1'b0;
+        end
+        reached += walked;
+      end
+      if (entry_valid[e]) begin
+        held++;
+      end
+    end
+
+    // A loop of holders with no head would be reached by no walk
+    if (reached != held) begin
+      chains_ok = 1'b0;
+    end
+
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if ((preds[t] != 0 || preds[TRACKERS+t] != 0) != parked_q[t]) begin
+        parked_ok = 1'b0;
+      end
+    end
+  end
+
+  logic wb_lock_of_victim;
+  assign wb_lock_of_victim = result_i.victim_wb_id == wb_lock_id_i &&
+                             result_i.victim_line == wb_lock_line_i;
+
+  `SMN_ASSERT(WbLockOfVictim, wb_lock_valid_i |-> wb_lock_of_victim)
+  `SMN_ASSERT(ChainsConsistent, chains_ok)
+  `SMN_ASSERT(ParkedExactlyWhenQueued, parked_ok)
+`endif
+
+endmodule

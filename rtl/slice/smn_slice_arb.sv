@@ -1,0 +1,627 @@
+// Stage A of the slice pipeline: one pass a cycle into T1
+//
+// Tracker passes (completions and woken retries) go first, then new requests
+// from an eight-entry input buffer, then maintenance, which moves ahead of new
+// requests once it has waited MaintPatience cycles. No pass may read its tag
+// bank in the cycle that the pass issued four cycles earlier writes it, or
+// enter a set that a pass in T1 to T4 holds, so we choose among all buffered
+// requests: the old batch before later arrivals, then round robin over agents
+// and classes, then age, and never a request ahead of an older one for the
+// same line. New requests and maintenance take the lowest free tracker here,
+// and two trackers are kept back for maintenance.
+
+`include "smn_assert.svh"
+
+module smn_slice_arb
+  import smn_pkg::*;
+  import smn_slice_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES = 16,
+    parameter int unsigned SETS = 2048,
+    parameter int unsigned TRACKERS = 48
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+
+    // Only the tracker limit is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input slice_cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // New requests from the router
+    input  logic       req_valid_i,
+    input  slice_req_t req_i,
+    output logic       req_ready_o,
+
+    // Completion passes and woken retries from the trackers
+    input  logic  pass_request_valid_i,
+    input  pass_t pass_request_i,
+    output logic  pass_request_ready_o,
+
+    // Flush and clean steps from the monitor
+    input  logic       maint_valid_i,
+    input  maint_req_t maint_i,
+    output logic       maint_ready_o,
+
+    // Room for a hit's array read four cycles on; completion passes never read
+    input logic hit_read_ready_i,
+
+    // Trackers
+    input  logic           [TRACKERS-1:0] tracker_free_i,
+    input  logic                          tracker_retire_valid_i,
+    input  agent_id_t                     tracker_retire_agent_i,
+    output logic                          alloc_valid_o,
+    output tracker_alloc_t                alloc_o,
+
+    // T1
+    output logic  pass_valid_o,
+    output pass_t pass_o
+);
+
+  localparam int unsigned Entries = 8;
+  localparam int unsigned SliceBits = unsigned'($clog2(NUM_SLICES));
+  localparam int unsigned SetBits = unsigned'($clog2(SETS));
+  localparam int unsigned SetLsb = LineOffsetW + SliceBits;
+  localparam int unsigned InFlight = 4;
+  localparam int unsigned MaintPatience = 8;
+  localparam int unsigned WaitW = unsigned'($clog2(MaintPatience + 1));
+  localparam int unsigned CountLeaves = 64;
+
+  typedef logic [TRACKERS-1:0] tracker_vec_t;
+  typedef logic [Entries-1:0] entry_vec_t;
+  typedef logic [TrackerIdW-1:0] count_t;
+
+  logic take_track;
+  logic take_maint;
+  logic take_new;
+  logic pass_valid_d;
+
+  // Address fields; each helper takes the whole address and reads a part
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic set_t set_of(addr_t addr);
+    return set_t'(addr[SetLsb+:SetBits]);
+  endfunction
+
+  function automatic line_addr_t line_of(addr_t addr);
+    return addr[AddrW-1:LineOffsetW];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic agent_vec_t agent_onehot(agent_id_t agent);
+    agent_vec_t onehot;
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      onehot[a] = agent == agent_id_t'(a);
+    end
+    return onehot;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Sets and banks in T1 to T4
+  // ---------------------------------------------------------------------
+
+  logic [InFlight-1:0] flight_valid_q;
+  set_t [InFlight-1:0] flight_set_q;
+
+  function automatic logic set_blocked(set_t set, logic [InFlight-1:0] valid,
+                                       set_t [InFlight-1:0] sets);
+    logic blocked;
+    blocked = 1'b0;
+    for (int unsigned k = 0; k < InFlight; k++) begin
+      blocked |= valid[k] && sets[k] == set;
+    end
+    // The oldest of them writes its row while this pass reads
+    blocked |= valid[InFlight-1] && sets[InFlight-1][1:0] == set[1:0];
+    return blocked;
+  endfunction
+
+  // Blocked next cycle by the passes now in T1 to T3, which will then be in
+  // T2 to T4; only the pass issued this cycle is left to compare next cycle
+  function automatic logic blocked_later(set_t set, logic [InFlight-1:0] valid,
+                                         set_t [InFlight-1:0] sets);
+    logic blocked;
+    blocked = 1'b0;
+    for (int unsigned k = 0; k < InFlight - 1; k++) begin
+      blocked |= valid[k] && sets[k] == set;
+    end
+    blocked |= valid[InFlight-2] && sets[InFlight-2][1:0] == set[1:0];
+    return blocked;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Trackers
+  // ---------------------------------------------------------------------
+
+  logic                 alloc_valid_q;
+  tracker_alloc_t       alloc_q;
+  tracker_vec_t         alloc_mask_q;
+  tracker_vec_t         free_now;
+  tracker_vec_t         free_onehot;
+  tracker_id_t          free_index;
+  logic                 free_any;
+  logic           [2:0] free_count_d;
+  logic           [2:0] free_count_q;
+  logic           [2:0] free_count;
+  logic                 free_for_request;
+  logic                 free_for_maint;
+
+  // The tracker taken last cycle still shows as free for one more cycle
+  assign free_now = tracker_free_i & ~alloc_mask_q;
+
+  smn_lowest_one #(
+      .N(TRACKERS)
+  ) u_free_tracker (
+      .in_i    (free_now),
+      .onehot_o(free_onehot),
+      .index_o (free_index),
+      .valid_o (free_any)
+  );
+
+  // Free trackers counted up to four, as a tree
+  function automatic logic [2:0] count_to_four(tracker_vec_t vec);
+    logic [2:0] node[2*CountLeaves-1];
+    logic [3:0] sum;
+    for (int unsigned i = 0; i < CountLeaves; i++) begin
+      node[CountLeaves-1+i] = (i < TRACKERS) ? {2'b00, vec[i]} : 3'd0;
+    end
+    for (int i = int'(CountLeaves) - 2; i >= 0; i--) begin
+      sum = {1'b0, node[2*i+1]} + {1'b0, node[2*i+2]};
+      node[i] = (sum > 4'd4) ? 3'd4 : sum[2:0];
+    end
+    return node[0];
+  endfunction
+
+  assign free_count_d = count_to_four(free_now);
+
+  // The count is a cycle old, so the tracker taken since then comes off; a
+  // tracker retired meanwhile is seen a cycle late, which is only cautious
+  assign free_count = free_count_q - {2'b00, alloc_valid_q};
+  assign free_for_request = free_count > 3'(ReservedTrackers);
+  assign free_for_maint = free_count != '0;
+
+  // Busy trackers per agent. The count leaves out last cycle's pick, and the
+  // limit is tested with and without it, to keep the pick off the path into
+  // the compare.
+  count_t     [NumAgents-1:0] busy_q;
+  count_t     [NumAgents-1:0] busy_d;
+  agent_vec_t                 picked_agent_q;
+  agent_vec_t                 picked_agent_d;
+  agent_vec_t                 full_with;
+  agent_vec_t                 full_without;
+  agent_vec_t                 at_limit;
+
+  always_comb begin
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      full_without[a] = busy_q[a] >= cfg_i.agent_tracker_limit;
+      full_with[a] = {1'b0, busy_q[a]} + 1'b1 >= {1'b0, cfg_i.agent_tracker_limit};
+    end
+  end
+
+  assign at_limit = (picked_agent_q & full_with) | (~picked_agent_q & full_without);
+
+  // ---------------------------------------------------------------------
+  // Input buffer
+  // ---------------------------------------------------------------------
+
+  entry_vec_t                       valid_q;
+  entry_vec_t                       valid_d;
+  entry_vec_t                       old_q;
+  entry_vec_t                       old_d;
+  entry_vec_t                       blocked_next_q;
+  entry_vec_t                       blocked_next_d;
+  entry_vec_t [        Entries-1:0] older_q;
+  entry_vec_t [        Entries-1:0] older_d;
+  entry_vec_t [        Entries-1:0] depends_q;
+  entry_vec_t [        Entries-1:0] depends_d;
+  slice_req_t [        Entries-1:0] entry_q;
+  agent_vec_t [        Entries-1:0] entry_agent_q;
+
+  logic                             accept;
+  entry_vec_t                       arrival_same_line;
+  entry_vec_t                       write_onehot;
+  logic       [$clog2(Entries)-1:0] write_index;
+  logic                             write_any;
+
+  assign req_ready_o = init_done_i && !(&valid_q);
+  assign accept = req_valid_i && req_ready_o;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      arrival_same_line[i] = valid_q[i] && line_of(entry_q[i].req.addr) == line_of(req_i.req.addr);
+    end
+  end
+
+  smn_lowest_one #(
+      .N(Entries)
+  ) u_write_slot (
+      .in_i    (~valid_q),
+      .onehot_o(write_onehot),
+      .index_o (write_index),
+      .valid_o (write_any)
+  );
+
+  // ---------------------------------------------------------------------
+  // Candidates: the buffered requests, or the arriving one when the buffer
+  // is empty. Letting the arrival bypass only an empty buffer keeps its line
+  // compares off the pick path, and an empty buffer holds nothing it could
+  // overtake.
+  // ---------------------------------------------------------------------
+
+  // Round robin as a rank: the old batch first, then agents from agent_ptr_q
+  // upward and wrapping, then classes likewise, then age. The ranks come
+  // from registers only, so their compares run beside the eligibility logic.
+  typedef logic [11:0] rank_t;
+
+  logic       [            AgentW-1:0] agent_ptr_q;
+  logic       [              ClassW:0] class_ptr_q;
+  logic                                buffer_empty;
+  logic                                arrival_ok;
+  logic                                arrival_limited;
+  logic                                arrival_blocked;
+  entry_vec_t                          cand_waits;
+  entry_vec_t                          cand_blocked;
+  entry_vec_t                          cand_ok;
+  rank_t      [           Entries-1:0] rank;
+  entry_vec_t [           Entries-1:0] ahead;
+  entry_vec_t                          pick;
+  logic                                new_ok;
+  slice_req_t                          picked;
+  logic       [$bits(slice_req_t)-1:0] picked_bits;
+
+  assign buffer_empty = !(|valid_q);
+  assign arrival_limited = |(agent_onehot(req_i.agent) & at_limit);
+  assign arrival_blocked = set_blocked(set_of(req_i.req.addr), flight_valid_q, flight_set_q);
+  assign arrival_ok = accept && buffer_empty && !arrival_limited && !arrival_blocked;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      cand_waits[i] = |(depends_q[i] & valid_q);
+      cand_blocked[i] = blocked_next_q[i] ||
+          (flight_valid_q[0] && flight_set_q[0] == set_of(entry_q[i].req.addr));
+      cand_ok[i] = valid_q[i] && !cand_waits[i] && !cand_blocked[i] &&
+                   !(|(entry_agent_q[i] & at_limit));
+      rank[i] = {
+        !old_q[i],
+        entry_q[i].agent < agent_ptr_q,
+        entry_q[i].agent,
+        {1'b0, entry_q[i].req.cls} < class_ptr_q,
+        entry_q[i].req.cls
+      };
+    end
+    for (int unsigned i = 0; i < Entries; i++) begin
+      for (int unsigned j = 0; j < Entries; j++) begin
+        ahead[i][j] = rank[i] < rank[j] || (rank[i] == rank[j] && older_q[i][j]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      pick[i] = cand_ok[i];
+      for (int unsigned j = 0; j < Entries; j++) begin
+        if (j != i) begin
+          pick[i] &= !cand_ok[j] || ahead[i][j];
+        end
+      end
+    end
+    picked_bits = buffer_empty ? {req_i} : '0;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      picked_bits |= {entry_q[i]} & {$bits(slice_req_t) {pick[i]}};
+    end
+    picked = slice_req_t'(picked_bits);
+  end
+
+  assign new_ok = (|cand_ok || arrival_ok) && free_for_request;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agent_ptr_q <= '0;
+      class_ptr_q <= '0;
+    end else if (take_new) begin
+      agent_ptr_q <= picked.agent + 1'b1;
+      class_ptr_q <= {1'b0, picked.req.cls} + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Choice of the pass
+  // ---------------------------------------------------------------------
+
+  logic                       track_blocked;
+  logic                       maint_blocked;
+  logic                       track_ok;
+  logic                       maint_ok;
+  logic                       maint_urgent;
+  logic           [WaitW-1:0] maint_wait_q;
+  set_t                       maint_set;
+  set_t                       maint_way_set;
+  set_t                       maint_line_set;
+  logic                       pass_valid_q;
+  pass_t                      pass_q;
+  pass_t                      pass_d;
+  tracker_alloc_t             alloc_d;
+
+  assign maint_way_set = set_t'(maint_i.set[SetBits-1:0]);
+  assign maint_line_set = set_t'(maint_i.line_addr[SliceBits+:SetBits]);
+  assign maint_set = (maint_i.kind == MaintFlushWay) ? maint_way_set : maint_line_set;
+
+  assign track_blocked = set_blocked(pass_request_i.set, flight_valid_q, flight_set_q);
+  assign maint_blocked = set_blocked(maint_set, flight_valid_q, flight_set_q);
+  assign track_ok = init_done_i && pass_request_valid_i && !track_blocked &&
+                    (hit_read_ready_i || pass_request_i.kind == PassComplete);
+  assign maint_ok = init_done_i && maint_valid_i && free_for_maint && !maint_blocked && hit_read_ready_i;
+  assign maint_urgent = 32'(maint_wait_q) == MaintPatience;
+
+  assign take_track = track_ok;
+  assign take_maint = !track_ok && maint_ok && (maint_urgent || !new_ok);
+  assign take_new = !track_ok && !take_maint && init_done_i && new_ok && hit_read_ready_i;
+  assign pass_valid_d = take_track || take_maint || take_new;
+
+  assign pass_request_ready_o = take_track;
+  assign maint_ready_o = take_maint;
+
+  always_comb begin
+    pass_d = '0;
+    alloc_d = '0;
+    alloc_d.tracker = free_index;
+    if (take_track) begin
+      pass_d = pass_request_i;
+    end else if (take_maint) begin
+      pass_d.kind = PassMaint;
+      pass_d.tracker = free_index;
+      pass_d.opcode = (maint_i.kind == MaintCleanShared) ? OpCleanShared : OpCleanInvalid;
+      pass_d.line_addr = maint_i.line_addr;
+      pass_d.set = maint_set;
+      pass_d.maint_kind = maint_i.kind;
+      pass_d.way = maint_i.way;
+      alloc_d.maint = 1'b1;
+      alloc_d.maint_req = maint_i;
+    end else begin
+      pass_d.kind = PassLookup;
+      pass_d.tracker = free_index;
+      pass_d.opcode = picked.req.opcode;
+      pass_d.line_addr = line_of(picked.req.addr);
+      pass_d.set = set_of(picked.req.addr);
+      pass_d.agent = picked.agent;
+      pass_d.cls = picked.req.cls;
+      pass_d.txn_id = picked.req.txn_id;
+      alloc_d.request = picked;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Buffer update
+  // ---------------------------------------------------------------------
+
+  entry_vec_t leave;
+  entry_vec_t stay;
+  entry_vec_t written;
+  logic       arrival_later;
+  entry_vec_t entry_later;
+
+  assign leave = take_new ? pick : '0;
+  assign stay = valid_q & ~leave;
+  assign written = (accept && !(take_new && buffer_empty)) ? write_onehot : '0;
+
+  always_comb begin
+    arrival_later = blocked_later(set_of(req_i.req.addr), flight_valid_q, flight_set_q);
+    for (int unsigned i = 0; i < Entries; i++) begin
+      entry_later[i] = blocked_later(set_of(entry_q[i].req.addr), flight_valid_q, flight_set_q);
+    end
+  end
+
+  always_comb begin
+    valid_d   = stay | written;
+    older_d   = older_q;
+    depends_d = depends_q;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      blocked_next_d[i] = written[i] ? arrival_later : entry_later[i];
+      if (written[i]) begin
+        older_d[i]   = '0;
+        depends_d[i] = arrival_same_line & stay;
+      end
+    end
+    for (int unsigned i = 0; i < Entries; i++) begin
+      for (int unsigned j = 0; j < Entries; j++) begin
+        if (written[j]) begin
+          older_d[i][j]   = stay[i];
+          depends_d[i][j] = 1'b0;
+        end
+      end
+    end
+
+    // When the old batch has drained, everything waiting becomes the old batch
+    if (|(old_q & stay)) begin
+      old_d = old_q & stay;
+    end else begin
+      old_d = stay | written;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      old_q <= '0;
+      blocked_next_q <= '0;
+      older_q <= '0;
+      depends_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+      old_q <= old_d;
+      blocked_next_q <= blocked_next_d;
+      older_q <= older_d;
+      depends_q <= depends_d;
+    end
+  end
+
+  // Payloads are read only behind their valid bits
+  always_ff @(posedge clk_i) begin
+    if (|written) begin
+      entry_q[write_index] <= req_i;
+      entry_agent_q[write_index] <= agent_onehot(req_i.agent);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Counters and pipeline registers
+  // ---------------------------------------------------------------------
+
+  always_comb begin
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      busy_d[a] = busy_q[a] + count_t'(picked_agent_q[a]);
+      if (tracker_retire_valid_i && tracker_retire_agent_i == agent_id_t'(a)) begin
+        busy_d[a] = busy_d[a] - 1'b1;
+      end
+    end
+    picked_agent_d = '0;
+    if (take_new) begin
+      picked_agent_d = buffer_empty ? agent_onehot(req_i.agent) : '0;
+      for (int unsigned i = 0; i < Entries; i++) begin
+        picked_agent_d |= entry_agent_q[i] & {NumAgents{pick[i]}};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      picked_agent_q <= '0;
+      free_count_q <= '0;
+      maint_wait_q <= '0;
+      flight_valid_q <= '0;
+      flight_set_q <= '0;
+      pass_valid_q <= 1'b0;
+      pass_q <= '0;
+      alloc_valid_q <= 1'b0;
+      alloc_q <= '0;
+      alloc_mask_q <= '0;
+    end else begin
+      busy_q <= busy_d;
+      picked_agent_q <= picked_agent_d;
+      free_count_q <= free_count_d;
+      if (take_maint || !maint_valid_i) begin
+        maint_wait_q <= '0;
+      end else if (!maint_urgent) begin
+        maint_wait_q <= maint_wait_q + 1'b1;
+      end
+      flight_valid_q  <= {flight_valid_q[InFlight-2:0], pass_valid_d};
+      flight_set_q[0] <= pass_d.set;
+      for (int unsigned k = 1; k < InFlight; k++) begin
+        flight_set_q[k] <= flight_set_q[k-1];
+      end
+      pass_valid_q <= pass_valid_d;
+      pass_q <= pass_d;
+      alloc_valid_q <= take_new || take_maint;
+      alloc_q <= alloc_d;
+      alloc_mask_q <= (take_new || take_maint) ? free_onehot : '0;
+    end
+  end
+
+  assign pass_valid_o = pass_valid_q;
+  assign pass_o = pass_q;
+  assign alloc_valid_o = alloc_valid_q;
+  assign alloc_o = alloc_q;
+
+  // ---------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------
+
+  `SMN_ASSERT_KNOWN(ReqValidKnown, req_valid_i)
+  `SMN_ASSERT_VALID_KNOWN(ReqKnown, req_valid_i, req_i)
+  `SMN_ASSERT_KNOWN(PassRequestValidKnown, pass_request_valid_i)
+  `SMN_ASSERT_VALID_KNOWN(PassRequestKnown, pass_request_valid_i, pass_request_i)
+  `SMN_ASSERT_KNOWN(MaintValidKnown, maint_valid_i)
+  `SMN_ASSERT_VALID_KNOWN(MaintKnown, maint_valid_i, maint_i)
+  `SMN_ASSERT_KNOWN(FreeKnown, tracker_free_i)
+  `SMN_ASSERT_KNOWN(RetireValidKnown, tracker_retire_valid_i)
+  `SMN_ASSERT_VALID_KNOWN(RetireKnown, tracker_retire_valid_i, tracker_retire_agent_i)
+  `SMN_ASSERT_KNOWN(InitDoneKnown, init_done_i)
+  `SMN_ASSERT_KNOWN(PassValidKnown, pass_valid_o)
+  `SMN_ASSERT_VALID_KNOWN(PassKnown, pass_valid_o, pass_o)
+  `SMN_ASSERT_KNOWN(AllocValidKnown, alloc_valid_o)
+  `SMN_ASSERT_VALID_KNOWN(AllocKnown, alloc_valid_o, alloc_o)
+
+  `SMN_ASSERT(ReqAgentInRange, req_valid_i |-> 32'(req_i.agent) < NumAgents)
+  `SMN_ASSERT(RetireAgentInRange,
+              tracker_retire_valid_i |-> 32'(tracker_retire_agent_i) < NumAgents)
+  `SMN_ASSERT(OneCandidate, $onehot0(pick))
+  `SMN_ASSERT(OnePassSource, $onehot0({take_track, take_maint, take_new}))
+  `SMN_ASSERT(WriteIntoFreeSlot, (written & valid_q) == '0)
+  `SMN_ASSERT(WriteSlotFound, accept |-> write_any)
+  `SMN_ASSERT(TrackerAvailable, (take_new || take_maint) |-> free_any)
+
+  // The tracker unit shows a new tracker busy from the cycle after alloc_valid_o
+  `SMN_ASSERT(AllocOfFreeTracker, alloc_valid_o |-> tracker_free_i[alloc_o.tracker])
+  `SMN_ASSERT(AllocSeenBusy, alloc_valid_o |=> !tracker_free_i[$past(alloc_o.tracker)])
+
+  // Bank and set rules, recomputed from the passes issued
+  `SMN_ASSERT(NoPassBeforeInit, pass_valid_d |-> init_done_i)
+  `SMN_ASSERT(BankFreeAtT1, pass_valid_o && $past(pass_valid_o, 4) |-> pass_o.set[1:0] != $past
+                            (pass_o.set[1:0], 4))
+  `SMN_ASSERT(SetFreeAtT1, pass_valid_o |-> !($past(pass_valid_o, 1) && pass_o.set == $past
+                           (pass_o.set, 1)) && !($past(pass_valid_o, 2) && pass_o.set == $past
+                           (pass_o.set, 2)) && !($past(pass_valid_o, 3) && pass_o.set == $past
+                           (pass_o.set, 3)) && !($past(pass_valid_o, 4) && pass_o.set == $past
+                           (pass_o.set, 4)))
+
+  // A request passes the buffer only when it is empty
+  `SMN_ASSERT(BypassOnlyEmpty, take_new && !(|pick) |-> buffer_empty && accept)
+
+  `SMN_COVER(CoverBypass, take_new && buffer_empty)
+  `SMN_COVER(CoverBufferFull, &valid_q)
+  `SMN_COVER(CoverAgentAtLimitPassed, take_new && |(valid_q & ~cand_ok))
+  `SMN_COVER(CoverMaintUrgent, take_maint && new_ok)
+  `SMN_COVER(CoverTrackerBlocked, pass_request_valid_i && init_done_i && !track_ok)
+
+`ifndef SYNTHESIS
+  // Same-line order and the per-entry copies, from the entries themselves
+  logic line_order_ok;
+  logic copies_ok;
+  logic busy_ok;
+  logic retire_ok;
+  agent_vec_t busy_nonzero;
+
+  always_comb begin
+    int unsigned total;
+    line_order_ok = 1'b1;
+    copies_ok = 1'b1;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      if (leave[i]) begin
+        for (int unsigned j = 0; j < Entries; j++) begin
+          if (j != i && valid_q[j] && older_q[j][i] && line_of(
+                  entry_q[j].req.addr
+              ) == line_of(
+                  entry_q[i].req.addr
+              )) begin
+            line_order_ok = 1'b0;
+          end
+        end
+      end
+      if (valid_q[i]) begin
+        if (entry_agent_q[i] != agent_onehot(
+                entry_q[i].agent
+            ) || cand_blocked[i] != set_blocked(
+                set_of(entry_q[i].req.addr), flight_valid_q, flight_set_q
+            )) begin
+          copies_ok = 1'b0;
+        end
+      end
+    end
+    total = 0;
+    busy_nonzero = '0;
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      busy_nonzero[a] = busy_q[a] != '0;
+      total += 32'(busy_q[a]) + 32'(picked_agent_q[a]);
+    end
+    busy_ok = total <= TRACKERS;
+    retire_ok = !tracker_retire_valid_i ||
+        |(agent_onehot(tracker_retire_agent_i) & (picked_agent_q | busy_nonzero));
+  end
+
+  `SMN_ASSERT(BufferedSameLineInOrder, line_order_ok)
+  `SMN_ASSERT(EntryCopiesAgree, copies_ok)
+  `SMN_ASSERT(BusyWithinTrackers, busy_ok)
+  `SMN_ASSERT(RetireOfBusyAgent, retire_ok)
+`endif
+
+endmodule
