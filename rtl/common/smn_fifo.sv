@@ -3,19 +3,19 @@
 `include "smn_assert.svh"
 
 module smn_fifo #(
-  parameter type T = logic,
-  parameter int unsigned DEPTH = 2,
-  localparam int unsigned CountW = $clog2(DEPTH + 1)
+    parameter type T = logic,
+    parameter int unsigned DEPTH = 2,
+    localparam int unsigned CountW = $clog2(DEPTH + 1)
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  logic              push_i,
-  input  T                  data_i,
-  output logic              full_o,
-  input  logic              pop_i,
-  output T                  data_o,
-  output logic              empty_o,
-  output logic [CountW-1:0] count_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              push_i,
+    input  T                  data_i,
+    output logic              full_o,
+    input  logic              pop_i,
+    output T                  data_o,
+    output logic              empty_o,
+    output logic [CountW-1:0] count_o
 );
 
   localparam int unsigned PtrW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -24,10 +24,19 @@ module smn_fifo #(
   logic [PtrW-1:0] read_ptr_q, write_ptr_q;
   logic [CountW-1:0] count_q;
 
-  assign full_o = (count_q == CountW'(DEPTH));
+  assign full_o  = (count_q == CountW'(DEPTH));
   assign empty_o = (count_q == '0);
   assign count_o = count_q;
-  assign data_o = storage_q[read_ptr_q];
+  // The pointer never passes DEPTH-1; the guard keeps non-power-of-two
+  // depths free of an out-of-range read
+  always_comb begin
+    data_o = storage_q[0];
+    for (int entry = 1; entry < DEPTH; entry++) begin
+      if (read_ptr_q == PtrW'(entry)) begin
+        data_o = storage_q[entry];
+      end
+    end
+  end
 
   function automatic logic [PtrW-1:0] next_ptr(logic [PtrW-1:0] ptr);
     return (ptr == PtrW'(DEPTH - 1)) ? '0 : ptr + 1'b1;

@@ -1,0 +1,214 @@
+// One-read one-write RAM, read data one cycle after re_i
+
+`include "smn_assert.svh"
+
+module smn_ram_1r1w #(
+    parameter  int unsigned WIDTH = 32,
+    parameter  int unsigned DEPTH = 64,
+    localparam int unsigned AddrW = (DEPTH > 1) ? unsigned'($clog2(DEPTH)) : 1
+) (
+    input  logic             clk_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] waddr_i,
+    input  logic [WIDTH-1:0] wdata_i,
+    input  logic             re_i,
+    input  logic [AddrW-1:0] raddr_i,
+    output logic [WIDTH-1:0] rdata_o
+);
+
+  // Arrays up to this size stay in flops
+  localparam int unsigned FlopLimit = 4096;
+
+  // Candidate macros
+  localparam int unsigned MacroFlops = 0;
+  localparam int unsigned Macro128x64 = 1;
+  localparam int unsigned Macro64x64 = 2;
+  localparam int unsigned Macro32x46 = 3;
+  localparam int unsigned MacroCount = 4;
+
+  function automatic int unsigned macro_words(int unsigned macro);
+    case (macro)
+      Macro128x64: return 128;
+      Macro64x64: return 64;
+      Macro32x46: return 32;
+      default: return DEPTH;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_bits(int unsigned macro);
+    case (macro)
+      Macro128x64: return 64;
+      Macro64x64: return 64;
+      Macro32x46: return 46;
+      default: return WIDTH;
+    endcase
+  endfunction
+
+  // Footprint in units of 0.01 um2 as in smn_ram_sp: halo included, plus a
+  // flat 200 um2 a macro
+  function automatic int unsigned macro_area(int unsigned macro);
+    case (macro)
+      Macro128x64: return 1236 * 3760 / 100 + 20000;
+      Macro64x64: return 1236 * 3200 / 100 + 20000;
+      Macro32x46: return 1008 * 2080 / 100 + 20000;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned pick_macro();
+    int unsigned best_area;
+    int unsigned area;
+    int unsigned tiles;
+    int unsigned best;
+    best = Macro128x64;
+    best_area = '1;
+    for (int unsigned macro = 1; macro < MacroCount; macro++) begin
+      tiles = ((DEPTH + macro_words(macro) - 1) / macro_words(macro)) *
+          ((WIDTH + macro_bits(macro) - 1) / macro_bits(macro));
+      area = tiles * macro_area(macro);
+      if (area < best_area) begin
+        best_area = area;
+        best = macro;
+      end
+    end
+    return best;
+  endfunction
+
+`ifdef SMN_RAM_FLAT
+  localparam int unsigned Macro = MacroFlops;
+`else
+  localparam int unsigned Macro = (WIDTH * DEPTH > FlopLimit) ? pick_macro() : MacroFlops;
+`endif
+
+  localparam int unsigned Words = macro_words(Macro);
+  localparam int unsigned Bits = macro_bits(Macro);
+  localparam int unsigned Rows = (DEPTH + Words - 1) / Words;
+  localparam int unsigned Columns = (WIDTH + Bits - 1) / Bits;
+  localparam int unsigned MacroAddrW = (Words > 1) ? unsigned'($clog2(Words)) : 1;
+  localparam int unsigned RowW = (Rows > 1) ? unsigned'($clog2(Rows)) : 1;
+
+  if (Macro == MacroFlops) begin : g_flops
+
+    logic [WIDTH-1:0] memory[DEPTH];
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        memory[waddr_i] <= wdata_i;
+      end
+    end
+
+    // A read of the row being written on the same edge returns the old row
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_o <= memory[raddr_i];
+      end
+    end
+
+  end else begin : g_macros
+
+    logic [Rows-1:0][Columns*Bits-1:0] row_rdata;
+    logic [Columns*Bits-1:0] wdata_padded;
+    logic [MacroAddrW-1:0] macro_waddr;
+    logic [MacroAddrW-1:0] macro_raddr;
+    logic [RowW-1:0] write_row;
+    logic [RowW-1:0] read_row;
+
+    // The last column's spare bits are written as zero and never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [Columns*Bits-1:0] rdata_padded;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    if (Columns * Bits > WIDTH) begin : g_pad
+      assign wdata_padded = {{(Columns * Bits - WIDTH) {1'b0}}, wdata_i};
+    end else begin : g_no_pad
+      assign wdata_padded = wdata_i;
+    end
+    if (MacroAddrW > AddrW) begin : g_addr_extend
+      assign macro_waddr = {{(MacroAddrW - AddrW) {1'b0}}, waddr_i};
+      assign macro_raddr = {{(MacroAddrW - AddrW) {1'b0}}, raddr_i};
+    end else begin : g_addr_cut
+      assign macro_waddr = waddr_i[MacroAddrW-1:0];
+      assign macro_raddr = raddr_i[MacroAddrW-1:0];
+    end
+
+    if (Rows > 1) begin : g_row
+      assign write_row = RowW'(waddr_i >> MacroAddrW);
+      assign read_row  = RowW'(raddr_i >> MacroAddrW);
+    end else begin : g_one_row
+      assign write_row = '0;
+      assign read_row  = '0;
+    end
+
+    // Tiles
+    for (genvar r = 0; r < Rows; r++) begin : g_rows
+      logic write_enable;
+      logic read_enable;
+      assign write_enable = we_i && (write_row == RowW'(unsigned'(r)));
+      assign read_enable  = re_i && (read_row == RowW'(unsigned'(r)));
+
+      for (genvar c = 0; c < Columns; c++) begin : g_columns
+        if (Macro == Macro128x64) begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (write_enable),
+              .waddr_in (macro_waddr),
+              .wdata_in (wdata_padded[c*Bits+:Bits]),
+              .wmask_in ('1),
+              .rclk     (clk_i),
+              .ren_in   (read_enable),
+              .raddr_in (macro_raddr),
+              .rdata_out(row_rdata[r][c*Bits+:Bits])
+          );
+        end else if (Macro == Macro64x64) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (write_enable),
+              .waddr_in (macro_waddr),
+              .wdata_in (wdata_padded[c*Bits+:Bits]),
+              .wmask_in ('1),
+              .rclk     (clk_i),
+              .ren_in   (read_enable),
+              .raddr_in (macro_raddr),
+              .rdata_out(row_rdata[r][c*Bits+:Bits])
+          );
+        end else begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (write_enable),
+              .waddr_in (macro_waddr),
+              .wdata_in (wdata_padded[c*Bits+:Bits]),
+              .wmask_in ('1),
+              .rclk     (clk_i),
+              .ren_in   (read_enable),
+              .raddr_in (macro_raddr),
+              .rdata_out(row_rdata[r][c*Bits+:Bits])
+          );
+        end
+      end
+    end
+
+    // Output row select, held between reads like the macros' outputs
+    if (Rows > 1) begin : g_select
+      logic [RowW-1:0] read_row_q;
+
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          read_row_q <= read_row;
+        end
+      end
+
+      assign rdata_padded = row_rdata[read_row_q];
+    end else begin : g_no_select
+      assign rdata_padded = row_rdata[0];
+    end
+
+    assign rdata_o = rdata_padded[WIDTH-1:0];
+
+  end
+
+  `SMN_ASSERT(WriteKnown, we_i |-> !$isunknown(waddr_i), clk_i, 1'b1)
+  `SMN_ASSERT(ReadKnown, re_i |-> !$isunknown(raddr_i), clk_i, 1'b1)
+  `SMN_ASSERT(WriteInRange, we_i |-> 32'(waddr_i) < DEPTH, clk_i, 1'b1)
+  `SMN_ASSERT(ReadInRange, re_i |-> 32'(raddr_i) < DEPTH, clk_i, 1'b1)
+
+endmodule
