@@ -1,0 +1,58 @@
+#!/usr/bin/env bash
+# Router unit tests: each line is name, slices, seed, test, cycles
+set -u
+
+root="$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)"
+work="${ROUTER_TB_WORK:-$(mktemp -d)}"
+mkdir -p "$work"
+cd "$root" || exit 1
+
+if ! command -v poppy > /dev/null; then
+  echo "poppy not found"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+tests=(
+  "random_4       4 1 random        4000"
+  "random_16     16 2 random        4000"
+  "reset_4        4 3 reset         3000"
+  "reset_16      16 4 reset         3000"
+  "latency_4      4 5 latency       100"
+  "latency_16    16 6 latency       100"
+  "saturate_req  16 7 saturate_req  10000"
+  "saturate_rdat 16 8 saturate_rdat 10000"
+)
+
+run_one() {
+  local name=$1 slices=$2 seed=$3 test=$4 cycles=$5
+  timeout 300 poppy sim -Irtl/common -f dv/unit/router/router_tb.f --top tb_router \
+    --seed "$seed" -G "NUM_SLICES=$slices" "+TEST=$test" "+CYCLES=$cycles" \
+    > "$work/$name.log" 2>&1
+  echo $? > "$work/$name.rc"
+}
+
+for line in "${tests[@]}"; do
+  # shellcheck disable=SC2086
+  run_one $line &
+done
+wait
+
+passed=0
+failed=0
+for line in "${tests[@]}"; do
+  read -r name slices seed test cycles <<< "$line"
+  rc=$(cat "$work/$name.rc" 2> /dev/null || echo 1)
+  grep -E "saturation|latency,|Delivered" "$work/$name.log" | sed "s/^/  $name: /"
+  if [ "$rc" = "0" ] && grep -q "^TEST $test PASS" "$work/$name.log"; then
+    echo "PASS $name"
+    passed=$((passed + 1))
+  else
+    echo "FAIL $name (log $work/$name.log)"
+    grep -E "ERROR|FATAL|assertion" "$work/$name.log" | head -5 | sed "s/^/  /"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,911 @@
+// Router testbench: agent and slice models, ordering and credit checks, throughput
+
+module tb_router;
+  import smn_pkg::*;
+
+  parameter int unsigned NUM_SLICES = 16;
+
+  localparam int unsigned SliceBits = $clog2(NUM_SLICES);
+  localparam int unsigned RespLines = 32;
+  localparam int unsigned SnoopSlots = 16;
+  localparam int unsigned RspSlots = 16;
+
+  // ---------------------------------------------------------------------
+  // Clock, reset and test settings
+  // ---------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic init_done = 1'b0;
+
+  always #1 clk = ~clk;
+
+  string test_name;
+  int unsigned traffic_cycles;
+  int unsigned cycle;
+  int unsigned errors;
+
+  // Traffic knobs, percent per cycle
+  int unsigned req_rate, wdat_rate, srsp_rate;
+  int unsigned rdat_rate, rsp_rate, snp_rate;
+  int unsigned agent_ready_rate, slice_ready_rate;
+  bit traffic_on;
+  bit io_traffic;
+  bit saturate_req, saturate_rdat;
+  bit atomic_lines;
+
+  task automatic fail(string message);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, message);
+    if (errors > 20) begin
+      $display("TEST %s FAIL (too many errors)", test_name);
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------
+
+  logic        [ NumAgents-1:0] req_valid;
+  req_t        [ NumAgents-1:0] req;
+  logic        [ NumAgents-1:0] req_credit;
+  logic        [ NumAgents-1:0] wdat_valid;
+  wdat_t       [ NumAgents-1:0] wdat;
+  logic        [ NumAgents-1:0] wdat_credit;
+  logic        [  NumCores-1:0] srsp_valid;
+  srsp_t       [  NumCores-1:0] srsp;
+  logic        [  NumCores-1:0] srsp_credit;
+  logic        [ NumAgents-1:0] rdat_valid;
+  rdat_t       [ NumAgents-1:0] rdat;
+  logic        [ NumAgents-1:0] rdat_ready;
+  logic        [ NumAgents-1:0] rsp_valid;
+  rsp_t        [ NumAgents-1:0] rsp;
+  logic        [ NumAgents-1:0] rsp_ready;
+  logic        [  NumCores-1:0] snp_valid;
+  snp_t        [  NumCores-1:0] snp;
+  logic        [  NumCores-1:0] snp_ready;
+
+  logic        [NUM_SLICES-1:0] slice_req_valid;
+  slice_req_t  [NUM_SLICES-1:0] slice_req;
+  logic        [NUM_SLICES-1:0] slice_req_ready;
+  logic        [NUM_SLICES-1:0] slice_wdat_valid;
+  slice_wdat_t [NUM_SLICES-1:0] slice_wdat;
+  logic        [NUM_SLICES-1:0] slice_wdat_ready;
+  logic        [NUM_SLICES-1:0] slice_srsp_valid;
+  slice_srsp_t [NUM_SLICES-1:0] slice_srsp;
+  logic        [NUM_SLICES-1:0] slice_srsp_ready;
+  agent_vec_t  [NUM_SLICES-1:0] slice_rdat_pending;
+  grant_t      [NUM_SLICES-1:0] slice_rdat_grant;
+  logic        [NUM_SLICES-1:0] slice_rdat_valid;
+  slice_rdat_t [NUM_SLICES-1:0] slice_rdat;
+  agent_vec_t  [NUM_SLICES-1:0] slice_rsp_pending;
+  grant_t      [NUM_SLICES-1:0] slice_rsp_grant;
+  logic        [NUM_SLICES-1:0] slice_rsp_valid;
+  slice_rsp_t  [NUM_SLICES-1:0] slice_rsp;
+  core_vec_t   [NUM_SLICES-1:0] slice_snp_pending;
+  grant_t      [NUM_SLICES-1:0] slice_snp_grant;
+  logic        [NUM_SLICES-1:0] slice_snp_valid;
+  slice_snp_t  [NUM_SLICES-1:0] slice_snp;
+
+  smn_router #(
+      .NUM_SLICES(NUM_SLICES)
+  ) dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .init_done_i         (init_done),
+      .req_valid_i         (req_valid),
+      .req_i               (req),
+      .req_credit_o        (req_credit),
+      .wdat_valid_i        (wdat_valid),
+      .wdat_i              (wdat),
+      .wdat_credit_o       (wdat_credit),
+      .srsp_valid_i        (srsp_valid),
+      .srsp_i              (srsp),
+      .srsp_credit_o       (srsp_credit),
+      .rdat_valid_o        (rdat_valid),
+      .rdat_o              (rdat),
+      .rdat_ready_i        (rdat_ready),
+      .rsp_valid_o         (rsp_valid),
+      .rsp_o               (rsp),
+      .rsp_ready_i         (rsp_ready),
+      .snp_valid_o         (snp_valid),
+      .snp_o               (snp),
+      .snp_ready_i         (snp_ready),
+      .slice_req_valid_o   (slice_req_valid),
+      .slice_req_o         (slice_req),
+      .slice_req_ready_i   (slice_req_ready),
+      .slice_wdat_valid_o  (slice_wdat_valid),
+      .slice_wdat_o        (slice_wdat),
+      .slice_wdat_ready_i  (slice_wdat_ready),
+      .slice_srsp_valid_o  (slice_srsp_valid),
+      .slice_srsp_o        (slice_srsp),
+      .slice_srsp_ready_i  (slice_srsp_ready),
+      .slice_rdat_pending_i(slice_rdat_pending),
+      .slice_rdat_grant_o  (slice_rdat_grant),
+      .slice_rdat_valid_i  (slice_rdat_valid),
+      .slice_rdat_i        (slice_rdat),
+      .slice_rsp_pending_i (slice_rsp_pending),
+      .slice_rsp_grant_o   (slice_rsp_grant),
+      .slice_rsp_valid_i   (slice_rsp_valid),
+      .slice_rsp_i         (slice_rsp),
+      .slice_snp_pending_i (slice_snp_pending),
+      .slice_snp_grant_o   (slice_snp_grant),
+      .slice_snp_valid_i   (slice_snp_valid),
+      .slice_snp_i         (slice_snp)
+  );
+
+  // ---------------------------------------------------------------------
+  // Reference routing and expected traffic
+  // ---------------------------------------------------------------------
+
+  // Slice hash written out again from the specification, not taken from the package
+  function automatic int unsigned expected_slice(logic [45:0] addr);
+    logic [3:0] folded;
+    folded = '0;
+    for (int unsigned group = 0; group < 10; group++) begin
+      folded ^= addr[6+group*4+:4];
+    end
+    case (SliceBits)
+      0: return 0;
+      1: return ^folded;
+      2: return {folded[3:2] ^ folded[1:0]};
+      default: return folded;
+    endcase
+  endfunction
+
+  // In order per source and destination
+  req_t exp_req[NumAgents][NUM_SLICES][$];
+  wdat_t exp_wdat[NumAgents][NUM_SLICES][$];
+  srsp_t exp_srsp[NumCores][NUM_SLICES][$];
+  rdat_t exp_rdat[NUM_SLICES][NumAgents][$];
+  rsp_t exp_rsp[NUM_SLICES][NumAgents][$];
+  snp_t exp_snp[NUM_SLICES][NumCores][$];
+
+  // Counters for the figures
+  int unsigned sent_req[NumAgents];
+  int unsigned got_req[NUM_SLICES];
+  int unsigned got_rdat_beats[NumAgents];
+  int unsigned serial;
+  int unsigned total_wdat, total_srsp, total_rsp, total_snp;
+
+  // ---------------------------------------------------------------------
+  // Agents: credits and inbound traffic
+  // ---------------------------------------------------------------------
+
+  int held_req[NumAgents];
+  bit inject_req[NumAgents];
+  req_t inject_value[NumAgents];
+  int held_wdat[NumAgents];
+  int held_srsp[NumCores];
+  logic init_done_q;
+
+  function automatic req_t random_req(int unsigned agent);
+    req_t r;
+    r = '0;
+    r.opcode = opcode_e'($urandom_range(9, 0));
+    r.addr = {$urandom(), $urandom()};
+    r.core_id = core_id_t'(agent);
+    r.cls = class_id_t'($urandom());
+    r.txn_id = txn_id_t'(serial);
+    r.atomic_op = atomic_op_e'($urandom_range(6, 0));
+    r.atomic_size = atomic_size_e'($urandom_range(1, 0));
+    r.stash_target = core_id_t'($urandom());
+    return r;
+  endfunction
+
+  always @(posedge clk) begin
+    init_done_q <= init_done;
+    if (!rst_n) begin
+      req_valid  <= '0;
+      wdat_valid <= '0;
+      srsp_valid <= '0;
+      for (int a = 0; a < NumAgents; a++) begin
+        held_req[a]  = 0;
+        held_wdat[a] = 0;
+      end
+      for (int c = 0; c < NumCores; c++) begin
+        held_srsp[c] = 0;
+      end
+    end else begin
+      // Credits seen in this cycle are usable from the next
+      for (int a = 0; a < NumAgents; a++) begin
+        if (req_credit[a] || wdat_credit[a] || (a < NumCores && srsp_credit[a])) begin
+          if (!init_done_q) begin
+            fail($sformatf("agent %0d got a credit before initialization was done", a));
+          end
+        end
+        held_req[a] += req_credit[a];
+        held_wdat[a] += wdat_credit[a];
+        if (held_req[a] > int'(ReqCredits)) begin
+          fail($sformatf("agent %0d holds %0d REQ credits", a, held_req[a]));
+        end
+        if (held_wdat[a] > int'(WdatCredits)) begin
+          fail($sformatf("agent %0d holds %0d WDAT credits", a, held_wdat[a]));
+        end
+      end
+      for (int c = 0; c < NumCores; c++) begin
+        held_srsp[c] += srsp_credit[c];
+        if (held_srsp[c] > int'(SrspCredits)) begin
+          fail($sformatf("core %0d holds %0d SRSP credits", c, held_srsp[c]));
+        end
+      end
+
+      // New transfers
+      for (int a = 0; a < NumAgents; a++) begin
+        bit may_send;
+        may_send = traffic_on && (a < NumCores || io_traffic);
+
+        req_valid[a] <= 1'b0;
+        if (held_req[a] > 0 && (inject_req[a] || (may_send && (saturate_req || chance(
+                req_rate
+            ))))) begin
+          req_t r;
+          r = inject_req[a] ? inject_value[a] : random_req(a);
+          inject_req[a] = 0;
+          serial++;
+          req[a] <= r;
+          req_valid[a] <= 1'b1;
+          held_req[a]--;
+          sent_req[a]++;
+          exp_req[a][expected_slice(r.addr)].push_back(r);
+        end
+
+        wdat_valid[a] <= 1'b0;
+        if (may_send && held_wdat[a] > 0 && chance(wdat_rate)) begin
+          wdat_t w;
+          w.data   = {8{$urandom()}};
+          w.beat   = 1'($urandom());
+          w.slice  = slice_id_t'($urandom_range(NUM_SLICES - 1, 0));
+          w.handle = handle_t'($urandom());
+          wdat[a] <= w;
+          wdat_valid[a] <= 1'b1;
+          held_wdat[a]--;
+          exp_wdat[a][w.slice].push_back(w);
+        end
+
+        if (a < NumCores) begin
+          srsp_valid[a] <= 1'b0;
+          if (may_send && held_srsp[a] > 0 && chance(srsp_rate)) begin
+            srsp_t r;
+            r.kind = srsp_kind_e'($urandom());
+            r.slice = slice_id_t'($urandom_range(NUM_SLICES - 1, 0));
+            r.handle = handle_t'($urandom());
+            r.state = priv_state_e'($urandom());
+            r.data_follows = 1'($urandom());
+            srsp[a] <= r;
+            srsp_valid[a] <= 1'b1;
+            held_srsp[a]--;
+            exp_srsp[a][r.slice].push_back(r);
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Slices: inbound arrivals
+  // ---------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slice_req_ready  <= '0;
+      slice_wdat_ready <= '0;
+      slice_srsp_ready <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (slice_req_valid[s] && slice_req_ready[s]) begin
+          int a;
+          a = int'(slice_req[s].agent);
+          got_req[s]++;
+          if (a >= NumAgents) begin
+            fail($sformatf("slice %0d got a request from agent %0d", s, a));
+          end else if (exp_req[a][s].size() == 0) begin
+            fail($sformatf("slice %0d got an unexpected request from agent %0d", s, a));
+          end else if (exp_req[a][s][0] != slice_req[s].req) begin
+            fail($sformatf(
+                 "slice %0d got request %h from agent %0d, expected %h",
+                 s,
+                 slice_req[s].req,
+                 a,
+                 exp_req[a][s][0]
+                 ));
+          end else begin
+            void'(exp_req[a][s].pop_front());
+          end
+        end
+
+        if (slice_wdat_valid[s] && slice_wdat_ready[s]) begin
+          int a;
+          a = int'(slice_wdat[s].agent);
+          if (a >= NumAgents || exp_wdat[a][s].size() == 0) begin
+            fail($sformatf("slice %0d got unexpected WDAT from agent %0d", s, a));
+          end else if (exp_wdat[a][s][0] != slice_wdat[s].wdat) begin
+            fail($sformatf("slice %0d got WDAT out of order from agent %0d", s, a));
+          end else begin
+            void'(exp_wdat[a][s].pop_front());
+            total_wdat++;
+          end
+        end
+
+        if (slice_srsp_valid[s] && slice_srsp_ready[s]) begin
+          int c;
+          c = int'(slice_srsp[s].core);
+          if (exp_srsp[c][s].size() == 0) begin
+            fail($sformatf("slice %0d got unexpected SRSP from core %0d", s, c));
+          end else if (exp_srsp[c][s][0] != slice_srsp[s].srsp) begin
+            fail($sformatf("slice %0d got SRSP out of order from core %0d", s, c));
+          end else begin
+            void'(exp_srsp[c][s].pop_front());
+            total_srsp++;
+          end
+        end
+
+        slice_req_ready[s]  <= chance(slice_ready_rate);
+        slice_wdat_ready[s] <= chance(slice_ready_rate);
+        slice_srsp_ready[s] <= chance(slice_ready_rate);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Slices: outbound queues with the pending, grant and stream handshake
+  // ---------------------------------------------------------------------
+
+  // Lines waiting per slice and agent, each a message of one or two beats
+  rdat_t rdat_queue[NUM_SLICES][NumAgents][$];
+  int unsigned rdat_lines[NUM_SLICES];
+  rsp_t rsp_queue[NUM_SLICES][NumAgents][$];
+  int unsigned rsp_count[NUM_SLICES];
+  snp_t snp_queue[NUM_SLICES][NumCores][$];
+  int unsigned snp_count[NUM_SLICES];
+
+  // Stream state: 0 idle, 1 beat 0 out, 2 beat 1 out
+  int unsigned rdat_stream[NUM_SLICES];
+  rdat_t rdat_line[NUM_SLICES];
+  int unsigned rdat_dest[NUM_SLICES];
+
+  function automatic int unsigned random_dest(int unsigned dests);
+    if (saturate_rdat) begin
+      return $urandom_range(NumCores - 1, 0);
+    end
+    return $urandom_range(dests - 1, 0);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slice_rdat_valid <= '0;
+      slice_rsp_valid <= '0;
+      slice_snp_valid <= '0;
+      slice_rdat_pending <= '0;
+      slice_rsp_pending <= '0;
+      slice_snp_pending <= '0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        rdat_stream[s] = 0;
+      end
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        int unsigned d;
+        bit grant_now;
+
+        // RDAT: a grant is legal during beat 1 or when idle, never during beat 0
+        grant_now = slice_rdat_grant[s].valid;
+        d = slice_rdat_grant[s].agent;
+        if (grant_now) begin
+          if (d >= NumAgents || rdat_queue[s][d].size() == 0) begin
+            fail($sformatf("RDAT grant to slice %0d for agent %0d with nothing pending", s, d));
+            grant_now = 0;
+          end else if (rdat_stream[s] == 1) begin
+            fail($sformatf("RDAT grant to slice %0d while it sends beat 0", s));
+            grant_now = 0;
+          end
+        end
+        if (grant_now) begin
+          rdat_line[s] = rdat_queue[s][d].pop_front();
+          rdat_dest[s] = d;
+          rdat_lines[s]--;
+          rdat_stream[s] = 1;
+        end else if (rdat_stream[s] == 1 && !rdat_line[s].last) begin
+          rdat_stream[s] = 2;
+        end else begin
+          rdat_stream[s] = 0;
+        end
+        slice_rdat_valid[s] <= (rdat_stream[s] != 0);
+        if (rdat_stream[s] != 0) begin
+          slice_rdat_t out;
+          out.rdat  = rdat_line[s];
+          out.agent = agent_id_t'(rdat_dest[s]);
+          if (rdat_stream[s] == 2) begin
+            out.rdat.beat = 1'b1;
+            out.rdat.last = 1'b1;
+            out.rdat.data = ~rdat_line[s].data;
+          end
+          slice_rdat[s] <= out;
+          exp_rdat[s][rdat_dest[s]].push_back(out.rdat);
+        end
+
+        // RSP and SNP: one beat in the cycle after the grant
+        slice_rsp_valid[s] <= 1'b0;
+        if (slice_rsp_grant[s].valid) begin
+          d = slice_rsp_grant[s].agent;
+          if (d >= NumAgents || rsp_queue[s][d].size() == 0) begin
+            fail($sformatf("RSP grant to slice %0d for agent %0d with nothing pending", s, d));
+          end else begin
+            slice_rsp_t out;
+            out.rsp   = rsp_queue[s][d].pop_front();
+            out.agent = agent_id_t'(d);
+            rsp_count[s]--;
+            slice_rsp[s] <= out;
+            slice_rsp_valid[s] <= 1'b1;
+            exp_rsp[s][d].push_back(out.rsp);
+          end
+        end
+
+        slice_snp_valid[s] <= 1'b0;
+        if (slice_snp_grant[s].valid) begin
+          d = slice_snp_grant[s].agent;
+          if (d >= NumCores || snp_queue[s][d].size() == 0) begin
+            fail($sformatf("SNP grant to slice %0d for core %0d with nothing pending", s, d));
+          end else begin
+            slice_snp_t out;
+            out.snp  = snp_queue[s][d].pop_front();
+            out.core = core_id_t'(d);
+            snp_count[s]--;
+            slice_snp[s] <= out;
+            slice_snp_valid[s] <= 1'b1;
+            exp_snp[s][d].push_back(out.snp);
+          end
+        end
+
+        // New messages
+        while (traffic_on && rdat_lines[s] < RespLines && (saturate_rdat || chance(
+            rdat_rate
+        ))) begin
+          rdat_t line;
+          d = random_dest(NumAgents);
+          line.data = {8{$urandom()}};
+          line.beat = 1'b0;
+          line.last = atomic_lines && chance(10);
+          line.txn_id = txn_id_t'($urandom());
+          line.slice = slice_id_t'(s);
+          line.handle = handle_t'($urandom());
+          line.state = priv_state_e'($urandom());
+          line.err = resp_err_e'($urandom_range(5, 0));
+          line.stash = 1'($urandom());
+          rdat_queue[s][d].push_back(line);
+          rdat_lines[s]++;
+          if (!saturate_rdat) begin
+            break;
+          end
+        end
+        if (traffic_on && rsp_count[s] < RspSlots && chance(rsp_rate)) begin
+          rsp_t r;
+          d = random_dest(NumAgents);
+          r.kind = rsp_kind_e'($urandom_range(1, 0));
+          r.txn_id = txn_id_t'($urandom());
+          r.slice = slice_id_t'(s);
+          r.handle = handle_t'($urandom());
+          r.state = priv_state_e'($urandom());
+          r.err = resp_err_e'($urandom_range(5, 0));
+          rsp_queue[s][d].push_back(r);
+          rsp_count[s]++;
+        end
+        if (traffic_on && snp_count[s] < SnoopSlots && chance(snp_rate)) begin
+          snp_t n;
+          d = $urandom_range(NumCores - 1, 0);
+          n.kind = snp_kind_e'($urandom_range(2, 0));
+          n.line_addr = {$urandom(), 8'($urandom())};
+          n.slice = slice_id_t'(s);
+          n.handle = handle_t'($urandom());
+          snp_queue[s][d].push_back(n);
+          snp_count[s]++;
+        end
+
+        // Pending reflects this cycle's grant and the new messages
+        for (int a = 0; a < NumAgents; a++) begin
+          slice_rdat_pending[s][a] <= (rdat_queue[s][a].size() != 0);
+          slice_rsp_pending[s][a]  <= (rsp_queue[s][a].size() != 0);
+          if (a < NumCores) begin
+            slice_snp_pending[s][a] <= (snp_queue[s][a].size() != 0);
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Agents: outbound arrivals
+  // ---------------------------------------------------------------------
+
+  // Beat 1 that must follow an accepted beat 0 with no other beat between
+  bit rdat_mid_line [NumAgents];
+  bit rdat_beat1_due[NumAgents];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdat_ready <= '0;
+      rsp_ready  <= '0;
+      snp_ready  <= '0;
+      for (int a = 0; a < NumAgents; a++) begin
+        rdat_mid_line[a]  = 0;
+        rdat_beat1_due[a] = 0;
+      end
+    end else begin
+      for (int a = 0; a < NumAgents; a++) begin
+        if (rdat_beat1_due[a] && !rdat_valid[a]) begin
+          fail($sformatf("agent %0d: beat 1 did not follow beat 0", a));
+        end
+        rdat_beat1_due[a] = 0;
+        if (rdat_valid[a] && rdat_ready[a]) begin
+          int s;
+          s = int'(rdat[a].slice);
+          got_rdat_beats[a]++;
+          if (s >= NUM_SLICES || exp_rdat[s][a].size() == 0) begin
+            fail($sformatf("agent %0d got an unexpected RDAT beat from slice %0d", a, s));
+          end else if (exp_rdat[s][a][0] != rdat[a]) begin
+            fail($sformatf(
+                 "agent %0d got RDAT %h from slice %0d, expected %h",
+                 a,
+                 rdat[a],
+                 s,
+                 exp_rdat[s][a][0]
+                 ));
+          end else begin
+            void'(exp_rdat[s][a].pop_front());
+          end
+          if (rdat_mid_line[a] != rdat[a].beat) begin
+            fail($sformatf("agent %0d got beat %0d of a line out of turn", a, rdat[a].beat));
+          end
+          rdat_mid_line[a]  = !rdat[a].last;
+          rdat_beat1_due[a] = !rdat[a].last;
+        end
+
+        if (rsp_valid[a] && rsp_ready[a]) begin
+          int s;
+          s = int'(rsp[a].slice);
+          if (s >= NUM_SLICES || exp_rsp[s][a].size() == 0 || exp_rsp[s][a][0] != rsp[a]) begin
+            fail($sformatf("agent %0d got an unexpected RSP from slice %0d", a, s));
+          end else begin
+            void'(exp_rsp[s][a].pop_front());
+            total_rsp++;
+          end
+        end
+
+        if (a < NumCores && snp_valid[a] && snp_ready[a]) begin
+          int s;
+          s = int'(snp[a].slice);
+          if (s >= NUM_SLICES || exp_snp[s][a].size() == 0 || exp_snp[s][a][0] != snp[a]) begin
+            fail($sformatf("core %0d got an unexpected SNP from slice %0d", a, s));
+          end else begin
+            void'(exp_snp[s][a].pop_front());
+            total_snp++;
+          end
+        end
+
+        rdat_ready[a] <= chance(agent_ready_rate);
+        rsp_ready[a]  <= chance(agent_ready_rate);
+        if (a < NumCores) begin
+          snp_ready[a] <= chance(agent_ready_rate);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Sequencing
+  // ---------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic reset_models();
+    for (int a = 0; a < NumAgents; a++) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        exp_req[a][s].delete();
+        exp_wdat[a][s].delete();
+        exp_rdat[s][a].delete();
+        exp_rsp[s][a].delete();
+        rdat_queue[s][a].delete();
+        rsp_queue[s][a].delete();
+        if (a < NumCores) begin
+          exp_srsp[a][s].delete();
+          exp_snp[s][a].delete();
+          snp_queue[s][a].delete();
+        end
+      end
+    end
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      rdat_lines[s] = 0;
+      rsp_count[s]  = 0;
+      snp_count[s]  = 0;
+    end
+  endtask
+
+  task automatic start(int unsigned init_cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    init_done = 1'b0;
+    wait_cycles(4);
+    reset_models();
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(init_cycles);
+    @(negedge clk);
+    init_done = 1'b1;
+  endtask
+
+  // Everything sent is delivered once all readies are high and traffic stops
+  task automatic drain(int unsigned limit);
+    int unsigned left;
+    traffic_on = 0;
+    agent_ready_rate = 100;
+    slice_ready_rate = 100;
+    for (int unsigned k = 0; k < limit; k++) begin
+      left = 0;
+      @(posedge clk);
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        left += rdat_lines[s] + rsp_count[s] + snp_count[s];
+        for (int a = 0; a < NumAgents; a++) begin
+          left += exp_req[a][s].size() + exp_wdat[a][s].size() + exp_rdat[s][a].size()
+              + exp_rsp[s][a].size();
+          if (a < NumCores) begin
+            left += exp_srsp[a][s].size() + exp_snp[s][a].size();
+          end
+        end
+      end
+      if (left == 0) begin
+        return;
+      end
+    end
+    fail($sformatf("%0d messages still undelivered after the drain", left));
+  endtask
+
+  // Credits come back to the full depth once the ports are empty
+  task automatic check_credits_returned();
+    wait_cycles(2 * ReqCredits + 4);
+    for (int a = 0; a < NumAgents; a++) begin
+      if (held_req[a] != int'(ReqCredits) || held_wdat[a] != int'(WdatCredits)) begin
+        fail($sformatf(
+             "agent %0d holds %0d REQ and %0d WDAT credits when idle", a, held_req[a], held_wdat[a]
+             ));
+      end
+      if (a < NumCores && held_srsp[a] != int'(SrspCredits)) begin
+        fail($sformatf("core %0d holds %0d SRSP credits when idle", a, held_srsp[a]));
+      end
+    end
+  endtask
+
+  task automatic set_random_traffic();
+    req_rate = 40;
+    wdat_rate = 30;
+    srsp_rate = 30;
+    rdat_rate = 40;
+    rsp_rate = 40;
+    snp_rate = 30;
+    agent_ready_rate = 70;
+    slice_ready_rate = 75;
+    io_traffic = 1;
+    atomic_lines = 1;
+    saturate_req = 0;
+    saturate_rdat = 0;
+  endtask
+
+  task automatic test_random();
+    set_random_traffic();
+    start(40);
+    traffic_on = 1;
+    wait_cycles(traffic_cycles);
+    drain(4000);
+    check_credits_returned();
+  endtask
+
+  // Reset in the middle of traffic, then the same checks on the traffic after it
+  task automatic test_reset();
+    set_random_traffic();
+    start(20);
+    traffic_on = 1;
+    wait_cycles(traffic_cycles / 2);
+    traffic_on = 0;
+    start(30);
+    traffic_on = 1;
+    wait_cycles(traffic_cycles / 2);
+    drain(4000);
+    check_credits_returned();
+  endtask
+
+  // Unloaded latency: port to slice for REQ, pending to agent valid for RDAT
+  task automatic test_latency();
+    int unsigned sent_at, seen_at;
+    int unsigned target;
+    set_random_traffic();
+    agent_ready_rate = 100;
+    slice_ready_rate = 100;
+    start(10);
+    wait_cycles(2 * ReqCredits);
+
+    // REQ: from the cycle the port sees valid to the cycle the slice does
+    @(negedge clk);
+    inject_value[3] = random_req(3);
+    inject_req[3] = 1;
+    target = expected_slice(inject_value[3].addr);
+    while (!req_valid[3]) begin
+      @(negedge clk);
+    end
+    sent_at = cycle;
+    while (!slice_req_valid[target]) begin
+      @(negedge clk);
+    end
+    seen_at = cycle;
+    $display("REQ latency, port to slice: %0d cycles", seen_at - sent_at);
+    if (seen_at - sent_at != 4) begin
+      fail($sformatf("REQ latency %0d cycles, 4 expected", seen_at - sent_at));
+    end
+    wait_cycles(4);
+
+    // RDAT: from the first cycle of pending to the agent's valid
+    @(negedge clk);
+    begin
+      rdat_t line;
+      line = '0;
+      line.slice = slice_id_t'(NUM_SLICES - 1);
+      line.data = 256'hABCD;
+      rdat_queue[NUM_SLICES-1][5].push_back(line);
+      rdat_lines[NUM_SLICES-1]++;
+    end
+    while (!slice_rdat_pending[NUM_SLICES-1][5]) begin
+      @(negedge clk);
+    end
+    sent_at = cycle;
+    while (!rdat_valid[5]) begin
+      @(negedge clk);
+    end
+    seen_at = cycle;
+    $display("RDAT latency, pending to agent valid: %0d cycles", seen_at - sent_at);
+    if (seen_at - sent_at != 3) begin
+      fail($sformatf("RDAT latency %0d cycles, 3 expected", seen_at - sent_at));
+    end
+    drain(100);
+  endtask
+
+  // Saturation: every core sends whenever it holds a credit, uniform over slices
+  task automatic test_saturate_req();
+    int unsigned window;
+    int unsigned start_count[NumAgents];
+    real worst, rate;
+    set_random_traffic();
+    wdat_rate = 0;
+    srsp_rate = 0;
+    rdat_rate = 0;
+    rsp_rate = 0;
+    snp_rate = 0;
+    io_traffic = 0;
+    saturate_req = 1;
+    agent_ready_rate = 100;
+    slice_ready_rate = 100;
+    start(10);
+    traffic_on = 1;
+    wait_cycles(500);
+    for (int a = 0; a < NumAgents; a++) begin
+      start_count[a] = sent_req[a];
+    end
+    window = traffic_cycles;
+    wait_cycles(window);
+    worst = 1.0;
+    for (int a = 0; a < NumCores; a++) begin
+      rate = real'(sent_req[a] - start_count[a]) / real'(window);
+      if (rate < worst) begin
+        worst = rate;
+      end
+    end
+    $display("REQ saturation: lowest core %.3f requests a cycle over %0d cycles", worst, window);
+    for (int a = 0; a < NumCores; a++) begin
+      $display("  core %2d: %.3f", a, real'(sent_req[a] - start_count[a]) / real'(window));
+    end
+    if (worst < 0.9) begin
+      fail($sformatf("REQ throughput %.3f is below 0.9 requests a cycle", worst));
+    end
+    drain(2000);
+  endtask
+
+  // Saturation: every slice keeps its response queue full, uniform over cores
+  task automatic test_saturate_rdat();
+    int unsigned window;
+    int unsigned start_count[NumAgents];
+    real worst, rate;
+    set_random_traffic();
+    req_rate = 0;
+    wdat_rate = 0;
+    srsp_rate = 0;
+    rsp_rate = 0;
+    snp_rate = 0;
+    atomic_lines = 0;
+    saturate_rdat = 1;
+    agent_ready_rate = 100;
+    slice_ready_rate = 100;
+    start(10);
+    traffic_on = 1;
+    wait_cycles(500);
+    for (int a = 0; a < NumAgents; a++) begin
+      start_count[a] = got_rdat_beats[a];
+    end
+    window = traffic_cycles;
+    wait_cycles(window);
+    worst = 1.0;
+    for (int a = 0; a < NumCores; a++) begin
+      rate = real'(got_rdat_beats[a] - start_count[a]) / real'(window);
+      if (rate < worst) begin
+        worst = rate;
+      end
+    end
+    $display("RDAT saturation: lowest core %.3f beats a cycle over %0d cycles", worst, window);
+    for (int a = 0; a < NumCores; a++) begin
+      $display("  core %2d: %.3f", a, real'(got_rdat_beats[a] - start_count[a]) / real'(window));
+    end
+    if (worst < 0.9) begin
+      fail($sformatf("RDAT throughput %.3f is below 0.9 beats a cycle", worst));
+    end
+    drain(2000);
+  endtask
+
+  // Cycle watchdog
+  int unsigned watchdog_limit;
+  always @(posedge clk) begin
+    if (cycle > watchdog_limit) begin
+      $display("TEST %s FAIL (watchdog at cycle %0d)", test_name, cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    serial = 0;
+    traffic_on = 0;
+    req_valid = '0;
+    wdat_valid = '0;
+    srsp_valid = '0;
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "random";
+    end
+    if (!$value$plusargs("CYCLES=%d", traffic_cycles)) begin
+      traffic_cycles = 3000;
+    end
+    watchdog_limit = traffic_cycles + 20000;
+
+    case (test_name)
+      "random": test_random();
+      "reset": test_reset();
+      "latency": test_latency();
+      "saturate_req": test_saturate_req();
+      "saturate_rdat": test_saturate_rdat();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    begin
+      int unsigned requests, beats;
+      requests = 0;
+      beats = 0;
+      for (int s = 0; s < NUM_SLICES; s++) requests += got_req[s];
+      for (int a = 0; a < NumAgents; a++) beats += got_rdat_beats[a];
+      $display("Delivered: %0d REQ, %0d WDAT, %0d SRSP, %0d RDAT beats, %0d RSP, %0d SNP",
+               requests, total_wdat, total_srsp, beats, total_rsp, total_snp);
+    end
+    if (errors == 0) begin
+      $display("TEST %s PASS (%0d slices, %0d cycles)", test_name, NUM_SLICES, cycle);
+      $finish;
+    end else begin
+      $display("TEST %s FAIL (%0d errors)", test_name, errors);
+      $fatal(1, "test failed");
+    end
+  end
+
+endmodule

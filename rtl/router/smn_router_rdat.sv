@@ -1,0 +1,201 @@
+// RDAT network: slice response queues to the agents
+//
+// A line holds its slice and its agent for two cycles, so grants are made in
+// frames of two cycles by a wavefront allocator, which finds a maximal
+// matching between pending slices and agents with room for a whole line. Two
+// frames never overlap, so no slice or agent is granted while it still
+// streams. The granted slice sends beat 0 in the cycle after the grant and
+// beat 1 right behind it, and both beats go into the agent's output FIFO as
+// they arrive.
+
+`include "smn_assert.svh"
+
+module smn_router_rdat
+  import smn_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES = 16,
+    localparam int unsigned OutDepth = 5,
+    localparam int unsigned RoomW = $clog2(OutDepth + 1),
+    localparam int unsigned ColW = $clog2(NumAgents)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Slices
+    input  agent_vec_t  [NUM_SLICES-1:0] pending_i,
+    output grant_t      [NUM_SLICES-1:0] grant_o,
+    input  logic        [NUM_SLICES-1:0] slice_valid_i,
+    input  slice_rdat_t [NUM_SLICES-1:0] slice_rdat_i,
+
+    // Agents
+    output logic  [NumAgents-1:0] rdat_valid_o,
+    output rdat_t [NumAgents-1:0] rdat_o,
+    input  logic  [NumAgents-1:0] rdat_ready_i
+);
+
+  typedef enum logic [1:0] {
+    StreamIdle  = 2'd0,
+    StreamBeat0 = 2'd1,
+    StreamBeat1 = 2'd2
+  } stream_e;
+
+  logic [NumAgents-1:0][RoomW-1:0] room_q, room_d;
+  logic [NumAgents-1:0] dest_pop;
+  logic [NumAgents-1:0] short_line;
+
+  // Requests: a whole line must fit in the agent's FIFO
+  logic [NUM_SLICES-1:0][NumAgents-1:0] request;
+  logic [NUM_SLICES-1:0] slice_grant;
+  logic [NUM_SLICES-1:0][ColW-1:0] slice_grant_col;
+  logic wavefront_first;
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_request
+    for (genvar a = 0; a < NumAgents; a++) begin : g_agent
+      assign request[s][a] = pending_i[s][a] && (room_q[a] >= RoomW'(BeatsPerLine));
+    end
+  end
+
+  smn_router_wavefront #(
+      .ROWS(NUM_SLICES),
+      .COLS(NumAgents)
+  ) u_wavefront (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .request_i  (request),
+      .first_o    (wavefront_first),
+      .grant_o    (slice_grant),
+      .grant_col_o(slice_grant_col)
+  );
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_grant
+    assign grant_o[s].valid = slice_grant[s];
+    assign grant_o[s].agent = agent_id_t'(slice_grant_col[s]);
+  end
+
+  // Per agent: which slice was granted
+  logic [NumAgents-1:0] dest_granted;
+  logic [NumAgents-1:0][NUM_SLICES-1:0] dest_source;
+
+  always_comb begin
+    dest_granted = '0;
+    dest_source  = '0;
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        dest_source[a][s] = slice_grant[s] && (slice_grant_col[s] == ColW'(a));
+        dest_granted[a] |= dest_source[a][s];
+      end
+    end
+  end
+
+  // Streams into the agent FIFOs
+  stream_e [NumAgents-1:0] stream_q, stream_d;
+  logic [NumAgents-1:0][NUM_SLICES-1:0] source_q;
+
+  for (genvar a = 0; a < NumAgents; a++) begin : g_dest
+    rdat_t arriving;
+    logic arriving_valid;
+    agent_id_t arriving_agent;
+    logic push;
+    logic fifo_full, fifo_empty;
+    logic [$clog2(OutDepth+1)-1:0] fifo_count;
+
+    always_comb begin
+      arriving = '0;
+      arriving_agent = '0;
+      arriving_valid = 1'b0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        arriving |= source_q[a][s] ? slice_rdat_i[s].rdat : '0;
+        arriving_agent |= source_q[a][s] ? slice_rdat_i[s].agent : '0;
+        arriving_valid |= source_q[a][s] && slice_valid_i[s];
+      end
+    end
+
+    assign push = (stream_q[a] != StreamIdle) && arriving_valid;
+
+    // An atomic sends one beat marked last, which frees the second place
+    assign short_line[a] = (stream_q[a] == StreamBeat0) && arriving_valid && arriving.last;
+
+    always_comb begin
+      stream_d[a] = stream_q[a];
+      case (stream_q[a])
+        StreamBeat0: stream_d[a] = short_line[a] ? StreamIdle : StreamBeat1;
+        StreamBeat1: stream_d[a] = StreamIdle;
+        default: stream_d[a] = StreamIdle;
+      endcase
+      if (dest_granted[a]) begin
+        stream_d[a] = StreamBeat0;
+      end
+    end
+
+    assign room_d[a] = room_q[a] - (dest_granted[a] ? RoomW'(BeatsPerLine) : '0)
+        + RoomW'(dest_pop[a]) + RoomW'(short_line[a]);
+
+    smn_fifo #(
+        .T    (rdat_t),
+        .DEPTH(OutDepth)
+    ) u_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (push),
+        .data_i (arriving),
+        .full_o (fifo_full),
+        .pop_i  (dest_pop[a]),
+        .data_o (rdat_o[a]),
+        .empty_o(fifo_empty),
+        .count_o(fifo_count)
+    );
+
+    assign rdat_valid_o[a] = !fifo_empty;
+    assign dest_pop[a] = rdat_valid_o[a] && rdat_ready_i[a];
+
+    // A line streams on consecutive cycles, beat 0 first
+    `SMN_ASSERT(BeatArrives, stream_q[a] != StreamIdle |-> arriving_valid)
+    `SMN_ASSERT(BeatForThisAgent, push |-> arriving_agent == agent_id_t'(a))
+    `SMN_ASSERT(BeatOrder, push |-> arriving.beat == (stream_q[a] == StreamBeat1))
+    `SMN_ASSERT(LastOnBeat1, push && stream_q[a] == StreamBeat1 |-> arriving.last)
+    `SMN_ASSERT(NoGrantWhileStreaming, dest_granted[a] |-> stream_q[a] != StreamBeat0)
+    `SMN_ASSERT(NoPushWhenFull, push |-> !fifo_full || dest_pop[a])
+    `SMN_ASSERT(RoomAccounted,
+                (32'(room_q[a]) + 32'(fifo_count)
+                 + ((stream_q[a] == StreamBeat0) ? 32'(2) : (stream_q[a] == StreamBeat1) ? 32'(1) : 32'(0)))
+                    == OutDepth)
+    `SMN_ASSERT(OutStable, rdat_valid_o[a] && !rdat_ready_i[a] |=> $stable(rdat_o[a]))
+    `SMN_ASSERT(OutHeld, rdat_valid_o[a] && !rdat_ready_i[a] |=> rdat_valid_o[a])
+    `SMN_ASSERT(GrantOneSource, $onehot0(dest_source[a]))
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_q <= {NumAgents{StreamIdle}};
+      source_q <= '0;
+      room_q   <= {NumAgents{RoomW'(OutDepth)}};
+    end else begin
+      stream_q <= stream_d;
+      room_q   <= room_d;
+      for (int unsigned a = 0; a < NumAgents; a++) begin
+        if (dest_granted[a]) begin
+          source_q[a] <= dest_source[a];
+        end
+      end
+    end
+  end
+
+  // Slice side checks
+  logic [NUM_SLICES-1:0] streaming;
+
+  always_comb begin
+    streaming = '0;
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      streaming |= (stream_q[a] != StreamIdle) ? source_q[a] : '0;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_check
+    `SMN_ASSERT(GrantPending, grant_o[s].valid |-> pending_i[s][grant_o[s].agent])
+    `SMN_ASSERT(SendOnlyWhenGranted, slice_valid_i[s] |-> streaming[s])
+    `SMN_ASSERT_VALID_KNOWN(SliceDataKnown, slice_valid_i[s], slice_rdat_i[s])
+  end
+
+  `SMN_ASSERT(GrantOnlySecondStage, (|slice_grant) |-> !wavefront_first)
+
+endmodule

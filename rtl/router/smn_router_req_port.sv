@@ -1,0 +1,309 @@
+// Request buffer of one agent port
+//
+// Requests land in a free entry and join a linked list per slice, so the
+// oldest request for every slice is known from the list heads without any
+// search. Each cycle the port offers up to two slices whose lists are not
+// empty, one on each plane of the crossbar. A slice that takes an offer gets
+// the head of the list as it stands in that cycle, and the entry is read out
+// one cycle later, so requests from this port to one slice leave in order.
+
+`include "smn_assert.svh"
+
+module smn_router_req_port
+  import smn_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES = 16,
+    parameter int unsigned DEPTH = ReqCredits,
+    localparam int unsigned Planes = 2,
+    localparam int unsigned SliceBits = $clog2(NUM_SLICES),
+    localparam int unsigned SliceIdxW = (NUM_SLICES > 1) ? SliceBits : 1,
+    localparam int unsigned EntryW = $clog2(DEPTH)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+
+    // Agent side
+    input  logic valid_i,
+    input  req_t req_i,
+    output logic credit_o,
+
+    // Offers, registered, one per plane
+    input  logic [NUM_SLICES-1:0]                 slice_open_i,
+    output logic [    Planes-1:0]                 offer_live_o,
+    output logic [    Planes-1:0][NUM_SLICES-1:0] offer_slice_o,
+    input  logic [    Planes-1:0]                 grant_i,
+
+    // Entries taken in the previous cycle
+    output req_t [Planes-1:0] transfer_o
+);
+
+  // Storage
+  req_t [DEPTH-1:0] entry_q;
+  logic [DEPTH-1:0] used_q, used_d;
+  logic [DEPTH-1:0][EntryW-1:0] next_q;
+
+  // Per-slice lists
+  logic [NUM_SLICES-1:0][EntryW-1:0] head_q, head_d;
+  logic [NUM_SLICES-1:0][EntryW-1:0] tail_q, tail_d;
+  logic [NUM_SLICES-1:0] nonempty_q, nonempty_d;
+  logic [NUM_SLICES-1:0] multiple_q, multiple_d;
+
+  // Offers and transfers
+  logic [Planes-1:0] offer_valid_q;
+  logic [Planes-1:0][NUM_SLICES-1:0] offer_onehot_q;
+  logic [Planes-1:0][EntryW-1:0] offer_head;
+  logic [Planes-1:0][EntryW-1:0] transfer_entry_q;
+
+  // Arrival
+  logic arrive;
+  logic [DEPTH-1:0] free_onehot;
+  logic [EntryW-1:0] free_entry;
+  logic free_found;
+  logic [SliceIdxW-1:0] arrive_slice;
+  logic [NUM_SLICES-1:0] arrive_onehot;
+
+  assign arrive = valid_i;
+
+  smn_lowest_one #(
+      .N(DEPTH)
+  ) u_free_pick (
+      .in_i    (~used_q),
+      .onehot_o(free_onehot),
+      .index_o (free_entry),
+      .valid_o (free_found)
+  );
+
+  assign arrive_slice  = SliceIdxW'(slice_of(req_i.addr[AddrW-1:LineOffsetW], SliceBits));
+  assign arrive_onehot = arrive ? (NUM_SLICES'(1) << arrive_slice) : '0;
+
+  always_ff @(posedge clk_i) begin
+    if (arrive) begin
+      entry_q[free_entry] <= req_i;
+    end
+  end
+
+  // Stage 1: offer up to two slices
+  logic [NUM_SLICES-1:0] in_flight;
+  logic [NUM_SLICES-1:0] eligible;
+  logic [NUM_SLICES-1:0] pointer_mask_q;
+  logic [NUM_SLICES-1:0] upper, upper_rest, lower;
+  logic [NUM_SLICES-1:0] first_pick, second_pick, last_pick;
+
+  always_comb begin
+    in_flight = '0;
+    for (int unsigned p = 0; p < Planes; p++) begin
+      in_flight |= offer_valid_q[p] ? offer_onehot_q[p] : '0;
+    end
+  end
+
+  // A slice already offered may be offered again only when a second request
+  // for it waits behind the first, because the first may be taken this cycle
+  assign eligible = nonempty_q & (~in_flight | multiple_q) & slice_open_i;
+
+  assign upper = eligible & pointer_mask_q;
+  assign lower = eligible & ~pointer_mask_q;
+
+  always_comb begin
+    if (|upper) begin
+      first_pick = upper & (~upper + 1'b1);
+      upper_rest = upper & ~first_pick;
+      second_pick = (|upper_rest) ? (upper_rest & (~upper_rest + 1'b1)) : (lower & (~lower + 1'b1));
+    end else begin
+      upper_rest  = '0;
+      first_pick  = lower & (~lower + 1'b1);
+      second_pick = (lower & ~first_pick) & (~(lower & ~first_pick) + 1'b1);
+    end
+    last_pick = (|second_pick) ? second_pick : first_pick;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_valid_q  <= '0;
+      offer_onehot_q <= '0;
+      pointer_mask_q <= '1;
+    end else begin
+      offer_valid_q[0]  <= |first_pick;
+      offer_valid_q[1]  <= |second_pick;
+      offer_onehot_q[0] <= first_pick;
+      offer_onehot_q[1] <= second_pick;
+      if (|last_pick) begin
+        pointer_mask_q <= ~((last_pick << 1) - NUM_SLICES'(1));
+      end
+    end
+  end
+
+  // Stage 2: heads of the offered slices as they are now
+  always_comb begin
+    for (int unsigned p = 0; p < Planes; p++) begin
+      offer_head[p] = '0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        offer_head[p] |= offer_onehot_q[p][s] ? head_q[s] : '0;
+      end
+      offer_live_o[p] = offer_valid_q[p];
+    end
+  end
+
+  assign offer_slice_o = offer_onehot_q;
+
+  // List and entry updates
+  logic [NUM_SLICES-1:0] remove;
+  logic [Planes-1:0][DEPTH-1:0] taken_onehot;
+
+  always_comb begin
+    remove = '0;
+    for (int unsigned p = 0; p < Planes; p++) begin
+      remove |= grant_i[p] ? offer_onehot_q[p] : '0;
+      taken_onehot[p] = grant_i[p] ? (DEPTH'(1) << offer_head[p]) : '0;
+    end
+  end
+
+  // Next list state both with and without a removal, so that the late grant
+  // only picks between them
+  logic [NUM_SLICES-1:0][EntryW-1:0] head_link;
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_list
+    logic single;
+    logic kept_nonempty, removed_nonempty;
+    logic [EntryW-1:0] kept_head, removed_head, next_tail;
+    logic kept_multiple, removed_multiple;
+
+    assign head_link[s] = next_q[head_q[s]];
+    assign single = (head_q[s] == tail_q[s]);
+    assign next_tail = arrive_onehot[s] ? free_entry : tail_q[s];
+
+    assign kept_nonempty = nonempty_q[s] || arrive_onehot[s];
+    assign kept_head = nonempty_q[s] ? head_q[s] : free_entry;
+    assign kept_multiple = kept_nonempty && (kept_head != next_tail);
+
+    assign removed_nonempty = !single || arrive_onehot[s];
+    assign removed_head = single ? free_entry : head_link[s];
+    assign removed_multiple = removed_nonempty && (removed_head != next_tail);
+
+    assign nonempty_d[s] = remove[s] ? removed_nonempty : kept_nonempty;
+    assign head_d[s] = remove[s] ? removed_head : kept_head;
+    assign tail_d[s] = next_tail;
+    assign multiple_d[s] = remove[s] ? removed_multiple : kept_multiple;
+  end
+
+  always_comb begin
+    used_d = used_q;
+    if (arrive) begin
+      used_d |= free_onehot;
+    end
+    for (int unsigned p = 0; p < Planes; p++) begin
+      used_d &= ~taken_onehot[p];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+      nonempty_q <= '0;
+      multiple_q <= '0;
+    end else begin
+      used_q <= used_d;
+      head_q <= head_d;
+      tail_q <= tail_d;
+      nonempty_q <= nonempty_d;
+      multiple_q <= multiple_d;
+    end
+  end
+
+  // Links are only read behind a valid list, so they need no reset
+  always_ff @(posedge clk_i) begin
+    if (arrive && nonempty_q[arrive_slice]) begin
+      next_q[tail_q[arrive_slice]] <= free_entry;
+    end
+  end
+
+  // Traversal: the entry is freed at the grant but only rewritten by a later
+  // arrival at the end of a cycle, so reading it in the next cycle is safe
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      transfer_entry_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < Planes; p++) begin
+        if (grant_i[p]) begin
+          transfer_entry_q[p] <= offer_head[p];
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < Planes; p++) begin : g_transfer
+    assign transfer_o[p] = entry_q[transfer_entry_q[p]];
+  end
+
+  // Credits
+  logic [1:0] free_count;
+  logic [$clog2(DEPTH+1)-1:0] occupancy;
+
+  assign free_count = 2'(grant_i[0]) + 2'(grant_i[1]);
+
+  always_comb begin
+    occupancy = '0;
+    for (int unsigned e = 0; e < DEPTH; e++) begin
+      occupancy += ($clog2(DEPTH + 1))'(used_q[e]);
+    end
+  end
+
+  smn_router_credit #(
+      .DEPTH   (DEPTH),
+      .MAX_FREE(Planes)
+  ) u_credit (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (init_done_i),
+      .transfer_i  (valid_i),
+      .free_count_i(free_count),
+      .occupancy_i (occupancy),
+      .credit_o    (credit_o)
+  );
+
+  // Checks
+  `SMN_ASSERT_VALID_KNOWN(ReqKnown, valid_i, req_i)
+  `SMN_ASSERT(ArrivalHasEntry, arrive |-> free_found)
+  // An offer made with one request in the list is not made again until its
+  // grant is known, so an offer always finds its list nonempty
+  `SMN_ASSERT(OfferLive0, offer_valid_q[0] |-> |(offer_onehot_q[0] & nonempty_q))
+  `SMN_ASSERT(OfferLive1, offer_valid_q[1] |-> |(offer_onehot_q[1] & nonempty_q))
+  `SMN_ASSERT(GrantOnlyOffered, (grant_i & ~offer_valid_q) == '0)
+  `SMN_ASSERT(OffersDistinct, (offer_onehot_q[0] & offer_onehot_q[1]) == '0)
+  `SMN_ASSERT(OfferOneHot, $onehot0(offer_onehot_q[0]) && $onehot0(offer_onehot_q[1]))
+  `SMN_ASSERT(TakenWasUsed, ((taken_onehot[0] | taken_onehot[1]) & ~used_q) == '0)
+  `SMN_ASSERT(TakenDistinct, (taken_onehot[0] & taken_onehot[1]) == '0)
+
+`ifndef SYNTHESIS
+  // Every used entry sits in exactly one list, so walking the lists must
+  // count the occupancy and meet no free entry
+  always @(posedge clk_i) begin
+    int unsigned listed;
+    logic [EntryW-1:0] cursor;
+    if (rst_ni) begin
+      listed = 0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        if (nonempty_q[s]) begin
+          cursor = head_q[s];
+          for (int unsigned k = 0; k < DEPTH; k++) begin
+            listed++;
+            if (!used_q[cursor]) begin
+              $error("slice list %0d holds a free entry", s);
+            end
+            if (cursor == tail_q[s]) begin
+              break;
+            end
+            cursor = next_q[cursor];
+          end
+        end
+      end
+      if (listed != int'(occupancy)) begin
+        $error("slice lists hold %0d entries, %0d are used", listed, occupancy);
+      end
+    end
+  end
+`endif
+
+endmodule
