@@ -1,0 +1,3 @@
+rtl/monitor/smn_monitor_delay.sv
+rtl/monitor/smn_monitor_errors.sv
+rtl/monitor/smn_monitor.sv

@@ -1,0 +1,476 @@
+// Monitor: APB4 registers, slice configuration, error log and interrupts
+//
+// The APB slave decodes the address in the setup phase and registers the
+// read data and the error answer, so the access phase always completes at
+// once. Configuration registers reach the slices through a delay line sized
+// so that a write is seen by victim selection exactly ConfigDelay cycles
+// after its access phase. The counters, windows, thresholds, swap register
+// and flush engine are not built yet: their registers read as zero and
+// writes to them are accepted and ignored.
+
+`include "smn_assert.svh"
+
+module smn_monitor
+  import smn_pkg::*;
+  import smn_reg_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES = 16,
+    parameter int unsigned SETS = 2048,
+    parameter int unsigned TRACKERS = 48
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [  ApbAddrW-1:0] paddr_i,
+    input  logic [  ApbDataW-1:0] pwdata_i,
+    input  logic [ApbDataW/8-1:0] pstrb_i,
+    input  logic [           2:0] pprot_i,
+    output logic [  ApbDataW-1:0] prdata_o,
+    output logic                  pready_o,
+    output logic                  pslverr_o,
+
+    // Slices
+    input  logic          [NUM_SLICES-1:0] init_done_i,
+    output slice_cfg_t    [NUM_SLICES-1:0] cfg_o,
+    output slice_inject_t [NUM_SLICES-1:0] inject_o,
+    output logic          [NUM_SLICES-1:0] maint_valid_o,
+    output maint_req_t    [NUM_SLICES-1:0] maint_o,
+    input  logic          [NUM_SLICES-1:0] maint_ready_i,
+    input  maint_done_t   [NUM_SLICES-1:0] maint_done_i,
+    input  victim_event_t [NUM_SLICES-1:0] victim_event_i,
+    input  error_event_t  [NUM_SLICES-1:0] error_event_i,
+
+    // Interrupts
+    output logic [NumCores-1:0] irq_core_o,
+    output logic                irq_error_o
+);
+
+  // The victim selector registers its configuration once before T3, so the
+  // monitor adds its register and then ConfigDelay - 2 further stages
+  localparam int unsigned SliceInputStages = 1;
+  localparam int unsigned CfgStages = ConfigDelay - 1 - SliceInputStages;
+  localparam int unsigned LimitMax = TRACKERS - 2;
+  localparam int unsigned SliceIdxW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
+
+  // ---------------------------------------------------------------------
+  // APB phases and address decode
+  // ---------------------------------------------------------------------
+
+  logic setup, access;
+  logic [13:0] word;
+  logic [9:0] block;
+  logic [3:0] index;
+  logic [SliceIdxW-1:0] slice_index;
+
+  assign setup = psel_i && !penable_i;
+  assign access = psel_i && penable_i;
+  assign word = paddr_i[15:2];
+  assign block = paddr_i[15:6];
+  assign index = paddr_i[5:2];
+  assign slice_index = index[SliceIdxW-1:0];
+
+  // Register state
+  logic [NUM_SLICES-1:0] secure_q, masks_on_q;
+  logic [NUM_SLICES-1:0][LfsrW-1:0] seed_q;
+  logic [NUM_SLICES-1:0] seed_load_q;
+  logic [NumClasses-1:0][Ways-1:0] way_mask_q;
+  logic [NumClasses-1:0][QuotaW-1:0] quota_q;
+  logic [TrackerIdW-1:0] tracker_limit_q;
+  logic [15:0] timeout_q;
+  logic scrub_enable_q;
+  logic [15:0] scrub_interval_q;
+  logic [3:0] inject_slice_q;
+  inject_kind_e inject_kind_q;
+  logic irq_enable_error_q;
+  logic init_done_all_q;
+
+  // Error log
+  logic error_valid, error_overflow;
+  error_kind_e error_kind;
+  slice_id_t error_slice;
+  logic [10:0] error_set;
+  way_t error_way;
+  logic error_beat;
+  agent_id_t error_agent;
+  opcode_e error_opcode;
+  line_addr_t error_line;
+  logic [31:0] tag_corr_count, data_corr_count;
+
+  // Decode
+  typedef enum logic [3:0] {
+    TargetNone,
+    TargetSliceMode,
+    TargetSeed,
+    TargetWayMask,
+    TargetQuota,
+    TargetTrackerLimit,
+    TargetTimeout,
+    TargetScrub,
+    TargetErrStatus,
+    TargetTagCount,
+    TargetDataCount,
+    TargetInject,
+    TargetIrqEnable
+  } target_e;
+
+  logic mapped, read_only, bad_value;
+  target_e target;
+  logic [ApbDataW-1:0] read_value;
+
+  always_comb begin
+    mapped = 1'b0;
+    read_only = 1'b0;
+    bad_value = 1'b0;
+    target = TargetNone;
+    read_value = '0;
+
+    if (paddr_i[1:0] == 2'b00) begin
+      if (paddr_i == RegId) begin
+        mapped = 1'b1;
+        read_only = 1'b1;
+        read_value = IdValue;
+      end else if (paddr_i == RegStatus) begin
+        mapped = 1'b1;
+        read_only = 1'b1;
+        read_value = {31'b0, init_done_all_q};
+      end else if (block == RegSliceMode[15:6]) begin
+        if (32'(index) < NUM_SLICES) begin
+          mapped = 1'b1;
+          target = TargetSliceMode;
+          read_value[SliceModeSecureBit] = secure_q[slice_index];
+          read_value[SliceModeMasksBit] = masks_on_q[slice_index];
+        end
+      end else if (block == RegLfsrSeed[15:6]) begin
+        if (32'(index) < NUM_SLICES) begin
+          mapped = 1'b1;
+          target = TargetSeed;
+          bad_value = (pwdata_i[LfsrW-1:0] == '0);
+          read_value[LfsrW-1:0] = seed_q[slice_index];
+        end
+      end else if (block == RegWayMask[15:6]) begin
+        mapped = 1'b1;
+        target = TargetWayMask;
+        bad_value = (pwdata_i[Ways-1:0] == '0);
+        read_value[Ways-1:0] = way_mask_q[index];
+      end else if (block == RegQuota[15:6]) begin
+        mapped = 1'b1;
+        target = TargetQuota;
+        bad_value = (pwdata_i[QuotaW-1:0] > QuotaW'(Ways));
+        read_value[QuotaW-1:0] = quota_q[index];
+      end else if (block == RegRandThresh[15:6] || block == RegXcoreThresh[15:6]
+          || block == RegRandCount[15:6] || block == RegXcoreCount[15:6]) begin
+        mapped = 1'b1;
+      end else if (paddr_i == RegSwapSelect || paddr_i == RegSwapData
+          || paddr_i == RegWindowLength || paddr_i == RegIoIrqCore) begin
+        mapped = 1'b1;
+      end else if (paddr_i == RegWindowSeq) begin
+        mapped = 1'b1;
+        read_only = 1'b1;
+      end else if ((word >= RegCausedCount[15:2] && word <= RegCausedCount[15:2] + 14'(IoAgent))
+          || (word >= RegReceivedCount[15:2]
+              && word <= RegReceivedCount[15:2] + 14'(IoAgent))) begin
+        mapped = 1'b1;
+      end else if (paddr_i == RegTrackerLimit) begin
+        mapped = 1'b1;
+        target = TargetTrackerLimit;
+        bad_value = (pwdata_i[TrackerIdW-1:0] == '0) || (32'(pwdata_i[TrackerIdW-1:0]) > LimitMax);
+        read_value[TrackerIdW-1:0] = tracker_limit_q;
+      end else if (paddr_i == RegTimeout) begin
+        mapped = 1'b1;
+        target = TargetTimeout;
+        bad_value = (pwdata_i[15:0] == '0);
+        read_value[15:0] = timeout_q;
+      end else if (paddr_i == RegScrubCtrl) begin
+        mapped = 1'b1;
+        target = TargetScrub;
+        read_value = {scrub_interval_q, 15'b0, scrub_enable_q};
+      end else if (word >= RegFlushCtrl[15:2] && word <= RegFlushStatus[15:2]) begin
+        mapped = 1'b1;
+      end else if (paddr_i == RegErrStatus) begin
+        mapped = 1'b1;
+        target = TargetErrStatus;
+        read_value = {23'b0, error_overflow, error_kind, 3'b0, error_valid};
+      end else if (paddr_i == RegErrInfo) begin
+        mapped = 1'b1;
+        read_only = 1'b1;
+        read_value = {
+          3'b0, error_set, error_opcode, error_agent, error_beat, error_way, error_slice
+        };
+      end else if (paddr_i == RegErrAddrLo) begin
+        mapped = 1'b1;
+        read_only = 1'b1;
+        read_value = error_line[31:0];
+      end else if (paddr_i == RegErrAddrHi) begin
+        mapped = 1'b1;
+        read_only = 1'b1;
+        read_value = {24'b0, error_line[LineAddrW-1:32]};
+      end else if (paddr_i == RegTagCorrCount) begin
+        mapped = 1'b1;
+        target = TargetTagCount;
+        read_value = tag_corr_count;
+      end else if (paddr_i == RegDataCorrCount) begin
+        mapped = 1'b1;
+        target = TargetDataCount;
+        read_value = data_corr_count;
+      end else if (paddr_i == RegErrInject) begin
+        mapped = 1'b1;
+        target = TargetInject;
+        bad_value = (32'(pwdata_i[3:0]) >= NUM_SLICES);
+        read_value = {26'b0, inject_kind_q, inject_slice_q};
+      end else if (paddr_i == RegIrqStatus) begin
+        mapped = 1'b1;
+        read_value = {15'b0, error_valid, 16'b0};
+      end else if (paddr_i == RegIrqEnable) begin
+        mapped = 1'b1;
+        target = TargetIrqEnable;
+        read_value = {15'b0, irq_enable_error_q, 16'b0};
+      end else if (paddr_i == RegRandAlarm || paddr_i == RegXcoreAlarm) begin
+        mapped = 1'b1;
+      end
+    end
+  end
+
+  // Setup phase: registered answer for the access phase
+  logic [ApbDataW-1:0] rdata_q;
+  logic slverr_q;
+  logic refuse;
+
+  assign refuse = !mapped || (pwrite_i && (read_only || bad_value));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q  <= '0;
+      slverr_q <= 1'b0;
+    end else if (setup) begin
+      rdata_q  <= (pwrite_i || refuse) ? '0 : read_value;
+      slverr_q <= refuse;
+    end else begin
+      slverr_q <= 1'b0;
+    end
+  end
+
+  assign prdata_o  = rdata_q;
+  assign pready_o  = 1'b1;
+  assign pslverr_o = slverr_q;
+
+  // Access phase: the write lands at the end of it
+  logic write;
+  assign write = access && pwrite_i && !slverr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      secure_q <= '0;
+      masks_on_q <= '0;
+      seed_q <= {NUM_SLICES{LfsrSeedReset}};
+      seed_load_q <= '0;
+      way_mask_q <= {NumClasses{WayMaskReset}};
+      quota_q <= {NumClasses{QuotaReset}};
+      tracker_limit_q <= TrackerLimitReset;
+      timeout_q <= TimeoutReset;
+      scrub_enable_q <= 1'b0;
+      scrub_interval_q <= 16'h00FF;
+      inject_slice_q <= '0;
+      inject_kind_q <= InjectNone;
+      irq_enable_error_q <= 1'b0;
+      init_done_all_q <= 1'b0;
+    end else begin
+      seed_load_q <= '0;
+      init_done_all_q <= &init_done_i;
+      if (write) begin
+        case (target)
+          TargetSliceMode: begin
+            secure_q[slice_index]   <= pwdata_i[SliceModeSecureBit];
+            masks_on_q[slice_index] <= pwdata_i[SliceModeMasksBit];
+          end
+          TargetSeed: begin
+            seed_q[slice_index] <= pwdata_i[LfsrW-1:0];
+            seed_load_q[slice_index] <= 1'b1;
+          end
+          TargetWayMask: way_mask_q[index] <= pwdata_i[Ways-1:0];
+          TargetQuota: quota_q[index] <= pwdata_i[QuotaW-1:0];
+          TargetTrackerLimit: tracker_limit_q <= pwdata_i[TrackerIdW-1:0];
+          TargetTimeout: timeout_q <= pwdata_i[15:0];
+          TargetScrub: begin
+            scrub_enable_q   <= pwdata_i[0];
+            scrub_interval_q <= pwdata_i[31:16];
+          end
+          TargetInject: begin
+            inject_slice_q <= pwdata_i[3:0];
+            inject_kind_q  <= inject_kind_e'(pwdata_i[5:4]);
+          end
+          TargetIrqEnable: irq_enable_error_q <= pwdata_i[16];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Configuration toward the slices
+  // ---------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [NumClasses-1:0][Ways-1:0]   way_mask;
+    logic [NumClasses-1:0][QuotaW-1:0] quota;
+    logic [TrackerIdW-1:0]             agent_tracker_limit;
+    logic [15:0]                       timeout;
+    logic                              scrub_enable;
+    logic [15:0]                       scrub_interval;
+  } shared_cfg_t;
+
+  typedef struct packed {
+    victim_mode_e     mode;
+    logic             masks_on;
+    logic [LfsrW-1:0] lfsr_seed;
+    logic             lfsr_load;
+  } own_cfg_t;
+
+  localparam shared_cfg_t SharedReset = '{
+      way_mask: {NumClasses{WayMaskReset}},
+      quota: {NumClasses{QuotaReset}},
+      agent_tracker_limit: TrackerLimitReset,
+      timeout: TimeoutReset,
+      scrub_enable: 1'b0,
+      scrub_interval: 16'h00FF
+  };
+
+  localparam own_cfg_t OwnReset = '{
+      mode: ModeDrrip,
+      masks_on: 1'b0,
+      lfsr_seed: LfsrSeedReset,
+      lfsr_load: 1'b0
+  };
+
+  shared_cfg_t shared_now, shared_out;
+
+  assign shared_now = '{
+          way_mask: way_mask_q,
+          quota: quota_q,
+          agent_tracker_limit: tracker_limit_q,
+          timeout: timeout_q,
+          scrub_enable: scrub_enable_q,
+          scrub_interval: scrub_interval_q
+      };
+
+  smn_monitor_delay #(
+      .T     (shared_cfg_t),
+      .STAGES(CfgStages),
+      .RESET (SharedReset)
+  ) u_shared_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(shared_now),
+      .data_o(shared_out)
+  );
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_cfg
+    own_cfg_t own_now, own_out;
+
+    assign own_now = '{
+            mode: secure_q[s] ? ModeSecure : ModeDrrip,
+            masks_on: masks_on_q[s],
+            lfsr_seed: seed_q[s],
+            lfsr_load: seed_load_q[s]
+        };
+
+    smn_monitor_delay #(
+        .T     (own_cfg_t),
+        .STAGES(CfgStages),
+        .RESET (OwnReset)
+    ) u_own_delay (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .data_i(own_now),
+        .data_o(own_out)
+    );
+
+    always_comb begin
+      cfg_o[s].mode = own_out.mode;
+      cfg_o[s].masks_on = own_out.masks_on;
+      cfg_o[s].way_mask = shared_out.way_mask;
+      cfg_o[s].quota = shared_out.quota;
+      cfg_o[s].lfsr_seed = own_out.lfsr_seed;
+      cfg_o[s].lfsr_load = own_out.lfsr_load;
+      cfg_o[s].agent_tracker_limit = shared_out.agent_tracker_limit;
+      cfg_o[s].timeout = shared_out.timeout;
+      cfg_o[s].scrub_enable = shared_out.scrub_enable;
+      cfg_o[s].scrub_interval = shared_out.scrub_interval;
+    end
+  end
+
+  // Error injection: one pulse to the named slice per accepted write
+  logic inject_write;
+  assign inject_write = write && (target == TargetInject);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_o <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        inject_o[s].kind <= inject_kind_e'(pwdata_i[5:4]);
+        inject_o[s].arm <= inject_write && (pwdata_i[3:0] == 4'(s))
+            && (inject_kind_e'(pwdata_i[5:4]) != InjectNone);
+      end
+    end
+  end
+
+  // No maintenance requests yet
+  assign maint_valid_o = '0;
+  assign maint_o = '0;
+
+  // ---------------------------------------------------------------------
+  // Error log and interrupts
+  // ---------------------------------------------------------------------
+
+  smn_monitor_errors #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_errors (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .error_event_i     (error_event_i),
+      .clear_i           (write && (target == TargetErrStatus) && pwdata_i[0]),
+      .tag_count_write_i (write && (target == TargetTagCount)),
+      .data_count_write_i(write && (target == TargetDataCount)),
+      .count_value_i     (pwdata_i),
+      .valid_o           (error_valid),
+      .overflow_o        (error_overflow),
+      .kind_o            (error_kind),
+      .slice_o           (error_slice),
+      .set_o             (error_set),
+      .way_o             (error_way),
+      .beat_o            (error_beat),
+      .agent_o           (error_agent),
+      .opcode_o          (error_opcode),
+      .line_addr_o       (error_line),
+      .tag_count_o       (tag_corr_count),
+      .data_count_o      (data_corr_count)
+  );
+
+  assign irq_error_o = error_valid && irq_enable_error_q;
+  assign irq_core_o  = '0;
+
+  // Inputs of features that are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused;
+  assign unused = ^{pstrb_i, pprot_i, maint_ready_i, maint_done_i, victim_event_i, SETS[0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------
+
+  `SMN_ASSERT_KNOWN(PselKnown, psel_i)
+  `SMN_ASSERT_VALID_KNOWN(ApbKnown, psel_i, {penable_i, pwrite_i, paddr_i})
+  `SMN_ASSERT_VALID_KNOWN(WdataKnown, psel_i && pwrite_i, pwdata_i)
+  `SMN_ASSERT(AccessAfterSetup, access |-> $past(setup))
+  `SMN_ASSERT(SetupThenAccess, setup |=> access)
+  `SMN_ASSERT(StableInAccess, access |-> $stable(paddr_i) && $stable(pwrite_i) && $stable(pwdata_i))
+  `SMN_ASSERT(ErrorOnlyInAccess, pslverr_o |-> access)
+  `SMN_ASSERT_INIT(DelayFits, ConfigDelay >= 2 + SliceInputStages)
+  `SMN_ASSERT_INIT(SlicesFit, NUM_SLICES <= MaxSlices)
+
+endmodule
