@@ -78,4 +78,203 @@ module smn_llc_top
   output logic                                   irq_error_o
 );
 
+  // Router and slice side of the six networks
+  logic          [NUM_SLICES-1:0] slice_req_valid;
+  slice_req_t    [NUM_SLICES-1:0] slice_req;
+  logic          [NUM_SLICES-1:0] slice_req_ready;
+  logic          [NUM_SLICES-1:0] slice_wdat_valid;
+  slice_wdat_t   [NUM_SLICES-1:0] slice_wdat;
+  logic          [NUM_SLICES-1:0] slice_wdat_ready;
+  logic          [NUM_SLICES-1:0] slice_srsp_valid;
+  slice_srsp_t   [NUM_SLICES-1:0] slice_srsp;
+  logic          [NUM_SLICES-1:0] slice_srsp_ready;
+  agent_vec_t    [NUM_SLICES-1:0] slice_rdat_pending;
+  grant_t        [NUM_SLICES-1:0] slice_rdat_grant;
+  logic          [NUM_SLICES-1:0] slice_rdat_valid;
+  slice_rdat_t   [NUM_SLICES-1:0] slice_rdat;
+  agent_vec_t    [NUM_SLICES-1:0] slice_rsp_pending;
+  grant_t        [NUM_SLICES-1:0] slice_rsp_grant;
+  logic          [NUM_SLICES-1:0] slice_rsp_valid;
+  slice_rsp_t    [NUM_SLICES-1:0] slice_rsp;
+  core_vec_t     [NUM_SLICES-1:0] slice_snp_pending;
+  grant_t        [NUM_SLICES-1:0] slice_snp_grant;
+  logic          [NUM_SLICES-1:0] slice_snp_valid;
+  slice_snp_t    [NUM_SLICES-1:0] slice_snp;
+
+  // Monitor side
+  slice_cfg_t    [NUM_SLICES-1:0] slice_cfg;
+  slice_inject_t [NUM_SLICES-1:0] slice_inject;
+  logic          [NUM_SLICES-1:0] slice_maint_valid;
+  maint_req_t    [NUM_SLICES-1:0] slice_maint;
+  logic          [NUM_SLICES-1:0] slice_maint_ready;
+  maint_done_t   [NUM_SLICES-1:0] slice_maint_done;
+  victim_event_t [NUM_SLICES-1:0] slice_victim_event;
+  error_event_t  [NUM_SLICES-1:0] slice_error_event;
+  logic          [NUM_SLICES-1:0] slice_init_done;
+  logic                           init_done_all;
+
+  // No port takes a transfer until every slice has initialized its tags
+  assign init_done_all = &slice_init_done;
+
+  smn_router #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_router (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .init_done_i         (init_done_all),
+      .req_valid_i         (req_valid_i),
+      .req_i               (req_i),
+      .req_credit_o        (req_credit_o),
+      .wdat_valid_i        (wdat_valid_i),
+      .wdat_i              (wdat_i),
+      .wdat_credit_o       (wdat_credit_o),
+      .srsp_valid_i        (srsp_valid_i),
+      .srsp_i              (srsp_i),
+      .srsp_credit_o       (srsp_credit_o),
+      .rdat_valid_o        (rdat_valid_o),
+      .rdat_o              (rdat_o),
+      .rdat_ready_i        (rdat_ready_i),
+      .rsp_valid_o         (rsp_valid_o),
+      .rsp_o               (rsp_o),
+      .rsp_ready_i         (rsp_ready_i),
+      .snp_valid_o         (snp_valid_o),
+      .snp_o               (snp_o),
+      .snp_ready_i         (snp_ready_i),
+      .slice_req_valid_o   (slice_req_valid),
+      .slice_req_o         (slice_req),
+      .slice_req_ready_i   (slice_req_ready),
+      .slice_wdat_valid_o  (slice_wdat_valid),
+      .slice_wdat_o        (slice_wdat),
+      .slice_wdat_ready_i  (slice_wdat_ready),
+      .slice_srsp_valid_o  (slice_srsp_valid),
+      .slice_srsp_o        (slice_srsp),
+      .slice_srsp_ready_i  (slice_srsp_ready),
+      .slice_rdat_pending_i(slice_rdat_pending),
+      .slice_rdat_grant_o  (slice_rdat_grant),
+      .slice_rdat_valid_i  (slice_rdat_valid),
+      .slice_rdat_i        (slice_rdat),
+      .slice_rsp_pending_i (slice_rsp_pending),
+      .slice_rsp_grant_o   (slice_rsp_grant),
+      .slice_rsp_valid_i   (slice_rsp_valid),
+      .slice_rsp_i         (slice_rsp),
+      .slice_snp_pending_i (slice_snp_pending),
+      .slice_snp_grant_o   (slice_snp_grant),
+      .slice_snp_valid_i   (slice_snp_valid),
+      .slice_snp_i         (slice_snp)
+  );
+
+  // Slices, each with its own AXI4 master
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+    axi_ax_t aw, ar;
+    axi_w_t w;
+    axi_b_t b;
+    axi_r_t r;
+
+    smn_slice #(
+        .NUM_SLICES (NUM_SLICES),
+        .SETS       (SETS),
+        .TRACKERS   (TRACKERS),
+        .SLICE_INDEX(s)
+    ) u_slice (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .req_valid_i    (slice_req_valid[s]),
+        .req_i          (slice_req[s]),
+        .req_ready_o    (slice_req_ready[s]),
+        .wdat_valid_i   (slice_wdat_valid[s]),
+        .wdat_i         (slice_wdat[s]),
+        .wdat_ready_o   (slice_wdat_ready[s]),
+        .srsp_valid_i   (slice_srsp_valid[s]),
+        .srsp_i         (slice_srsp[s]),
+        .srsp_ready_o   (slice_srsp_ready[s]),
+        .rdat_pending_o (slice_rdat_pending[s]),
+        .rdat_grant_i   (slice_rdat_grant[s]),
+        .rdat_valid_o   (slice_rdat_valid[s]),
+        .rdat_o         (slice_rdat[s]),
+        .rsp_pending_o  (slice_rsp_pending[s]),
+        .rsp_grant_i    (slice_rsp_grant[s]),
+        .rsp_valid_o    (slice_rsp_valid[s]),
+        .rsp_o          (slice_rsp[s]),
+        .snp_pending_o  (slice_snp_pending[s]),
+        .snp_grant_i    (slice_snp_grant[s]),
+        .snp_valid_o    (slice_snp_valid[s]),
+        .snp_o          (slice_snp[s]),
+        .m_axi_awvalid_o(m_axi_awvalid_o[s]),
+        .m_axi_awready_i(m_axi_awready_i[s]),
+        .m_axi_aw_o     (aw),
+        .m_axi_wvalid_o (m_axi_wvalid_o[s]),
+        .m_axi_wready_i (m_axi_wready_i[s]),
+        .m_axi_w_o      (w),
+        .m_axi_bvalid_i (m_axi_bvalid_i[s]),
+        .m_axi_bready_o (m_axi_bready_o[s]),
+        .m_axi_b_i      (b),
+        .m_axi_arvalid_o(m_axi_arvalid_o[s]),
+        .m_axi_arready_i(m_axi_arready_i[s]),
+        .m_axi_ar_o     (ar),
+        .m_axi_rvalid_i (m_axi_rvalid_i[s]),
+        .m_axi_rready_o (m_axi_rready_o[s]),
+        .m_axi_r_i      (r),
+        .cfg_i          (slice_cfg[s]),
+        .inject_i       (slice_inject[s]),
+        .maint_valid_i  (slice_maint_valid[s]),
+        .maint_i        (slice_maint[s]),
+        .maint_ready_o  (slice_maint_ready[s]),
+        .maint_done_o   (slice_maint_done[s]),
+        .victim_event_o (slice_victim_event[s]),
+        .error_event_o  (slice_error_event[s]),
+        .init_done_o    (slice_init_done[s])
+    );
+
+    // AXI structs to the flat top-level signals
+    assign m_axi_awid_o[s] = aw.id;
+    assign m_axi_awaddr_o[s] = aw.addr;
+    assign m_axi_awlen_o[s] = aw.len;
+    assign m_axi_awsize_o[s] = aw.size;
+    assign m_axi_awburst_o[s] = aw.burst;
+    assign m_axi_wdata_o[s] = w.data;
+    assign m_axi_wstrb_o[s] = w.strb;
+    assign m_axi_wlast_o[s] = w.last;
+    assign b.id = m_axi_bid_i[s];
+    assign b.resp = m_axi_bresp_i[s];
+    assign m_axi_arid_o[s] = ar.id;
+    assign m_axi_araddr_o[s] = ar.addr;
+    assign m_axi_arlen_o[s] = ar.len;
+    assign m_axi_arsize_o[s] = ar.size;
+    assign m_axi_arburst_o[s] = ar.burst;
+    assign r.id = m_axi_rid_i[s];
+    assign r.data = m_axi_rdata_i[s];
+    assign r.resp = m_axi_rresp_i[s];
+    assign r.last = m_axi_rlast_i[s];
+  end
+
+  smn_monitor #(
+      .NUM_SLICES(NUM_SLICES),
+      .SETS      (SETS),
+      .TRACKERS  (TRACKERS)
+  ) u_monitor (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .psel_i        (psel_i),
+      .penable_i     (penable_i),
+      .pwrite_i      (pwrite_i),
+      .paddr_i       (paddr_i),
+      .pwdata_i      (pwdata_i),
+      .pstrb_i       (pstrb_i),
+      .pprot_i       (pprot_i),
+      .prdata_o      (prdata_o),
+      .pready_o      (pready_o),
+      .pslverr_o     (pslverr_o),
+      .init_done_i   (slice_init_done),
+      .cfg_o         (slice_cfg),
+      .inject_o      (slice_inject),
+      .maint_valid_o (slice_maint_valid),
+      .maint_o       (slice_maint),
+      .maint_ready_i (slice_maint_ready),
+      .maint_done_i  (slice_maint_done),
+      .victim_event_i(slice_victim_event),
+      .error_event_i (slice_error_event),
+      .irq_core_o    (irq_core_o),
+      .irq_error_o   (irq_error_o)
+  );
+
 endmodule

@@ -1,0 +1,1 @@
+rtl/top/smn_llc_top.sv
