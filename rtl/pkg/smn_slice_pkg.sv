@@ -85,6 +85,8 @@ package smn_slice_pkg;
     logic        read_memory;  // AXI read of the requested line
     logic        want_wdat;    // DBIDResp, then write data
     priv_state_e grant;
+    logic        send_comp;    // answer with RSP Comp (grant, err), no data
+    logic        expect_ack;   // the flow ends with CompAck
   } dir_action_t;
 
   // ---------------------------------------------------------------------
@@ -159,6 +161,7 @@ package smn_slice_pkg;
     core_vec_t   cores;
     snoop_sink_e sink;
     wb_id_t      wb_id;
+    opcode_e     opcode;       // request served, for the timeout record
   } snoop_request_t;
 
   typedef struct packed {
@@ -216,6 +219,7 @@ package smn_slice_pkg;
     logic         respond;
     rdat_header_t header;
     line_t        data;
+    logic         error;        // the response carries ErrData
   } data_write_t;
 
   typedef struct packed {

@@ -1,0 +1,551 @@
+// Snoop engine of one slice
+//
+// Each tracker has one snoop slot: the kind, line and data sink in a register,
+// and a column in a core-by-tracker matrix of snoops still to send. A core's
+// SNP output picks round robin among its pending column bits. Answers and
+// snoop data are matched to the slot by handle and core; data is steered at
+// once to the slot's sink, and the slot reports done when every snooped core
+// has answered and any data it announced has arrived, or when it times out.
+
+`include "smn_assert.svh"
+
+module smn_snoop_engine
+  import smn_pkg::*;
+  import smn_slice_pkg::*;
+#(
+    parameter int unsigned TRACKERS = 48,
+    parameter int unsigned SLICE_INDEX = 0
+) (
+    input logic       clk_i,
+    input logic       rst_ni,
+    input slice_cfg_t cfg_i,
+
+    // Requests from the trackers
+    input  logic           request_valid_i,
+    input  snoop_request_t request_i,
+    output logic           request_ready_o,
+    output logic           done_valid_o,
+    output snoop_done_t    done_o,
+
+    // SNP toward the router
+    output core_vec_t  snp_pending_o,
+    input  grant_t     snp_grant_i,
+    output logic       snp_valid_o,
+    output slice_snp_t snp_o,
+
+    // Answers and snoop data from the cores
+    input logic        srsp_valid_i,
+    input slice_srsp_t srsp_i,
+    input logic        wdat_valid_i,
+    input slice_wdat_t wdat_i,
+
+    // Data sinks
+    output logic           linebuf_write_valid_o,
+    output linebuf_write_t linebuf_write_o,
+    output logic           wb_data_valid_o,
+    output wb_data_t       wb_data_o,
+
+    output error_event_t error_event_o
+);
+
+  localparam int unsigned TrackerBits = (TRACKERS > 1) ? unsigned'($clog2(TRACKERS)) : 1;
+  localparam int unsigned KindW = $bits(snp_kind_e);
+  localparam int unsigned OpcodeW = $bits(opcode_e);
+
+  // ---------------------------------------------------------------------
+  // Slots
+  // ---------------------------------------------------------------------
+
+  logic        [TRACKERS-1:0]               active_q;
+  snp_kind_e   [TRACKERS-1:0]               kind_q;
+  opcode_e     [TRACKERS-1:0]               opcode_q;
+  line_addr_t  [TRACKERS-1:0]               line_q;
+  snoop_sink_e [TRACKERS-1:0]               sink_q;
+  wb_id_t      [TRACKERS-1:0]               wb_id_q;
+  core_vec_t   [TRACKERS-1:0]               snooped_q;
+  core_vec_t   [TRACKERS-1:0]               waiting_q;
+  core_vec_t   [TRACKERS-1:0]               kept_q;
+  logic        [TRACKERS-1:0]               data_announced_q;
+  logic        [TRACKERS-1:0]               data_core_valid_q;
+  core_id_t    [TRACKERS-1:0]               data_core_q;
+  logic        [TRACKERS-1:0][         1:0] beats_q;
+  logic        [TRACKERS-1:0]               odd_q;
+  logic        [TRACKERS-1:0]               timed_out_q;
+  logic        [TRACKERS-1:0][        15:0] timer_q;
+
+  // Snoops still to send, by core
+  logic        [NumCores-1:0][TRACKERS-1:0] send_q;
+
+  // Padded views of the slots, so that a read by a slot index never passes
+  // the last tracker
+  localparam int unsigned Slots = 1 << TrackerBits;
+
+  logic        [   Slots-1:0]            active_at;
+  logic        [   Slots-1:0]            timed_out_at;
+  snp_kind_e   [   Slots-1:0]            kind_at;
+  snoop_sink_e [   Slots-1:0]            sink_at;
+  wb_id_t      [   Slots-1:0]            wb_id_at;
+  core_vec_t   [   Slots-1:0]            snooped_at;
+  core_vec_t   [   Slots-1:0]            waiting_at;
+  logic        [   Slots-1:0]            data_core_valid_at;
+  core_id_t    [   Slots-1:0]            data_core_at;
+  logic        [   Slots-1:0][      1:0] beats_at;
+  logic        [NumCores-1:0][Slots-1:0] send_at;
+
+  for (genvar t = 0; t < Slots; t++) begin : g_view
+    if (t < TRACKERS) begin : g_live
+      assign active_at[t] = active_q[t];
+      assign timed_out_at[t] = timed_out_q[t];
+      assign kind_at[t] = kind_q[t];
+      assign sink_at[t] = sink_q[t];
+      assign wb_id_at[t] = wb_id_q[t];
+      assign snooped_at[t] = snooped_q[t];
+      assign waiting_at[t] = waiting_q[t];
+      assign data_core_valid_at[t] = data_core_valid_q[t];
+      assign data_core_at[t] = data_core_q[t];
+      assign beats_at[t] = beats_q[t];
+      for (genvar c = 0; c < NumCores; c++) begin : g_send
+        assign send_at[c][t] = send_q[c][t];
+      end
+    end else begin : g_pad
+      assign active_at[t] = 1'b0;
+      assign timed_out_at[t] = 1'b0;
+      assign kind_at[t] = SnpInvalidate;
+      assign sink_at[t] = SinkDrop;
+      assign wb_id_at[t] = '0;
+      assign snooped_at[t] = '0;
+      assign waiting_at[t] = '0;
+      assign data_core_valid_at[t] = 1'b0;
+      assign data_core_at[t] = '0;
+      assign beats_at[t] = '0;
+      for (genvar c = 0; c < NumCores; c++) begin : g_send
+        assign send_at[c][t] = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Request
+  // ---------------------------------------------------------------------
+
+  logic [TrackerBits-1:0] request_slot;
+  logic                   request_take;
+
+  assign request_slot = TrackerBits'(request_i.tracker);
+  assign request_ready_o = !active_at[request_slot];
+  assign request_take = request_valid_i && request_ready_o;
+
+  // ---------------------------------------------------------------------
+  // Answers
+  // ---------------------------------------------------------------------
+
+  logic                       answer_valid;
+  logic     [TrackerBits-1:0] answer_slot;
+  core_id_t                   answer_core;
+  logic                       answer_expected;
+  logic                       answer_take;
+
+  assign answer_valid = srsp_valid_i && (srsp_i.srsp.kind == SrspSnoop);
+  assign answer_slot = TrackerBits'(srsp_i.srsp.handle.tracker);
+  assign answer_core = srsp_i.core;
+  assign answer_expected = srsp_i.srsp.handle.snoop
+      && (32'(srsp_i.srsp.handle.tracker) < TRACKERS)
+      && active_at[answer_slot] && !timed_out_at[answer_slot]
+      && waiting_at[answer_slot][answer_core]
+      && !send_at[answer_core][answer_slot]
+      && !(srsp_i.srsp.data_follows && data_core_valid_at[answer_slot]
+           && data_core_at[answer_slot] != answer_core);
+  assign answer_take = answer_valid && answer_expected;
+
+  // A core keeps its copy only when it answers SnpShared with S
+  logic answer_keeps;
+
+  assign answer_keeps = (srsp_i.srsp.state == PrivS) && (kind_at[answer_slot] == SnpShared);
+
+  // ---------------------------------------------------------------------
+  // Snoop data, which may come before its answer
+  // ---------------------------------------------------------------------
+
+  logic                       data_valid;
+  logic     [TrackerBits-1:0] data_slot;
+  core_id_t                   data_core;
+  logic                       data_expected;
+  logic                       data_take;
+
+  assign data_valid = wdat_valid_i && wdat_i.wdat.handle.snoop;
+  assign data_slot = TrackerBits'(wdat_i.wdat.handle.tracker);
+  assign data_core = wdat_i.agent[CoreW-1:0];
+  assign data_expected = (wdat_i.agent < AgentW'(NumCores))
+      && (32'(wdat_i.wdat.handle.tracker) < TRACKERS)
+      && active_at[data_slot] && !timed_out_at[data_slot]
+      && snooped_at[data_slot][data_core]
+      && (!data_core_valid_at[data_slot] || data_core_at[data_slot] == data_core)
+      && !beats_at[data_slot][wdat_i.wdat.beat];
+  assign data_take = data_valid && data_expected;
+
+  always_comb begin
+    linebuf_write_valid_o = 1'b0;
+    wb_data_valid_o = 1'b0;
+    if (data_take) begin
+      linebuf_write_valid_o = (sink_at[data_slot] == SinkLineBuffer);
+      wb_data_valid_o = (sink_at[data_slot] == SinkWriteback);
+    end
+  end
+
+  assign linebuf_write_o = '{
+          tracker: wdat_i.wdat.handle.tracker,
+          beat: wdat_i.wdat.beat,
+          data: wdat_i.wdat.data,
+          error: 1'b0
+      };
+  assign wb_data_o = '{
+          wb_id: wb_id_at[data_slot],
+          beat: wdat_i.wdat.beat,
+          data: wdat_i.wdat.data
+      };
+
+  // ---------------------------------------------------------------------
+  // Completion
+  // ---------------------------------------------------------------------
+
+  logic [TRACKERS-1:0] complete;
+  logic [TRACKERS-1:0] expired;
+  logic [TRACKERS-1:0] done_grant;
+  logic [TrackerBits-1:0] done_index;
+  logic done_any;
+  logic done_take;
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_complete
+    assign complete[t] = active_q[t] && (timed_out_q[t]
+        || (waiting_q[t] == '0 && (!data_announced_q[t] || beats_q[t] == 2'b11)));
+    assign expired[t] = active_q[t] && !complete[t] && (cfg_i.timeout != '0)
+        && (timer_q[t] == cfg_i.timeout);
+  end
+
+  // A timeout record needs the error port, so it waits for a cycle without an
+  // unexpected answer
+  logic unexpected_answer;
+  logic unexpected_data;
+  logic error_port_busy;
+
+  assign unexpected_answer = answer_valid && !answer_expected;
+  assign unexpected_data   = data_valid && !data_expected;
+  assign error_port_busy   = unexpected_answer || unexpected_data;
+  // The slot to report, selected by the one-hot grant
+  logic                             done_timed_out;
+  logic                             done_odd;
+  logic                             done_dirty;
+  core_vec_t                        done_kept;
+  line_addr_t                       done_line;
+  logic       [$bits(opcode_e)-1:0] done_opcode_bits;
+  opcode_e                          done_opcode;
+  core_vec_t                        done_waiting;
+  core_id_t                         done_silent_core;
+
+  always_comb begin
+    done_timed_out = 1'b0;
+    done_odd = 1'b0;
+    done_dirty = 1'b0;
+    done_kept = '0;
+    done_line = '0;
+    done_opcode_bits = '0;
+    done_waiting = '0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (done_grant[t]) begin
+        done_opcode_bits |= OpcodeW'(opcode_q[t]);
+        done_waiting |= waiting_q[t];
+        done_timed_out |= timed_out_q[t];
+        done_odd |= odd_q[t];
+        done_dirty |= (beats_q[t] == 2'b11) && !waiting_q[t][data_core_q[t]];
+        done_kept |= kept_q[t];
+        done_line |= line_q[t];
+      end
+    end
+  end
+
+  // The core named in a timeout record is the lowest one that never answered
+  always_comb begin
+    done_silent_core = '0;
+    for (int c = NumCores - 1; c >= 0; c--) begin
+      if (done_waiting[c]) begin
+        done_silent_core = core_id_t'(c);
+      end
+    end
+  end
+
+  assign done_opcode = opcode_e'(done_opcode_bits);
+  assign done_take   = done_any && !(error_port_busy && done_timed_out);
+
+  smn_rr_arb #(
+      .N(TRACKERS)
+  ) u_done_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (complete),
+      .advance_i    (done_take),
+      .grant_o      (done_grant),
+      .grant_index_o(done_index),
+      .valid_o      (done_any)
+  );
+
+  logic        done_valid_q;
+  snoop_done_t done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_q <= '0;
+    end else begin
+      done_valid_q <= done_take;
+      if (done_take) begin
+        done_q.tracker <= tracker_id_t'(done_index);
+        done_q.dirty <= done_dirty;
+        done_q.kept <= done_kept;
+        done_q.error <= done_timed_out || done_odd;
+      end
+    end
+  end
+
+  assign done_valid_o = done_valid_q;
+  assign done_o = done_q;
+
+  // ---------------------------------------------------------------------
+  // SNP output
+  // ---------------------------------------------------------------------
+
+  function automatic logic [TRACKERS-1:0] pick_from(logic [TRACKERS-1:0] candidates,
+                                                    logic [TrackerBits-1:0] start);
+    logic [TRACKERS-1:0] upper;
+    upper = candidates & ~((TRACKERS'(1'b1) << start) - TRACKERS'(1'b1));
+    if (upper != '0) begin
+      return upper & (~upper + TRACKERS'(1'b1));
+    end
+    return candidates & (~candidates + TRACKERS'(1'b1));
+  endfunction
+
+  logic       [   NumCores-1:0][TrackerBits-1:0] snp_pointer_q;
+  logic                                          snp_grant_ok;
+  core_id_t                                      snp_core;
+  logic       [   TRACKERS-1:0]                  snp_pick;
+  logic       [TrackerBits-1:0]                  snp_pick_index;
+  logic                                          snp_valid_q;
+  slice_snp_t                                    snp_q;
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_pending
+    assign snp_pending_o[c] = |send_q[c];
+  end
+
+  assign snp_grant_ok = snp_grant_i.valid && (snp_grant_i.agent < AgentW'(NumCores));
+  assign snp_core = snp_grant_i.agent[CoreW-1:0];
+  assign snp_pick = snp_grant_ok ? pick_from(send_q[snp_core], snp_pointer_q[snp_core]) : '0;
+
+  // The pick is one-hot, so the message is an AND-OR of the slots and the
+  // index is only needed for the handle and the pointer
+  logic       [$bits(snp_kind_e)-1:0] snp_pick_kind;
+  line_addr_t                         snp_pick_line;
+
+  always_comb begin
+    snp_pick_index = '0;
+    snp_pick_kind  = '0;
+    snp_pick_line  = '0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (snp_pick[t]) begin
+        snp_pick_index |= TrackerBits'(t);
+        snp_pick_kind |= KindW'(kind_q[t]);
+        snp_pick_line |= line_q[t];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_valid_q   <= 1'b0;
+      snp_pointer_q <= '0;
+    end else begin
+      snp_valid_q <= |snp_pick;
+      if (|snp_pick) begin
+        snp_pointer_q[snp_core] <= (32'(snp_pick_index) == TRACKERS - 1) ? '0
+            : snp_pick_index + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|snp_pick) begin
+      snp_q.core <= snp_core;
+      snp_q.snp.kind <= snp_kind_e'(snp_pick_kind);
+      snp_q.snp.line_addr <= snp_pick_line;
+      snp_q.snp.slice <= slice_id_t'(SLICE_INDEX);
+      snp_q.snp.handle <= '{snoop: 1'b1, tracker: tracker_id_t'(snp_pick_index)};
+    end
+  end
+
+  assign snp_valid_o = snp_valid_q;
+  assign snp_o = snp_q;
+
+  // ---------------------------------------------------------------------
+  // Slot state
+  // ---------------------------------------------------------------------
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_slot
+    logic request_here;
+    logic answer_here;
+    logic data_here;
+    logic done_here;
+
+    assign request_here = request_take && (request_slot == TrackerBits'(unsigned'(t)));
+    assign answer_here = answer_take && (answer_slot == TrackerBits'(unsigned'(t)));
+    assign data_here = data_take && (data_slot == TrackerBits'(unsigned'(t)));
+    assign done_here = done_take && done_grant[t];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        active_q[t] <= 1'b0;
+        kind_q[t] <= SnpInvalidate;
+        opcode_q[t] <= OpReadShared;
+        line_q[t] <= '0;
+        sink_q[t] <= SinkDrop;
+        wb_id_q[t] <= '0;
+        snooped_q[t] <= '0;
+        waiting_q[t] <= '0;
+        kept_q[t] <= '0;
+        data_announced_q[t] <= 1'b0;
+        data_core_valid_q[t] <= 1'b0;
+        data_core_q[t] <= '0;
+        beats_q[t] <= '0;
+        odd_q[t] <= 1'b0;
+        timed_out_q[t] <= 1'b0;
+        timer_q[t] <= '0;
+      end else if (request_here) begin
+        active_q[t] <= 1'b1;
+        kind_q[t] <= request_i.kind;
+        opcode_q[t] <= request_i.opcode;
+        line_q[t] <= request_i.line_addr;
+        sink_q[t] <= request_i.sink;
+        wb_id_q[t] <= request_i.wb_id;
+        snooped_q[t] <= request_i.cores;
+        waiting_q[t] <= request_i.cores;
+        kept_q[t] <= '0;
+        data_announced_q[t] <= 1'b0;
+        data_core_valid_q[t] <= 1'b0;
+        beats_q[t] <= '0;
+        odd_q[t] <= 1'b0;
+        timed_out_q[t] <= 1'b0;
+        timer_q[t] <= '0;
+      end else begin
+        if (done_here) begin
+          active_q[t] <= 1'b0;
+        end
+        if (answer_here) begin
+          waiting_q[t][answer_core] <= 1'b0;
+          if (answer_keeps) begin
+            kept_q[t][answer_core] <= 1'b1;
+          end
+          if (srsp_i.srsp.data_follows) begin
+            data_announced_q[t] <= 1'b1;
+            data_core_valid_q[t] <= 1'b1;
+            data_core_q[t] <= answer_core;
+          end
+          // SnpInvalidate must leave the core with nothing
+          if (kind_q[t] == SnpInvalidate && srsp_i.srsp.state != PrivI) begin
+            odd_q[t] <= 1'b1;
+          end
+        end
+        if (data_here) begin
+          beats_q[t][wdat_i.wdat.beat] <= 1'b1;
+          data_core_valid_q[t] <= 1'b1;
+          data_core_q[t] <= data_core;
+        end
+        if (expired[t]) begin
+          timed_out_q[t] <= 1'b1;
+        end
+        timer_q[t] <= (active_q[t] && !complete[t]) ? timer_q[t] + 16'd1 : '0;
+      end
+    end
+  end
+
+  // Snoops to send: set by a request, cleared when sent or when the slot
+  // gives up
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      send_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        for (int unsigned t = 0; t < TRACKERS; t++) begin
+          if (request_take && request_slot == TrackerBits'(t)) begin
+            send_q[c][t] <= request_i.cores[c];
+          end else if ((snp_grant_ok && snp_core == core_id_t'(c) && snp_pick[t])
+                       || expired[t]) begin
+            send_q[c][t] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Error records
+  // ---------------------------------------------------------------------
+
+  error_event_t error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q <= '0;
+    end else begin
+      error_q <= '0;
+      if (unexpected_answer) begin
+        error_q.valid <= 1'b1;
+        error_q.kind  <= EvProtocol;
+        error_q.agent <= agent_id_t'(answer_core);
+      end else if (unexpected_data) begin
+        error_q.valid <= 1'b1;
+        error_q.kind  <= EvProtocol;
+        error_q.agent <= wdat_i.agent;
+      end else if (done_take && done_timed_out) begin
+        error_q.valid <= 1'b1;
+        error_q.kind <= EvTimeout;
+        error_q.agent <= agent_id_t'(done_silent_core);
+        error_q.opcode <= done_opcode;
+        error_q.line_addr <= done_line;
+      end
+    end
+  end
+
+  assign error_event_o = error_q;
+
+  // Only the timeout is read from the configuration
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg_i};
+
+  // ---------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  logic [TRACKERS-1:0] send_any;
+
+  always_comb begin
+    send_any = '0;
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      send_any |= send_q[c];
+    end
+  end
+`endif
+
+  `SMN_ASSERT(RequestInRange, request_valid_i |-> 32'(request_i.tracker) < TRACKERS)
+  `SMN_ASSERT(RequestHasCores, request_valid_i |-> request_i.cores != '0)
+  `SMN_ASSERT(RequestHeld, request_valid_i && !request_ready_o |=> request_valid_i && $stable
+                           (request_i))
+  `SMN_ASSERT(SnpGrantPending, snp_grant_i.valid |-> |snp_pick)
+  `SMN_ASSERT(SendOnlyActive, (send_any & ~active_q) == '0)
+  `SMN_ASSERT(DoneWhenActive, done_take |-> active_at[done_index])
+  `SMN_ASSERT(OneSinkAtOnce, !(linebuf_write_valid_o && wb_data_valid_o))
+  `SMN_ASSERT_KNOWN(RequestValidKnown, request_valid_i)
+  `SMN_ASSERT_KNOWN(SrspValidKnown, srsp_valid_i)
+  `SMN_ASSERT_KNOWN(WdatValidKnown, wdat_valid_i)
+  `SMN_ASSERT_VALID_KNOWN(RequestKnown, request_valid_i, request_i)
+  `SMN_ASSERT_VALID_KNOWN(SnpKnown, snp_valid_o, snp_o)
+  `SMN_ASSERT_VALID_KNOWN(DoneKnown, done_valid_o, done_o)
+
+endmodule

@@ -1,0 +1,775 @@
+// One transaction tracker
+//
+// A tracker holds one request from allocation to the release of its line
+// locks. After its lookup pass it keeps a set of facts (what was decided, what
+// has been sent, what has come back) and derives from them each cycle which
+// message, array access or pass it may ask for next. It releases once every
+// message has been sent and answered, every array write is done and no snoop
+// is outstanding.
+
+`include "smn_assert.svh"
+
+module smn_tracker_entry
+  import smn_pkg::*;
+  import smn_slice_pkg::*;
+#(
+    parameter int unsigned SLICE_INDEX = 0,
+    parameter int unsigned INDEX = 0,
+    parameter int unsigned TRACKERS = 48,
+    parameter int unsigned READ_CYCLES = 1024,
+    parameter int unsigned WRITE_CYCLES = 1024,
+    parameter int unsigned ARRAY_WAIT = 64
+) (
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic [15:0] timeout_i,
+
+    // Allocation and lookup results
+    input  logic           alloc_i,
+    input  tracker_alloc_t alloc_data_i,
+    input  logic           result_i,
+    input  lookup_result_t result_data_i,
+    input  logic           wake_i,
+    output logic           free_o,
+    output agent_id_t      agent_o,
+
+    // Retry and completion passes
+    output logic  pass_request_o,
+    output logic  pass_complete_o,
+    output pass_t pass_o,
+    input  logic  pass_issued_i,
+
+    // Release of the line locks
+    output logic          release_request_o,
+    output lock_release_t release_o,
+    input  logic          release_issued_i,
+
+    // Snoops
+    output logic           snoop_request_o,
+    output snoop_request_t snoop_o,
+    input  logic           snoop_issued_i,
+    input  logic           snoop_done_i,
+    input  snoop_done_t    snoop_done_data_i,
+
+    // Memory read
+    output logic      mem_request_o,
+    output mem_read_t mem_o,
+    input  logic      mem_issued_i,
+    input  logic      mem_done_i,
+    input  logic      mem_error_i,
+
+    // Array read
+    output logic       read_request_o,
+    output data_read_t read_o,
+    input  logic       read_issued_i,
+    input  logic       read_accepted_i,
+
+    // Line buffer out to the array or the requester
+    output logic        write_request_o,
+    output data_write_t write_o,
+    input  logic        write_issued_i,
+    input  logic        write_done_i,
+
+    // Line buffer beats in
+    input  logic linebuf_write_i,
+    input  logic linebuf_beat_i,
+    input  logic linebuf_error_i,
+    output logic wdat_open_o,
+
+    // CompAck
+    output logic ack_open_o,
+    input  logic ack_i,
+
+    // RSP
+    output logic       rsp_request_o,
+    output slice_rsp_t rsp_o,
+    input  logic       rsp_issued_i,
+
+    // Writeback entry of the victim
+    output logic   commit_request_o,
+    output wb_id_t commit_id_o,
+    output logic   commit_drop_o,
+    input  logic   commit_issued_i,
+
+    // Timeout record
+    output logic         timeout_request_o,
+    output error_event_t timeout_o,
+    input  logic         timeout_issued_i
+);
+
+  localparam tracker_id_t Self = tracker_id_t'(INDEX);
+  localparam handle_t OwnHandle = '{snoop: 1'b0, tracker: Self};
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StLookup,
+    StParked,
+    StRetry,
+    StFlow,
+    StRelease
+  } state_e;
+
+  state_e state_q, state_d;
+
+  // Request
+  logic               maint_q;
+  maint_req_t         maint_req_q;
+  opcode_e            opcode_q;
+  line_addr_t         line_q;
+  agent_id_t          agent_q;
+  class_id_t          cls_q;
+  txn_id_t            txn_id_q;
+  set_t               set_q;
+  way_t               way_q;
+  logic               woken_q;
+
+  // Decision of the lookup pass
+  logic               keep_way_q;
+  logic               miss_q;
+  logic               fill_q;
+  logic               hit_snoop_q;
+  snp_kind_e          snoop_kind_q;
+  core_vec_t          snoop_mask_q;
+  logic               want_wdat_q;
+  logic               send_comp_q;
+  logic               expect_ack_q;
+  resp_err_e          err_q;
+  priv_state_e        grant_q;
+
+  // Victim
+  logic               victim_valid_q;
+  line_addr_t         victim_line_q;
+  core_vec_t          victim_holders_q;
+  logic               victim_dirty_q;
+  logic               victim_wb_q;
+  wb_id_t             victim_wb_id_q;
+
+  // Progress
+  logic               response_queued_q;
+  logic               snoop_sent_q;
+  logic               snoop_done_q;
+  logic               snoop_dirty_q;
+  logic               complete_needed_q;
+  llc_state_e         previous_state_q;
+  way_update_t        update_q;
+  logic               mem_sent_q;
+  logic               mem_done_q;
+  logic               mem_error_q;
+  logic        [ 1:0] beats_q;
+  logic               linebuf_error_q;
+  logic               read_sent_q;
+  logic               read_accepted_q;
+  logic               write_sent_q;
+  logic               write_done_q;
+  logic               rsp_sent_q;
+  logic               commit_sent_q;
+  logic               complete_sent_q;
+  logic               complete_done_q;
+  logic               ack_done_q;
+  logic               timed_out_q;
+  logic               timeout_logged_q;
+  logic        [15:0] timer_q;
+
+  // ---------------------------------------------------------------------
+  // What the facts allow
+  // ---------------------------------------------------------------------
+
+  logic               in_flow;
+  logic               victim_snoop;
+  logic               need_snoop;
+  logic               victim_llc_dirty;
+  logic               victim_read_needed;
+  logic               victim_settled;
+  logic               fill_ready;
+  logic               hit_data;
+  logic               hit_read_needed;
+  logic               read_needed;
+  logic               write_needed;
+  logic               write_ready;
+  logic               write_to_array;
+  logic               write_respond;
+  logic               rsp_needed;
+  logic               rsp_ready;
+  logic               commit_ready;
+  logic               complete_needed;
+  logic               line_complete;
+  logic               wdat_complete;
+  logic               done;
+
+  assign in_flow = (state_q == StFlow);
+
+  assign victim_snoop = fill_q && victim_valid_q && |victim_holders_q;
+  assign need_snoop = hit_snoop_q || victim_snoop;
+  assign victim_llc_dirty = fill_q && victim_valid_q && victim_dirty_q;
+
+  // Dirty snoop data of the victim wins over the array copy
+  assign victim_read_needed = victim_llc_dirty
+      && (!victim_snoop || (snoop_done_q && !snoop_dirty_q));
+  assign victim_settled = !victim_llc_dirty || read_accepted_q || (snoop_done_q && snoop_dirty_q);
+
+  assign line_complete = (beats_q == 2'b11);
+  assign fill_ready = mem_done_q && (mem_error_q || line_complete);
+
+  assign hit_data = hit_snoop_q && !send_comp_q;
+  assign hit_read_needed = hit_data && snoop_done_q && !snoop_dirty_q;
+  assign read_needed = victim_read_needed || hit_read_needed;
+
+  // The fill waits for the victim's array copy to be read first
+  always_comb begin
+    write_needed = 1'b0;
+    write_ready  = 1'b0;
+    if (miss_q) begin
+      write_needed = 1'b1;
+      write_ready  = fill_ready && victim_settled;
+    end else if (hit_snoop_q) begin
+      write_needed = snoop_done_q && snoop_dirty_q;
+      write_ready  = 1'b1;
+    end else if (want_wdat_q) begin
+      write_needed = line_complete && !timed_out_q;
+      write_ready  = 1'b1;
+    end
+  end
+
+  assign write_to_array = !(miss_q && mem_error_q);
+  assign write_respond = miss_q || hit_data;
+
+  assign rsp_needed = send_comp_q || want_wdat_q;
+  assign rsp_ready = !hit_snoop_q || snoop_done_q;
+
+  assign commit_ready = (!victim_snoop || snoop_done_q) && (!victim_read_needed || read_accepted_q);
+
+  assign complete_needed = complete_needed_q;
+
+  assign wdat_complete = !want_wdat_q || line_complete || timed_out_q;
+
+  assign done = in_flow
+      && (!need_snoop || snoop_done_q)
+      && (!miss_q || mem_done_q)
+      && (!read_needed || read_accepted_q)
+      && (!write_needed || (write_sent_q && write_done_q))
+      && wdat_complete
+      && (!rsp_needed || rsp_sent_q)
+      && (!victim_wb_q || commit_sent_q)
+      && (!complete_needed || complete_done_q)
+      && (!expect_ack_q || ack_done_q || timed_out_q)
+      && (!timed_out_q || timeout_logged_q);
+
+  // ---------------------------------------------------------------------
+  // Requests to the shared ports
+  // ---------------------------------------------------------------------
+
+  assign free_o = (state_q == StIdle);
+  assign agent_o = agent_q;
+
+  assign pass_complete_o = in_flow && complete_needed && !complete_sent_q;
+  assign pass_request_o = (state_q == StRetry) || pass_complete_o;
+
+  always_comb begin
+    pass_o = '0;
+    pass_o.kind = pass_complete_o ? PassComplete : (maint_q ? PassMaint : PassLookup);
+    pass_o.tracker = Self;
+    pass_o.opcode = opcode_q;
+    pass_o.line_addr = maint_q ? maint_req_q.line_addr : line_q;
+    pass_o.set = set_q;
+    pass_o.agent = agent_q;
+    pass_o.cls = cls_q;
+    pass_o.txn_id = txn_id_q;
+    pass_o.maint_kind = maint_req_q.kind;
+    pass_o.way = maint_q ? maint_req_q.way : way_q;
+    pass_o.update = update_q;
+  end
+
+  assign release_request_o = (state_q == StRelease);
+  assign release_o = '{tracker: Self, keep_way: keep_way_q && !(fill_q && mem_error_q)};
+
+  assign snoop_request_o = in_flow && need_snoop && !snoop_sent_q;
+
+  always_comb begin
+    snoop_o = '0;
+    snoop_o.tracker = Self;
+    snoop_o.opcode = opcode_q;
+    if (victim_snoop) begin
+      snoop_o.kind = SnpInvalidate;
+      snoop_o.line_addr = victim_line_q;
+      snoop_o.cores = victim_holders_q;
+      snoop_o.sink = victim_wb_q ? SinkWriteback : SinkDrop;
+      snoop_o.wb_id = victim_wb_id_q;
+    end else begin
+      snoop_o.kind = snoop_kind_q;
+      snoop_o.line_addr = line_q;
+      snoop_o.cores = snoop_mask_q;
+      snoop_o.sink = SinkLineBuffer;
+      snoop_o.wb_id = '0;
+    end
+  end
+
+  assign mem_request_o = in_flow && miss_q && !mem_sent_q;
+  assign mem_o = '{tracker: Self, line_addr: line_q};
+
+  // Header of the data that goes to the requester
+  rdat_header_t header;
+
+  always_comb begin
+    header = '0;
+    header.agent = agent_q;
+    header.txn_id = txn_id_q;
+    header.handle = OwnHandle;
+    header.state = (miss_q && mem_error_q) ? PrivI : grant_q;
+  end
+
+  assign read_request_o = in_flow && read_needed && !read_sent_q;
+
+  always_comb begin
+    read_o = '0;
+    read_o.set = set_q;
+    read_o.way = way_q;
+    read_o.dest = victim_read_needed ? DestWriteback : DestResponse;
+    read_o.tracker = Self;
+    read_o.wb_id = victim_wb_id_q;
+    read_o.header = header;
+  end
+
+  assign write_request_o = in_flow && write_needed && write_ready && !write_sent_q;
+
+  always_comb begin
+    write_o = '0;
+    write_o.set = set_q;
+    write_o.way = way_q;
+    write_o.tracker = Self;
+    write_o.write = write_to_array;
+    write_o.respond = write_respond;
+    write_o.header = header;
+    write_o.error = linebuf_error_q || (miss_q && mem_error_q);
+  end
+
+  assign wdat_open_o = in_flow && want_wdat_q && response_queued_q && !line_complete
+      && !timed_out_q;
+  assign ack_open_o = in_flow && expect_ack_q && response_queued_q && !ack_done_q && !timed_out_q;
+
+  assign rsp_request_o = in_flow && rsp_needed && rsp_ready && !rsp_sent_q;
+
+  always_comb begin
+    rsp_o = '0;
+    rsp_o.agent = agent_q;
+    rsp_o.rsp.kind = want_wdat_q ? RspDbidResp : RspComp;
+    rsp_o.rsp.txn_id = txn_id_q;
+    rsp_o.rsp.slice = slice_id_t'(SLICE_INDEX);
+    rsp_o.rsp.handle = OwnHandle;
+    rsp_o.rsp.state = want_wdat_q ? PrivI : grant_q;
+    rsp_o.rsp.err = err_q;
+  end
+
+  assign commit_request_o = in_flow && victim_wb_q && commit_ready && !commit_sent_q;
+  assign commit_id_o = victim_wb_id_q;
+  assign commit_drop_o = !((victim_snoop && snoop_dirty_q) || victim_read_needed);
+
+  assign timeout_request_o = in_flow && timed_out_q && !timeout_logged_q;
+
+  always_comb begin
+    timeout_o = '0;
+    timeout_o.valid = 1'b1;
+    timeout_o.kind = EvTimeout;
+    timeout_o.set = set_q;
+    timeout_o.way = way_q;
+    timeout_o.line_addr = line_q;
+    timeout_o.agent = agent_q;
+    timeout_o.opcode = opcode_q;
+  end
+
+  // ---------------------------------------------------------------------
+  // Flow state
+  // ---------------------------------------------------------------------
+
+  logic lookup_result;
+  logic complete_result;
+  logic waiting;
+  logic expired;
+
+  assign lookup_result = result_i && (result_data_i.kind != PassComplete);
+  assign complete_result = result_i && (result_data_i.kind == PassComplete);
+
+  // Timer of the agent waits, CompAck or WDAT, which never overlap
+  assign waiting = ack_open_o || wdat_open_o;
+  assign expired = waiting && (timeout_i != '0) && (timer_q == timeout_i);
+
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      StIdle: begin
+        if (alloc_i) begin
+          state_d = StLookup;
+        end
+      end
+      StLookup: begin
+        if (lookup_result) begin
+          case (result_data_i.outcome)
+            OutcomePark, OutcomeParkWay: state_d = (woken_q || wake_i) ? StRetry : StParked;
+            OutcomeReplay: state_d = StRetry;
+            OutcomeDone, OutcomeError: state_d = StFlow;
+            default: state_d = StFlow;
+          endcase
+        end
+      end
+      StParked: begin
+        if (wake_i) begin
+          state_d = StRetry;
+        end
+      end
+      StRetry: begin
+        if (pass_issued_i) begin
+          state_d = StLookup;
+        end
+      end
+      StFlow: begin
+        if (done) begin
+          state_d = StRelease;
+        end
+      end
+      StRelease: begin
+        if (release_issued_i) begin
+          state_d = StIdle;
+        end
+      end
+      default: state_d = StIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+      woken_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      if (state_q != StLookup) begin
+        woken_q <= 1'b0;
+      end else if (wake_i) begin
+        woken_q <= 1'b1;
+      end
+    end
+  end
+
+  // Request, kept for the tracker's life
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_q <= 1'b0;
+      maint_req_q <= '0;
+      opcode_q <= OpReadShared;
+      line_q <= '0;
+      agent_q <= '0;
+      cls_q <= '0;
+      txn_id_q <= '0;
+      set_q <= '0;
+      way_q <= '0;
+    end else begin
+      if (alloc_i) begin
+        maint_q <= alloc_data_i.maint;
+        maint_req_q <= alloc_data_i.maint_req;
+        opcode_q <= alloc_data_i.request.req.opcode;
+        line_q <= alloc_data_i.request.req.addr[AddrW-1:LineOffsetW];
+        agent_q <= alloc_data_i.request.agent;
+        cls_q <= alloc_data_i.request.req.cls;
+        txn_id_q <= alloc_data_i.request.req.txn_id;
+      end
+      if (lookup_result) begin
+        set_q <= result_data_i.set;
+        way_q <= result_data_i.way;
+      end
+    end
+  end
+
+  // Decision, loaded when the lookup pass is done
+  logic take_decision;
+  logic result_error;
+
+  assign take_decision = (state_q == StLookup) && lookup_result
+      && (result_data_i.outcome inside {OutcomeDone, OutcomeError});
+  assign result_error = (result_data_i.outcome == OutcomeError) || result_data_i.action.error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_way_q <= 1'b0;
+      miss_q <= 1'b0;
+      fill_q <= 1'b0;
+      hit_snoop_q <= 1'b0;
+      snoop_kind_q <= SnpInvalidate;
+      snoop_mask_q <= '0;
+      want_wdat_q <= 1'b0;
+      send_comp_q <= 1'b0;
+      expect_ack_q <= 1'b0;
+      err_q <= ErrNone;
+      grant_q <= PrivI;
+      victim_valid_q <= 1'b0;
+      victim_line_q <= '0;
+      victim_holders_q <= '0;
+      victim_dirty_q <= 1'b0;
+      victim_wb_q <= 1'b0;
+      victim_wb_id_q <= '0;
+    end else if (take_decision) begin
+      keep_way_q <= (result_data_i.outcome == OutcomeDone)
+          && (result_data_i.hit || result_data_i.action.allocate);
+      miss_q <= 1'b0;
+      fill_q <= 1'b0;
+      hit_snoop_q <= 1'b0;
+      snoop_kind_q <= result_data_i.action.snoop_kind;
+      snoop_mask_q <= '0;
+      want_wdat_q <= 1'b0;
+      send_comp_q <= 1'b1;
+      expect_ack_q <= 1'b0;
+      err_q <= result_data_i.action.error ? result_data_i.action.err : ErrTag;
+      grant_q <= PrivI;
+      victim_valid_q <= 1'b0;
+      victim_line_q <= result_data_i.victim_line;
+      victim_holders_q <= result_data_i.victim_entry.core_valid;
+      victim_dirty_q <= (result_data_i.victim_entry.state == LlcDirty);
+      victim_wb_q <= 1'b0;
+      victim_wb_id_q <= result_data_i.victim_wb ? result_data_i.victim_wb_id : '0;
+      if (result_data_i.kind == PassMaint) begin
+        send_comp_q <= 1'b0;
+        err_q <= ErrNone;
+      end else if (!result_error) begin
+        miss_q <= !result_data_i.hit && result_data_i.action.read_memory;
+        fill_q <= result_data_i.action.allocate;
+        hit_snoop_q <= result_data_i.hit && result_data_i.action.snoop;
+        snoop_mask_q <= result_data_i.action.snoop_mask;
+        want_wdat_q <= result_data_i.action.want_wdat;
+        send_comp_q <= result_data_i.action.send_comp;
+        expect_ack_q <= result_data_i.action.expect_ack;
+        err_q <= ErrNone;
+        grant_q <= result_data_i.action.grant;
+        victim_valid_q <= result_data_i.action.allocate && result_data_i.victim_valid;
+        victim_wb_q <= result_data_i.action.allocate && result_data_i.victim_valid
+            && result_data_i.victim_wb;
+      end
+    end
+  end
+
+  // Progress
+  logic start;
+
+  assign start = take_decision;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      response_queued_q <= 1'b0;
+      snoop_sent_q <= 1'b0;
+      snoop_done_q <= 1'b0;
+      snoop_dirty_q <= 1'b0;
+      complete_needed_q <= 1'b0;
+      update_q <= '0;
+      previous_state_q <= LlcInvalid;
+      mem_sent_q <= 1'b0;
+      mem_done_q <= 1'b0;
+      mem_error_q <= 1'b0;
+      read_sent_q <= 1'b0;
+      read_accepted_q <= 1'b0;
+      write_sent_q <= 1'b0;
+      write_done_q <= 1'b0;
+      rsp_sent_q <= 1'b0;
+      commit_sent_q <= 1'b0;
+      complete_sent_q <= 1'b0;
+      complete_done_q <= 1'b0;
+      ack_done_q <= 1'b0;
+      timed_out_q <= 1'b0;
+      timeout_logged_q <= 1'b0;
+      timer_q <= '0;
+    end else if (start) begin
+      // A hit whose data the tag pipe already read counts as answered
+      response_queued_q <= !result_error && result_data_i.hit && result_data_i.action.read_array;
+      snoop_sent_q <= 1'b0;
+      snoop_done_q <= 1'b0;
+      snoop_dirty_q <= 1'b0;
+      previous_state_q <= result_data_i.old_entry.state;
+      complete_needed_q <= 1'b0;
+      update_q <= '{
+          state: result_data_i.action.new_entry.state,
+          core_valid: result_data_i.action.new_entry.core_valid,
+          owner_valid: result_data_i.action.new_entry.owner_valid,
+          owner: result_data_i.action.new_entry.owner
+      };
+      mem_sent_q <= 1'b0;
+      mem_done_q <= 1'b0;
+      mem_error_q <= 1'b0;
+      read_sent_q <= 1'b0;
+      read_accepted_q <= 1'b0;
+      write_sent_q <= 1'b0;
+      write_done_q <= 1'b0;
+      rsp_sent_q <= 1'b0;
+      commit_sent_q <= 1'b0;
+      complete_sent_q <= 1'b0;
+      complete_done_q <= 1'b0;
+      ack_done_q <= 1'b0;
+      timed_out_q <= 1'b0;
+      timeout_logged_q <= 1'b0;
+      timer_q <= '0;
+    end else begin
+      if (snoop_issued_i) begin
+        snoop_sent_q <= 1'b1;
+      end
+      if (snoop_done_i) begin
+        snoop_done_q  <= 1'b1;
+        snoop_dirty_q <= snoop_done_data_i.dirty;
+      end
+
+      // The final entry of a hit depends on the snoop answers: a core that
+      // did not keep its copy loses its bit, and dirty data makes it Dirty
+      if (snoop_done_i && hit_snoop_q) begin
+        complete_needed_q <= snoop_done_data_i.dirty
+            || |(snoop_mask_q & ~snoop_done_data_i.kept & update_q.core_valid);
+        update_q.core_valid <= update_q.core_valid & ~(snoop_mask_q & ~snoop_done_data_i.kept);
+        if (snoop_done_data_i.dirty) begin
+          update_q.state <= LlcDirty;
+        end
+      end
+      if (mem_issued_i) begin
+        mem_sent_q <= 1'b1;
+      end
+      if (mem_done_i) begin
+        mem_done_q  <= 1'b1;
+        mem_error_q <= mem_error_i;
+      end
+
+      // A fill that memory failed is taken out of the directory
+      if (mem_done_i && mem_error_i && fill_q) begin
+        complete_needed_q <= 1'b1;
+        update_q <= '{state: LlcInvalid, core_valid: '0, owner_valid: 1'b0, owner: '0};
+      end
+      if (read_issued_i) begin
+        read_sent_q <= 1'b1;
+        if (!victim_read_needed) begin
+          response_queued_q <= 1'b1;
+        end
+      end
+      if (read_accepted_i) begin
+        read_accepted_q <= 1'b1;
+      end
+      if (write_issued_i) begin
+        write_sent_q <= 1'b1;
+        if (write_respond) begin
+          response_queued_q <= 1'b1;
+        end
+      end
+      if (write_done_i) begin
+        write_done_q <= 1'b1;
+      end
+      if (rsp_issued_i) begin
+        rsp_sent_q <= 1'b1;
+      end
+      if (rsp_request_o) begin
+        response_queued_q <= 1'b1;
+      end
+      if (commit_issued_i) begin
+        commit_sent_q <= 1'b1;
+      end
+      if (pass_issued_i && pass_complete_o) begin
+        complete_sent_q <= 1'b1;
+      end
+      if (complete_result) begin
+        if (result_data_i.outcome == OutcomeDone) begin
+          complete_done_q <= 1'b1;
+        end else begin
+          complete_sent_q <= 1'b0;
+        end
+      end
+      if (ack_i) begin
+        ack_done_q <= 1'b1;
+      end
+      if (expired) begin
+        timed_out_q <= 1'b1;
+      end
+
+      // Write data that never came: the line keeps its data and state, and
+      // only the writer's bit and ownership go
+      if (expired && want_wdat_q) begin
+        complete_needed_q <= 1'b1;
+        update_q.state <= previous_state_q;
+      end
+      if (timeout_issued_i) begin
+        timeout_logged_q <= 1'b1;
+      end
+      timer_q <= waiting ? timer_q + 16'd1 : '0;
+    end
+  end
+
+  // Line buffer beats, cleared when the tracker is taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beats_q <= '0;
+      linebuf_error_q <= 1'b0;
+    end else if (alloc_i) begin
+      beats_q <= '0;
+      linebuf_error_q <= 1'b0;
+    end else if (linebuf_write_i) begin
+      beats_q[linebuf_beat_i] <= 1'b1;
+      linebuf_error_q <= linebuf_error_q || linebuf_error_i;
+    end
+  end
+
+  // Fields the flows of this tracker do not read
+  logic unused_inputs;
+  assign unused_inputs = ^{alloc_data_i, result_data_i, snoop_done_data_i, maint_req_q};
+
+  // ---------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------
+
+  `SMN_ASSERT(AllocWhenFree, alloc_i |-> state_q == StIdle)
+  `SMN_ASSERT(LookupResultExpected, lookup_result |-> state_q == StLookup)
+  `SMN_ASSERT(CompleteResultExpected,
+              complete_result |-> in_flow && complete_sent_q && !complete_done_q)
+  `SMN_ASSERT(CompleteNeverParks,
+              complete_result |-> result_data_i.outcome inside {OutcomeDone, OutcomeReplay})
+  `SMN_ASSERT(WakeWhenWaiting, wake_i |-> state_q inside {StLookup, StParked})
+  `SMN_ASSERT(PassIssuedWhenAsked, pass_issued_i |-> pass_request_o)
+  `SMN_ASSERT(ReleaseIssuedWhenAsked, release_issued_i |-> release_request_o)
+  `SMN_ASSERT(SnoopIssuedWhenAsked, snoop_issued_i |-> snoop_request_o)
+  `SMN_ASSERT(MemIssuedWhenAsked, mem_issued_i |-> mem_request_o)
+  `SMN_ASSERT(ReadIssuedWhenAsked, read_issued_i |-> read_request_o)
+  `SMN_ASSERT(WriteIssuedWhenAsked, write_issued_i |-> write_request_o)
+  `SMN_ASSERT(RspIssuedWhenAsked, rsp_issued_i |-> rsp_request_o)
+  `SMN_ASSERT(CommitIssuedWhenAsked, commit_issued_i |-> commit_request_o)
+  `SMN_ASSERT(TimeoutIssuedWhenAsked, timeout_issued_i |-> timeout_request_o)
+  `SMN_ASSERT(SnoopDoneExpected, snoop_done_i |-> in_flow && snoop_sent_q && !snoop_done_q)
+  `SMN_ASSERT(MemDoneExpected, mem_done_i |-> in_flow && mem_sent_q && !mem_done_q)
+  `SMN_ASSERT(WriteDoneExpected, write_done_i |-> in_flow && write_sent_q && !write_done_q)
+  `SMN_ASSERT(ReadAcceptedOnce, read_accepted_i |-> read_sent_q && !read_accepted_q)
+  `SMN_ASSERT(AckWhenOpen, ack_i |-> ack_open_o)
+  `SMN_ASSERT(LinebufWriteInLife, linebuf_write_i |-> state_q != StIdle)
+  `SMN_ASSERT(FillHasData, write_issued_i && miss_q |-> fill_ready && victim_settled)
+  `SMN_ASSERT(DecisionKnown, take_decision |-> !$isunknown(result_data_i.action))
+
+`ifndef SYNTHESIS
+  // Retirement bound. A tracker holds its line for at most hold_bound cycles:
+  // two passes, a memory read and write, four agent waits capped by the
+  // timeout, an array write, and the shared ports' round robin. It retires
+  // within retire_bound of its allocation, behind at most every other tracker
+  // and every writeback entry.
+  localparam longint Trackers = longint'(TRACKERS);
+  localparam longint Entries = longint'(WbEntries);
+  localparam longint PassWait = 5 * Trackers;
+  localparam longint PortWait = 6 * Trackers;
+  localparam longint EntryHold = longint'(WRITE_CYCLES) + 2 * Entries;
+
+  longint hold_cycles;
+  longint life_cycles;
+  longint hold_bound;
+  longint retire_bound;
+
+  assign hold_bound = 2 * (6 + PassWait) + longint'(READ_CYCLES) + longint'(WRITE_CYCLES)
+      + 4 * (longint'(timeout_i) + 2) + longint'(ARRAY_WAIT) + PortWait + 8;
+  assign retire_bound = Trackers * hold_bound + Entries * EntryHold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_cycles <= 0;
+      life_cycles <= 0;
+    end else begin
+      hold_cycles <= (state_q inside {StFlow, StRelease}) ? hold_cycles + 1 : 0;
+      life_cycles <= (state_q != StIdle) ? life_cycles + 1 : 0;
+    end
+  end
+
+  `SMN_ASSERT(HoldBound, hold_cycles <= hold_bound)
+  `SMN_ASSERT(RetireBound, life_cycles <= retire_bound)
+`endif
+
+endmodule
