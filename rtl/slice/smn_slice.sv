@@ -1,69 +1,404 @@
-// One cache slice
+// One cache slice. Requests enter the arbiter, run through the tag pipe, and
+// the trackers carry out what the lookup decided: snoops through the snoop
+// engine, data through the array controller, memory traffic through the
+// writeback buffer and AXI master. Every unit's error events merge into one
+// stream toward the monitor.
+
+`include "smn_assert.svh"
 
 module smn_slice
   import smn_pkg::*;
   import smn_slice_pkg::*;
 #(
-  parameter int unsigned NUM_SLICES = 16,
-  parameter int unsigned SETS = 2048,
-  parameter int unsigned TRACKERS = 48,
-  parameter int unsigned SLICE_INDEX = 0
+    parameter int unsigned NUM_SLICES = 16,
+    parameter int unsigned SETS = 2048,
+    parameter int unsigned TRACKERS = 48,
+    parameter int unsigned SLICE_INDEX = 0
 ) (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // From the router
-  input  logic                    req_valid_i,
-  input  slice_req_t              req_i,
-  output logic                    req_ready_o,
-  input  logic                    wdat_valid_i,
-  input  slice_wdat_t             wdat_i,
-  output logic                    wdat_ready_o,
-  input  logic                    srsp_valid_i,
-  input  slice_srsp_t             srsp_i,
-  output logic                    srsp_ready_o,
+    // From the router
+    input  logic        req_valid_i,
+    input  slice_req_t  req_i,
+    output logic        req_ready_o,
+    input  logic        wdat_valid_i,
+    input  slice_wdat_t wdat_i,
+    output logic        wdat_ready_o,
+    input  logic        srsp_valid_i,
+    input  slice_srsp_t srsp_i,
+    output logic        srsp_ready_o,
 
-  // To the router: pending per destination, grant, then the message
-  output agent_vec_t              rdat_pending_o,
-  input  grant_t                  rdat_grant_i,
-  output logic                    rdat_valid_o,
-  output slice_rdat_t             rdat_o,
-  output agent_vec_t              rsp_pending_o,
-  input  grant_t                  rsp_grant_i,
-  output logic                    rsp_valid_o,
-  output slice_rsp_t              rsp_o,
-  output core_vec_t               snp_pending_o,
-  input  grant_t                  snp_grant_i,
-  output logic                    snp_valid_o,
-  output slice_snp_t              snp_o,
+    // To the router: pending per destination, grant, then the message
+    output agent_vec_t  rdat_pending_o,
+    input  grant_t      rdat_grant_i,
+    output logic        rdat_valid_o,
+    output slice_rdat_t rdat_o,
+    output agent_vec_t  rsp_pending_o,
+    input  grant_t      rsp_grant_i,
+    output logic        rsp_valid_o,
+    output slice_rsp_t  rsp_o,
+    output core_vec_t   snp_pending_o,
+    input  grant_t      snp_grant_i,
+    output logic        snp_valid_o,
+    output slice_snp_t  snp_o,
 
-  // AXI4 master
-  output logic                    m_axi_awvalid_o,
-  input  logic                    m_axi_awready_i,
-  output axi_ax_t                 m_axi_aw_o,
-  output logic                    m_axi_wvalid_o,
-  input  logic                    m_axi_wready_i,
-  output axi_w_t                  m_axi_w_o,
-  input  logic                    m_axi_bvalid_i,
-  output logic                    m_axi_bready_o,
-  input  axi_b_t                  m_axi_b_i,
-  output logic                    m_axi_arvalid_o,
-  input  logic                    m_axi_arready_i,
-  output axi_ax_t                 m_axi_ar_o,
-  input  logic                    m_axi_rvalid_i,
-  output logic                    m_axi_rready_o,
-  input  axi_r_t                  m_axi_r_i,
+    // AXI4 master
+    output logic    m_axi_awvalid_o,
+    input  logic    m_axi_awready_i,
+    output axi_ax_t m_axi_aw_o,
+    output logic    m_axi_wvalid_o,
+    input  logic    m_axi_wready_i,
+    output axi_w_t  m_axi_w_o,
+    input  logic    m_axi_bvalid_i,
+    output logic    m_axi_bready_o,
+    input  axi_b_t  m_axi_b_i,
+    output logic    m_axi_arvalid_o,
+    input  logic    m_axi_arready_i,
+    output axi_ax_t m_axi_ar_o,
+    input  logic    m_axi_rvalid_i,
+    output logic    m_axi_rready_o,
+    input  axi_r_t  m_axi_r_i,
 
-  // Monitor
-  input  slice_cfg_t              cfg_i,
-  input  slice_inject_t           inject_i,
-  input  logic                    maint_valid_i,
-  input  maint_req_t              maint_i,
-  output logic                    maint_ready_o,
-  output maint_done_t             maint_done_o,
-  output victim_event_t           victim_event_o,
-  output error_event_t            error_event_o,
-  output logic                    init_done_o
+    // Monitor
+    input  slice_cfg_t    cfg_i,
+    input  slice_inject_t inject_i,
+    input  logic          maint_valid_i,
+    input  maint_req_t    maint_i,
+    output logic          maint_ready_o,
+    output maint_done_t   maint_done_o,
+    output victim_event_t victim_event_o,
+    output error_event_t  error_event_o,
+    output logic          init_done_o
 );
+
+
+  // Arbiter and lock table
+  logic pass_valid;
+  pass_t pass;
+  logic tag_init_done;
+  logic alloc_valid;
+  tracker_alloc_t alloc;
+  logic [TRACKERS-1:0] tracker_free;
+  logic retire_valid;
+  agent_id_t retire_agent;
+  logic pass_request_valid, pass_request_ready;
+  pass_t pass_request;
+  logic query_valid;
+  lock_query_t query;
+  lock_answer_t answer;
+  lookup_result_t lock_result, result;
+  logic replay;
+  logic [TRACKERS-1:0] wake;
+  logic release_valid;
+  lock_release_t release_request;
+
+  // Tag pipe side
+  logic hit_read_valid;
+  data_read_t hit_read;
+  logic wb_free;
+  wb_id_t wb_alloc_id;
+  logic wb_alloc_valid;
+  wb_alloc_t wb_alloc;
+
+  // Tracker side
+  logic snoop_request_valid, snoop_request_ready;
+  snoop_request_t snoop_request;
+  logic snoop_done_valid;
+  snoop_done_t snoop_done;
+  logic data_write_valid, data_write_ready;
+  data_write_t data_write;
+  logic data_write_done_valid;
+  tracker_id_t data_write_done_tracker;
+  logic tracker_read_valid;
+  data_read_t tracker_read;
+  logic [1:0] data_read_ready;
+  logic mem_read_valid, mem_read_ready;
+  mem_read_t mem_read;
+  logic mem_read_done_valid;
+  mem_read_done_t mem_read_done;
+  logic [2:0] linebuf_write_valid, linebuf_write_ready;
+  linebuf_write_t [2:0] linebuf_write;
+  logic wb_commit_valid, wb_commit_drop;
+  wb_id_t wb_commit_id;
+  logic wb_done_valid;
+  wb_done_t wb_done;
+  logic wb_release_valid;
+  wb_id_t wb_release_id;
+  logic [1:0] wb_data_valid;
+  wb_data_t [1:0] wb_data;
+  logic wb_data_ready;
+
+  // Inbound split: the request's own data and acknowledgements go to the
+  // trackers, snoop answers and snoop data to the snoop engine
+  logic wdat_to_tracker, wdat_to_snoop;
+  logic srsp_to_tracker, srsp_to_snoop;
+
+  assign wdat_ready_o = 1'b1;
+  assign srsp_ready_o = 1'b1;
+  assign wdat_to_tracker = wdat_valid_i && !wdat_i.wdat.handle.snoop;
+  assign wdat_to_snoop = wdat_valid_i && wdat_i.wdat.handle.snoop;
+  assign srsp_to_snoop = srsp_valid_i && (srsp_i.srsp.kind == SrspSnoop);
+  assign srsp_to_tracker = srsp_valid_i && (srsp_i.srsp.kind != SrspSnoop);
+
+  // Error events
+  localparam int unsigned EventSources = 5;
+  error_event_t [EventSources-1:0] unit_events;
+  logic events_lost;
+
+  smn_slice_arb #(
+      .NUM_SLICES(NUM_SLICES),
+      .SETS      (SETS),
+      .TRACKERS  (TRACKERS)
+  ) u_arb (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .init_done_i           (tag_init_done),
+      .cfg_i                 (cfg_i),
+      .req_valid_i           (req_valid_i),
+      .req_i                 (req_i),
+      .req_ready_o           (req_ready_o),
+      .pass_request_valid_i  (pass_request_valid),
+      .pass_request_i        (pass_request),
+      .pass_request_ready_o  (pass_request_ready),
+      .maint_valid_i         (maint_valid_i),
+      .maint_i               (maint_i),
+      .maint_ready_o         (maint_ready_o),
+      .hit_read_ready_i      (data_read_ready[0]),
+      .tracker_free_i        (tracker_free),
+      .tracker_retire_valid_i(retire_valid),
+      .tracker_retire_agent_i(retire_agent),
+      .alloc_valid_o         (alloc_valid),
+      .alloc_o               (alloc),
+      .pass_valid_o          (pass_valid),
+      .pass_o                (pass)
+  );
+
+  smn_lock_table #(
+      .SETS    (SETS),
+      .TRACKERS(TRACKERS)
+  ) u_lock_table (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .query_valid_i     (query_valid),
+      .query_i           (query),
+      .answer_o          (answer),
+      .result_i          (lock_result),
+      .replay_o          (replay),
+      .wb_lock_valid_i   (wb_alloc_valid),
+      .wb_lock_id_i      (wb_alloc.wb_id),
+      .wb_lock_line_i    (wb_alloc.line_addr),
+      .release_valid_i   (release_valid),
+      .release_i         (release_request),
+      .wb_release_valid_i(wb_release_valid),
+      .wb_release_id_i   (wb_release_id),
+      .wake_o            (wake)
+  );
+
+  smn_tag_pipe #(
+      .NUM_SLICES (NUM_SLICES),
+      .SETS       (SETS),
+      .TRACKERS   (TRACKERS),
+      .SLICE_INDEX(SLICE_INDEX)
+  ) u_tag_pipe (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_i),
+      .inject_i         (inject_i),
+      .init_done_o      (tag_init_done),
+      .pass_valid_i     (pass_valid),
+      .pass_i           (pass),
+      .query_valid_o    (query_valid),
+      .query_o          (query),
+      .answer_i         (answer),
+      .data_read_valid_o(hit_read_valid),
+      .data_read_o      (hit_read),
+      .lock_result_o    (lock_result),
+      .replay_i         (replay),
+      .result_o         (result),
+      .wb_free_i        (wb_free),
+      .wb_alloc_id_i    (wb_alloc_id),
+      .wb_alloc_valid_o (wb_alloc_valid),
+      .wb_alloc_o       (wb_alloc),
+      .victim_event_o   (victim_event_o),
+      .error_event_o    (unit_events[0])
+  );
+
+  smn_tracker #(
+      .TRACKERS   (TRACKERS),
+      .SLICE_INDEX(SLICE_INDEX)
+  ) u_tracker (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .cfg_i                    (cfg_i),
+      .alloc_valid_i            (alloc_valid),
+      .alloc_i                  (alloc),
+      .free_o                   (tracker_free),
+      .retire_valid_o           (retire_valid),
+      .retire_agent_o           (retire_agent),
+      .result_i                 (result),
+      .wake_i                   (wake),
+      .pass_request_valid_o     (pass_request_valid),
+      .pass_request_o           (pass_request),
+      .pass_request_ready_i     (pass_request_ready),
+      .release_valid_o          (release_valid),
+      .release_o                (release_request),
+      .snoop_request_valid_o    (snoop_request_valid),
+      .snoop_request_o          (snoop_request),
+      .snoop_request_ready_i    (snoop_request_ready),
+      .snoop_done_valid_i       (snoop_done_valid),
+      .snoop_done_i             (snoop_done),
+      .data_write_valid_o       (data_write_valid),
+      .data_write_o             (data_write),
+      .data_write_ready_i       (data_write_ready),
+      .data_write_done_valid_i  (data_write_done_valid),
+      .data_write_done_tracker_i(data_write_done_tracker),
+      .data_read_valid_o        (tracker_read_valid),
+      .data_read_o              (tracker_read),
+      .data_read_ready_i        (data_read_ready[1]),
+      .mem_read_valid_o         (mem_read_valid),
+      .mem_read_o               (mem_read),
+      .mem_read_ready_i         (mem_read_ready),
+      .mem_read_done_valid_i    (mem_read_done_valid),
+      .mem_read_done_i          (mem_read_done),
+      .linebuf_write_valid_i    (linebuf_write_valid),
+      .linebuf_write_i          (linebuf_write),
+      .linebuf_write_ready_o    (linebuf_write_ready),
+      .wdat_valid_i             (wdat_to_tracker),
+      .wdat_i                   (wdat_i),
+      .srsp_valid_i             (srsp_to_tracker),
+      .srsp_i                   (srsp_i),
+      .rsp_pending_o            (rsp_pending_o),
+      .rsp_grant_i              (rsp_grant_i),
+      .rsp_valid_o              (rsp_valid_o),
+      .rsp_o                    (rsp_o),
+      .wb_commit_valid_o        (wb_commit_valid),
+      .wb_commit_id_o           (wb_commit_id),
+      .wb_commit_drop_o         (wb_commit_drop),
+      .wb_done_valid_i          (wb_done_valid),
+      .wb_done_i                (wb_done),
+      .error_event_o            (unit_events[1])
+  );
+
+  smn_snoop_engine #(
+      .TRACKERS   (TRACKERS),
+      .SLICE_INDEX(SLICE_INDEX)
+  ) u_snoop_engine (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .cfg_i                (cfg_i),
+      .request_valid_i      (snoop_request_valid),
+      .request_i            (snoop_request),
+      .request_ready_o      (snoop_request_ready),
+      .done_valid_o         (snoop_done_valid),
+      .done_o               (snoop_done),
+      .snp_pending_o        (snp_pending_o),
+      .snp_grant_i          (snp_grant_i),
+      .snp_valid_o          (snp_valid_o),
+      .snp_o                (snp_o),
+      .srsp_valid_i         (srsp_to_snoop),
+      .srsp_i               (srsp_i),
+      .wdat_valid_i         (wdat_to_snoop),
+      .wdat_i               (wdat_i),
+      .linebuf_write_valid_o(linebuf_write_valid[0]),
+      .linebuf_write_o      (linebuf_write[0]),
+      .wb_data_valid_o      (wb_data_valid[1]),
+      .wb_data_o            (wb_data[1]),
+      .error_event_o        (unit_events[2])
+  );
+
+  smn_data_ctrl #(
+      .SETS       (SETS),
+      .TRACKERS   (TRACKERS),
+      .SLICE_INDEX(SLICE_INDEX)
+  ) u_data_ctrl (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .read_valid_i         ({tracker_read_valid, hit_read_valid}),
+      .read_i               ({tracker_read, hit_read}),
+      .read_ready_o         (data_read_ready),
+      .write_valid_i        (data_write_valid),
+      .write_i              (data_write),
+      .write_ready_o        (data_write_ready),
+      .write_done_valid_o   (data_write_done_valid),
+      .write_done_tracker_o (data_write_done_tracker),
+      .rdat_pending_o       (rdat_pending_o),
+      .rdat_grant_i         (rdat_grant_i),
+      .rdat_valid_o         (rdat_valid_o),
+      .rdat_o               (rdat_o),
+      .linebuf_write_valid_o(linebuf_write_valid[1]),
+      .linebuf_write_o      (linebuf_write[1]),
+      .linebuf_write_ready_i(linebuf_write_ready[1]),
+      .wb_data_valid_o      (wb_data_valid[0]),
+      .wb_data_o            (wb_data[0]),
+      .wb_data_ready_i      (wb_data_ready),
+      .inject_i             (inject_i),
+      .error_event_o        (unit_events[3])
+  );
+
+  smn_wb_axi #(
+      .TRACKERS(TRACKERS)
+  ) u_wb_axi (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .free_o               (wb_free),
+      .alloc_id_o           (wb_alloc_id),
+      .alloc_valid_i        (wb_alloc_valid),
+      .alloc_i              (wb_alloc),
+      .wb_data_valid_i      (wb_data_valid),
+      .wb_data_i            (wb_data),
+      .wb_data_ready_o      (wb_data_ready),
+      .wb_commit_valid_i    (wb_commit_valid),
+      .wb_commit_id_i       (wb_commit_id),
+      .wb_drop_i            (wb_commit_drop),
+      .wb_done_valid_o      (wb_done_valid),
+      .wb_done_o            (wb_done),
+      .wb_release_valid_o   (wb_release_valid),
+      .wb_release_id_o      (wb_release_id),
+      .mem_read_valid_i     (mem_read_valid),
+      .mem_read_i           (mem_read),
+      .mem_read_ready_o     (mem_read_ready),
+      .linebuf_write_valid_o(linebuf_write_valid[2]),
+      .linebuf_write_o      (linebuf_write[2]),
+      .linebuf_write_ready_i(linebuf_write_ready[2]),
+      .mem_read_done_valid_o(mem_read_done_valid),
+      .mem_read_done_o      (mem_read_done),
+      .m_axi_awvalid_o      (m_axi_awvalid_o),
+      .m_axi_awready_i      (m_axi_awready_i),
+      .m_axi_aw_o           (m_axi_aw_o),
+      .m_axi_wvalid_o       (m_axi_wvalid_o),
+      .m_axi_wready_i       (m_axi_wready_i),
+      .m_axi_w_o            (m_axi_w_o),
+      .m_axi_bvalid_i       (m_axi_bvalid_i),
+      .m_axi_bready_o       (m_axi_bready_o),
+      .m_axi_b_i            (m_axi_b_i),
+      .m_axi_arvalid_o      (m_axi_arvalid_o),
+      .m_axi_arready_i      (m_axi_arready_i),
+      .m_axi_ar_o           (m_axi_ar_o),
+      .m_axi_rvalid_i       (m_axi_rvalid_i),
+      .m_axi_rready_o       (m_axi_rready_o),
+      .m_axi_r_i            (m_axi_r_i),
+      .error_event_o        (unit_events[4])
+  );
+
+  smn_event_merge #(
+      .SOURCES(EventSources)
+  ) u_event_merge (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .event_i(unit_events),
+      .event_o(error_event_o),
+      .lost_o (events_lost)
+  );
+
+  // Maintenance completions come with the flush engine
+  assign maint_done_o = '0;
+  assign init_done_o  = tag_init_done;
+
+  `SMN_ASSERT(WdatHandleTracker, wdat_valid_i |-> 32'(wdat_i.wdat.handle.tracker) < TRACKERS)
+  `SMN_ASSERT(SrspHandleTracker, srsp_valid_i |-> 32'(srsp_i.srsp.handle.tracker) < TRACKERS)
+  `SMN_ASSERT(PassOnlyAfterInit, pass_valid |-> tag_init_done)
+  `SMN_ASSERT(SnoopDataTaken, linebuf_write_valid[0] |-> linebuf_write_ready[0])
+  `SMN_COVER(ErrorEventsLost, events_lost)
 
 endmodule

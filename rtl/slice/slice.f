@@ -1,0 +1,2 @@
+rtl/slice/smn_event_merge.sv
+rtl/slice/smn_slice.sv
