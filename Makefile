@@ -1,0 +1,52 @@
+# Semnan LLC: lint, elaboration check, tests and protocol models
+
+SHELL := /bin/bash
+BUILD ?= build
+TOP := smn_llc_top
+FILELIST := rtl/smn_llc.f
+MACROS   := rtl/common/macros/macros.f
+
+BUILD_FULL    := -GNUM_SLICES=16 -GSETS=2048 -GTRACKERS=48
+BUILD_REDUCED := -GNUM_SLICES=4 -GSETS=256 -GTRACKERS=48
+BUILDS        := FULL REDUCED
+
+include tools/flow.mk
+
+.PHONY: all lint lint-verilator lint-slang elab test test-units model clean
+
+all: lint elab test
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for b in $(BUILDS); do \
+	  echo "verilator lint, $$b build"; \
+	  verilator --lint-only -Wall --timing rtl/lint/waivers.vlt -f $(FILELIST) -f $(MACROS) --top-module $(TOP) $(BUILD_$$b); \
+	done
+
+lint-slang:
+	@set -e; for b in $(BUILDS); do \
+	  echo "slang lint, $$b build"; \
+	  slang -Werror -f $(FILELIST) -f $(MACROS) --top $(TOP) $(BUILD_$$b) -q; \
+	done
+
+elab:
+	@set -e; for b in $(BUILDS); do \
+	  echo "elaboration check, $$b build"; \
+	  $(ELAB_CHECK) $(BUILD_$$b) $(addprefix --ours ,$(shell cat $(MACROS))) -f $(FILELIST); \
+	done
+
+test:
+	python3 dv/run.py --units --all
+
+model:
+	@mkdir -p $(BUILD)/model
+	@set -e; for m in smn_messages smn_pipeline; do \
+	  echo "model $$m"; \
+	  rumur --output $(BUILD)/model/$$m.c model/$$m.m; \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread; \
+	  timeout 300 $(BUILD)/model/$$m; \
+	done
+
+clean:
+	rm -rf $(BUILD)
