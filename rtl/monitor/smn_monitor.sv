@@ -5,8 +5,8 @@
 // once. Configuration registers reach the slices through a delay line sized
 // so that a write is seen by victim selection exactly ConfigDelay cycles
 // after its access phase. The counters, windows, thresholds, swap register
-// and flush engine are not built yet: their registers read as zero and
-// writes to them are accepted and ignored.
+// and flush engine are not built yet. Their registers read as zero and
+// ignore writes, except RegWindowSeq, which is read-only and refuses them.
 
 `include "smn_assert.svh"
 
