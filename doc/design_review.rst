@@ -1,0 +1,138 @@
+=============
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it, recomputed
+its budgets and reported the faults they could show. Every finding below was
+fixed in the plan, and the specification carries the fix. The last column
+names the test or run that covers the finding. None of them has been written
+yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 11 27 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Core 1's ReadShared X finds X locked by tracker T0 at T2. Core 0's
+       CompAck retires T0 in the next cycle. At T5 core 1's tracker links
+       behind a tracker that is gone and is never woken.
+     - Hang
+     - A release is compared with the passes in T2 to T5, and such a pass
+       replays instead of parking.
+     - Not yet written: ``test_r1_compack_sweep`` (CompAck delay swept over
+       the cycles a second request is in T2 to T5), and the pipeline
+       protocol model.
+   * - R2
+     - Core 3 has WriteBackDirty X in flight. A WriteStash to X targets
+       core 3, which answers the invalidation with its data and then accepts
+       the offer. The late writeback overwrites the I/O data and clears
+       core 3's bit while it holds X.
+     - Data corruption
+     - Protocol rule 8: a core declines SnpStash for a line on which it has
+       any request outstanding.
+     - Not yet written: ``test_r2_stash_crossing_writeback``, and the
+       message protocol model with stash.
+   * - R3
+     - A fill's array write waits in a bank queue behind hits. The
+       requester's CompAck retires the tracker, and another core's read of
+       the line reaches the bank first and returns the old line.
+     - Data corruption
+     - A tracker releases its lines only after its array writes have
+       completed.
+     - Not yet written: ``test_r3_fill_before_release`` (one bank saturated
+       with hits, a just-filled line read by another core as soon as its
+       lock can drop).
+   * - R4
+     - Class 1's mask is one way holding L. Cores 2 and 3 keep L's waiter
+       chain busy with ReadShared and EvictClean, and core 1's miss parked on
+       the set never runs.
+     - Hang
+     - A miss that cannot take a way parks behind the line in the way the
+       victim order would choose, so later requests for that line queue
+       behind it.
+     - Not yet written: ``test_r4_one_way_mask_progress`` (the miss retires
+       within the stated bound).
+   * - R5
+     - A miss on Y evicting X has waiters on both Y and X but one successor
+       link. Or X is held only by a writeback entry waiting for B, and
+       nothing wakes the request parked on X.
+     - Hang
+     - One successor link per locked line. Writeback entries head chains,
+       and their B wakes the successor.
+     - Not yet written: ``test_r5_waiters_on_both_lines`` and
+       ``test_r5_read_behind_held_b``.
+   * - R6
+     - A double-bit tag error hits a way holding L in M in core 3. Core 5's
+       ReadUnique L misses and allocates another way from stale memory. Two
+       owners exist and core 3's writeback is dropped.
+     - Data corruption
+     - Misses in a set with an uncorrectable way complete with ErrTag and
+       allocate nothing, until reset. Hits in the other ways go on.
+     - Not yet written: ``test_r6_tag_double_error`` (hits served, misses
+       answered with ErrTag, nothing allocated, error logged, interrupt).
+   * - R7
+     - The OS reads a class's random-tier count, an event lands, and the OS
+       writes the restore value. The event is in no count.
+     - Lost count
+     - A swap register exchanges the count atomically, that cycle's events
+       included, and the window sequence number is readable.
+     - Not yet written: ``test_r7_swap_same_cycle`` (swap in the cycle of a
+       random-tier event, the model's total conserved).
+   * - R8
+     - CleanInvalid's writeback gets SLVERR. The Comp goes out clean and the
+       data is gone.
+     - Silent data loss
+     - The Comp of CleanShared and CleanInvalid carries ErrWrite, the flush
+       status shows it, and victim write errors are logged with the address
+       and raise the error interrupt.
+     - Not yet written: ``test_r8_clean_write_error`` (SLVERR on a
+       CleanInvalid write and on a range flush step).
+   * - R9
+     - One core holds RDAT ready low with 48 reads outstanding to one slice,
+       or never sends CompAck. Every tracker is its own, and every other
+       agent and the scrubber stall.
+     - Hang
+     - A per-agent tracker limit per slice, two trackers kept for
+       maintenance, and a timeout on CompAck, SRSP and WDAT waits that logs
+       an error and completes the tracker.
+     - Not yet written: ``test_r9_stalled_agent`` (other cores and the
+       scrubber still complete, the timeout is logged).
+   * - R10
+     - Set pinning. Eight attacker misses lock ways 8 to 15. A ninth finds
+       tiers 2 and 3 locked, falls to the random tier and back-invalidates
+       the victim's shielded lines. The victim ends near one way.
+     - Target missed
+     - Tiers are judged with locked ways counted, and a miss whose winning
+       tier is all locked parks. The victim's class needs a quota of at
+       least 8.
+     - Not yet written: ``test_set_pinning`` (15 attackers in one class
+       with quota 4, at least 8 of 16 ways kept).
+   * - R11
+     - With one candidate request a cycle, the rule that a T1 read must not
+       meet a T5 write on its bank caps issue at 0.8 passes a cycle, below
+       the 0.9 that reads plus EvictCleans need.
+     - Target missed
+     - A slice input buffer of at least 4 entries, from which the arbiter
+       takes the oldest request whose bank and set are free.
+     - Not yet written: ``test_hit_throughput`` (private caches that
+       evict).
+   * - R12
+     - 8 request credits per port cannot cover the round trip at 0.9
+       requests a cycle per core.
+     - Target missed
+     - 16-entry request buffers per port.
+     - Not yet written: ``test_hit_throughput``.
+   * - R13
+     - The plan counted 13 cycles for a read hit but left out the inbound
+       traversal and the bank queue. The real count is 14 to 15 with no
+       slack for a queue cycle.
+     - Target at risk
+     - Budget recounted. Empty bank queues and an idle response path are
+       bypassed.
+     - Not yet written: ``test_read_hit_latency``.

@@ -1,0 +1,322 @@
+==================================
+Semnan last-level cache: internals
+==================================
+
+Semnan is a router, 16 identical slices and a monitor. The router carries the
+agents' messages to and from the slices, each slice runs the cache for the
+lines that hash to it and owns one AXI4 master, and the monitor holds the
+registers, counters and interrupts. Everything runs on ``clk_i`` at 575 MHz.
+What the block does at its ports is specified in the interface document.
+Here we explain how it does it, for someone about to read or change the RTL.
+
+.. code-block:: text
+
+      agent ports 0..15 (cores) and 16 (I/O)          APB4      irq_core_o, irq_error_o
+      REQ WDAT SRSP in, RDAT RSP SNP out                |               |
+   +------------------- smn_router (17 x 16) ---------+ |               |
+   |   slice hash, credits, six separate networks     | |               |
+   +----+------------------+------------------+-------+ |               |
+        |                  |                  |   +-----+---------------+--+
+   +----+----+        +----+----+        +----+-+ |      smn_monitor       |
+   | slice 0 |  ...   | slice s |  ...   |  15  | | registers, counters,   |
+   +----+----+        +----+----+        +----+-+ | error log, flush       |
+        |                  |                  |   +----+--------------+----+
+     AXI4 m0            AXI4 ms            AXI4 m15     | config, maint |
+                                                        v               ^ events
+   inside one slice:
+
+     router --> smn_slice_arb ---> smn_tag_pipe ---> smn_victim_sel
+                 (stage A)          (T1 .. T5)         (T3, T4)
+                    ^                    |
+                    |                    v
+              smn_lock_table <--- smn_tracker (TRACKERS flows, line buffers)
+              (retry chains)        |        |            |
+                                    |        |            +--> RSP queue --> router
+                                    |        +--> smn_snoop_engine --> SNP --> router
+                                    v
+                       smn_data_ctrl (4 banks, SECDED) --> response queue --> RDAT
+                                    |
+                                    v
+                       smn_wb_axi (writeback buffer, AXI4 master)
+
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Module
+     - Instances
+     - Job
+   * - ``smn_llc_top``
+     - 1
+     - Ports, parameters and wiring.
+   * - ``smn_router``
+     - 1
+     - Six networks between 17 ports and the slices, credits, slice hash.
+   * - ``smn_slice``
+     - per slice
+     - Wrapper for the units below.
+   * - ``smn_slice_arb``
+     - per slice
+     - Stage A: picks one pass a cycle and allocates trackers.
+   * - ``smn_lock_table``
+     - per slice
+     - Line locks, way locks and the retry chains.
+   * - ``smn_tag_pipe``
+     - per slice
+     - Tag and directory SRAM in 4 banks, SECDED correct and rewrite, tag
+       compare, directory decision (``smn_dir_decide``).
+   * - ``smn_victim_sel``
+     - per slice
+     - DRRIP with set dueling, secure tiers, way masks, shield quota, LFSR.
+   * - ``smn_tracker``
+     - per slice
+     - TRACKERS flows (``smn_tracker_entry``), one line buffer each, the RSP
+       queue.
+   * - ``smn_snoop_engine``
+     - per slice
+     - Sends snoops by core-valid bits, collects answers, steers snoop data.
+   * - ``smn_data_ctrl``
+     - per slice
+     - Four data banks with SECDED per 64 bits, bank queues, response queue.
+   * - ``smn_wb_axi``
+     - per slice
+     - Writeback buffer of 40 entries and the AXI4 master.
+   * - ``smn_monitor``
+     - 1
+     - APB4 registers, counters, windows, thresholds, interrupts, flush
+       engine, error log.
+
+Common pieces live in ``rtl/common``: the SECDED encoder and decoder, RAM
+wrappers that map arrays above 4,096 bits to the platform's SRAM macros,
+FIFOs, round-robin arbiters, a lowest-one finder and the assertion macros.
+The atomics and stash units are not built yet.
+
+
+The slice pipeline
+==================
+
+Every request, flush step and scrub step runs in a tracker, and a tracker
+makes one or more *passes* through the tag pipeline. A pass reads the whole
+set row, decides, and writes the whole row back at a fixed stage.
+
+===== ==========================================================================
+Stage Work
+===== ==========================================================================
+A     The arbiter picks one pass: completion passes and woken retries first,
+      then new requests, then maintenance. A new request takes a tracker here.
+T1    Tag bank read.
+T2    SECDED check and correction of all 16 ways. Lock lookup.
+T3    Tag compare, directory decision, victim classification.
+T4    Victim choice. A hit's data read goes to the data array.
+T5    Row write. The result goes to the trackers and the lock table. Snoops
+      and memory reads are issued in the next cycle.
+===== ==========================================================================
+
+The tag SRAM is four single-port banks selected by ``set[1:0]``. A pass reads
+its bank in T1 and writes it in T5, so the arbiter never issues a pass whose
+T1 would meet the T5 write of the pass issued four cycles earlier on the same
+bank, and never issues a pass to a set that a pass in T1 to T5 holds. There
+is no bypass: a pass always sees every earlier pass's write. With a single
+candidate the bank rule would cap issue at 0.8 passes a cycle, so new
+requests wait in an eight-entry input buffer and the arbiter takes the oldest
+one whose bank and set are free, round robin over agents and then classes
+among equals, and never ahead of an older request for the same line.
+
+A new request needs more than two free trackers, because two are kept for
+maintenance, and its agent must be below its tracker limit in this slice.
+Otherwise it waits in the input buffer and others pass it.
+
+The lookup pass writes the directory entry the request will leave. A miss
+writes the new line's entry (tag, Clean, the requester's bit) straight into
+the victim's way and locks the way, so the fill is invisible until the
+tracker finishes. When the final state depends on snoop answers, for example
+dirty data came back or an owner had already dropped the line, the tracker
+makes a completion pass that rewrites only that way's state, core-valid bits
+and owner.
+
+A way that cannot be corrected is written back exactly as read, so the error
+stays visible, and it never matches and is never a victim. A miss in its set
+is answered with ErrTag until reset, because the missing line may be the one
+that was lost.
+
+
+Locks and retry chains
+======================
+
+The lock table serializes all work on a line. Each tracker has two line
+locks, A for its requested line and B for its victim line or for the line it
+parked behind, each with its own successor link, plus a way lock on the way
+it hit or filled. Each writeback entry locks its line from the eviction until
+AXI B. The holders of one line form a FIFO through the successor links.
+
+- At T2 a pass whose line is locked looks up the newest holder of the line,
+  and at T5 it parks behind it. The holder wakes it when it releases, and the
+  woken tracker issues a retry pass.
+- If the holder released between the pass's T2 lookup and its T5, the pass
+  replays at once instead of parking, because it would otherwise wait for a
+  wake-up that has already happened. This is design review finding R1.
+- A miss whose winning victim tier is all locked parks behind the line in
+  the way the victim order would choose if nothing were locked, using its
+  lock B slot. Hits and evictions on that line then queue behind the miss,
+  so it gets the way in its turn (R4). Falling through to a later tier
+  instead would let misses in flight push the random tier onto shielded
+  lines (R10).
+- A writeback entry's B wakes the request waiting on its line (R5), which
+  then misses and reads memory that now holds the data.
+- A pass that finds no free writeback entry for a dirty or owned victim
+  replays. Its victim choice is undone, so replays leave no trace in the
+  replacement state.
+
+A tracker releases all its locks at once, and only when its flow is
+complete: every message sent and answered, CompAck included, every snoop
+answered, and every array write done. The last condition is finding R3: a
+fill that is still in a bank queue when the lock drops could be overtaken by
+another core's read of the old line. When the requested line stays in its
+way, the way lock passes to the next holder of the line (``keep_way``).
+
+
+Transactions and data
+=====================
+
+Each tracker owns a 64-byte line buffer in one 1R1W RAM, and all data
+entering the slice lands in one: AXI R data (ARID is the tracker), write data
+after DBIDResp, and snoop data for the line being served. Data leaving the
+cache goes through the writeback buffer. A victim's snoop to an owner names a
+writeback entry taken at T5, so its data lands there. Every sink is reserved
+before anyone is asked to send, so WDAT, SRSP and AXI R never stall on the
+slice and the router's inbound FIFOs always drain.
+
+A read hit updates the row and sends the data array's beats straight into the
+response queue. A miss issues its AXI read right after T5 and evicts its
+victim in parallel: the victim's holders get SnpInvalidate, and dirty data,
+from a snoop or from the array's own Dirty copy, goes to the writeback
+entry. Snoop data wins over the array copy. The fill is written from the line
+buffer into the array only after the victim's array read has been issued
+ahead of it in the same bank queue, and the same line-buffer read feeds the
+response to the requester.
+
+The snoop engine keeps one snoop slot per tracker: the kind, line and sink
+in a register, and a core-by-tracker matrix of snoops still to send. Each
+core's SNP output picks round robin among its pending bits. Answers and
+data are matched by handle and core, and the slot reports done when every
+snooped core has answered and any announced data has arrived, or on timeout.
+
+The RSP queue is one pending message per tracker, offered to the router per
+destination.
+
+Data array
+----------
+
+The data array is four single-port banks, ``SETS * 16 * 2`` rows of 288 bits
+in all. A row is one beat, four 72-bit SECDED words. A line's two beats sit
+at adjacent rows of one bank, and the bank is ``set[1:0] ^ way[1:0]``, so the
+16 ways of a set spread over all four banks. Each bank has queues for hits,
+tracker reads and line writes. A write never passes a read queued ahead of
+it, and once eligible it waits for at most two reads, which bounds the time
+a tracker waits for its array writes. An unloaded hit that finds its bank
+idle goes straight to the RAM.
+
+The response queue holds whole lines in one RAM, linked into one FIFO per
+agent, so a slow agent never holds up the others. Space for a hit is reserved
+a pipeline depth ahead through a credit to the tag pipe, which cannot stall.
+Correctable errors are corrected on the way out and counted. Uncorrectable
+beats carry their error flag.
+
+Writeback buffer and AXI master
+-------------------------------
+
+The writeback buffer holds 40 entries of address and data. An entry is taken
+at T5 for a victim that is Dirty or owned, filled by an array read or by
+snoop data, and then committed or, when no data came, dropped. Committed
+entries write in commit order: AW once both beats are in, then the two W
+beats. B responses come back by ID in any order and free the entry, which
+releases its line lock. Reads use the tracker index as ARID, come back in any
+order and go one beat a cycle into the line buffers.
+
+Because a line stays locked until its write's B, the slice never has two
+writes to one line outstanding, and never reads a line that is being
+written.
+
+
+Victim selection
+================
+
+``smn_victim_sel`` sorts the allowed ways into tiers in T3 and picks in T4.
+Shield counting adds 16 one-bit class matches per class, and the DRRIP choice
+finds the highest RRPV among the winning tier's unlocked members with a
+lowest-one pick. PSEL, the BRRIP counter and the LFSR change only when the
+pass commits at T5, so a pass that parks or replays leaves them alone, and
+the next pass in T4 already sees the committed values. The exact algorithm,
+with worked examples, is in the interface document.
+
+
+Router
+======
+
+Inbound, each port has a 16-entry request buffer from which the oldest
+request for each slice can leave, so one busy slice does not block a port.
+Requests from one port to one slice stay in order, which gives the per-line
+order the slices rely on. WDAT and SRSP have one FIFO per port. Each slice
+input takes one message a cycle per network, round robin among ports.
+
+Outbound, a slice raises a pending bit per destination once a whole message
+for it is queued. Each destination picks one slice round robin, each slice
+accepts one grant a cycle per network, and the granted slice streams the
+message from the next cycle. RDAT lines go out as two beats back to back.
+Every network is separate, so responses never wait behind requests.
+
+Credits cover the round trip: 16 REQ credits per port sustain 0.9 requests a
+cycle (R12). The router returns no credits until every slice has finished its
+reset walk.
+
+
+Monitor
+=======
+
+The monitor decodes APB4 and holds the configuration, which it passes to the
+slices through registers timed so that a write reaches victim selection
+exactly ``ConfigDelay`` cycles after the APB transfer completes. Each slice
+sends at most one victim event a cycle. The monitor adds them into the
+per-class windowed counts and the per-agent counts. A 32-bit add takes a
+whole stage at the slow corner, so a threshold crossing is found by a
+compare that runs beside the add, not after it. The error log keeps the first
+error and counts corrected ones.
+
+
+Budgets
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Item
+     - Budget
+   * - Read hit latency
+     - Router in 4 (buffer write, allocation in two stages, traversal), slice
+       input and arbiter 1, T1 to T4 4, macro read 1, ECC into the response
+       queue 1, router out 3: 14 cycles against 16. The bank queue and the
+       response path must be bypassed when empty, or the count grows past 16
+       (R13).
+   * - Hit throughput
+     - 0.45 lines per cycle per slice is 0.9 beats per cycle out of every
+       slice and into every core. With an EvictClean for every read the
+       pipeline runs 0.9 passes a cycle, which the bank rule allows only with
+       a choice among buffered requests (two candidates give about 0.94).
+   * - Miss throughput
+     - 0.22 misses per cycle times about 175 cycles of tracker life is 39
+       trackers, and the private evictions each miss causes bring it to 40
+       to 43 of 48. With every victim dirty, about 35 writes wait for B at
+       once, within the 40 writeback entries.
+   * - Data banks
+     - Hits need 0.9 beat reads a cycle. A miss with a dirty victim and a
+       core writeback takes about 6 beat accesses, 1.32 a cycle at the miss
+       target, 0.33 per bank.
+   * - Clock
+     - 1.74 ns. A 32-bit add takes 1.1 ns at the slow corner and a macro
+       read 0.22 ns, so victim choice, router allocation and counter updates
+       take two stages each.
