@@ -1,0 +1,1 @@
+dv/harness/smn_tb_top.sv

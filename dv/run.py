@@ -1,0 +1,298 @@
+#!/usr/bin/env python3
+"""Run the top-level tests, the model's unit tests and, on request, the unit testbenches."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+import zlib
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+DV = ROOT / "dv"
+TESTS = DV / "tests"
+REDUCED = dict(NUM_SLICES=4, SETS=256, TRACKERS=48)
+DESIGN_LIST = ROOT / "rtl" / "smn_llc.f"
+MACRO_LIST = ROOT / "rtl" / "common" / "macros" / "macros.f"
+HARNESS_LIST = DV / "harness" / "harness.f"
+TOPLEVEL = "smn_tb_top"
+GROUPS = {
+    "model": ["model"],
+    "directed": ["test_flows", "test_races", "test_reset", "test_registers", "test_victim",
+                 "test_errors"],
+    "random": ["test_random"],
+    "perf": ["test_performance"],
+    "full": ["test_full_size"],
+    "none": [],
+}
+GROUPS["all"] = [name for group in ("model", "directed", "random", "perf", "full")
+                 for name in GROUPS[group]]
+
+
+def discover(module):
+    source = (TESTS / f"{module}.py").read_text()
+    names = re.findall(r"@cocotb\.test\([^)]*\)\s*\nasync def (\w+)", source)
+    parameters = dict(REDUCED)
+    match = re.search(r"^TOPLEVEL_PARAMETERS\s*=\s*dict\(([^)]*)\)", source, re.M)
+    if match:
+        for key, value in re.findall(r"(\w+)\s*=\s*(\d+)", match.group(1)):
+            parameters[key] = int(value)
+    timeout = re.search(r"^RUN_TIMEOUT\s*=\s*(\d+)", source, re.M)
+    return names, parameters, int(timeout.group(1)) if timeout else None
+
+
+def expand_list(path, out, seen):
+    path = Path(path).resolve()
+    if path in seen:
+        return
+    seen.add(path)
+    base = ROOT
+    for raw in path.read_text().splitlines():
+        line = raw.split("//")[0].split("#")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f ") or line.startswith("-F "):
+            target = line[3:].strip()
+            expand_list(target if os.path.isabs(target) else base / target, out, seen)
+        elif line.startswith("+incdir+"):
+            out.append("+incdir+" + str((base / line[len("+incdir+"):]).resolve()))
+        elif line.startswith(("-", "+")):
+            out.append(line)
+        else:
+            out.append(str(line if os.path.isabs(line) else (base / line).resolve()))
+
+
+def file_list(build):
+    design = Path(os.environ.get("SMN_DESIGN_F", DESIGN_LIST))
+    if not design.exists():
+        raise FileNotFoundError(f"design file list {design} is missing")
+    lines = []
+    seen = set()
+    expand_list(design, lines, seen)
+    if "SMN_DESIGN_F" not in os.environ and MACRO_LIST.exists():
+        expand_list(MACRO_LIST, lines, seen)
+    expand_list(HARNESS_LIST, lines, seen)
+    target = build / "files.f"
+    target.write_text("\n".join(lines) + "\n")
+    return target
+
+
+def known_issues():
+    issues = {}
+    path = DV / "known_issues.txt"
+    if path.exists():
+        for raw in path.read_text().splitlines():
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            issues[name] = reason.strip()
+    return issues
+
+
+def assertion_summary(log):
+    """Distinct simulator errors of a log, each with its count."""
+    counts = {}
+    for line in log.read_text(errors="replace").splitlines():
+        if line.startswith("ERROR"):
+            key = line.split(":", 1)[1].strip()
+            counts[key] = counts.get(key, 0) + 1
+    if not counts:
+        return ""
+    return ": " + "; ".join(f"{key} (x{count})" for key, count in sorted(counts.items()))
+
+
+def run_cocotb(module, test, parameters, build_root, timeout):
+    build = build_root / f"{module}.{test}"
+    shutil.rmtree(build, ignore_errors=True)
+    build.mkdir(parents=True)
+    try:
+        files = file_list(build)
+    except FileNotFoundError as error:
+        return "fail", str(error), 0.0
+    env = dict(os.environ)
+    env["PYTHONPATH"] = os.pathsep.join([str(DV), str(TESTS), env.get("PYTHONPATH", "")])
+    env["COCOTB_TEST_FILTER"] = rf"(^|\.){test}$"
+    env["COCOTB_RESULTS_FILE"] = str(build / "results.xml")
+    seed = zlib.crc32(f"{module}.{test}".encode()) & 0x7FFFFFFF
+    env.setdefault("COCOTB_RANDOM_SEED", str(seed))
+    env["SMN_SEED"] = env.get("SMN_SEED", str(seed))
+    # the simulator wrapper starts sequential state from random values with this seed
+    env.setdefault("SMN_RANDOM_INIT_SEED", str(seed))
+    for key, value in parameters.items():
+        env[f"SMN_{key}"] = str(value)
+    simulator = os.environ.get("SMN_COCOTB_SIM", str(ROOT / "tools" / "cocotb_sim.sh"))
+    command = [simulator, TOPLEVEL, module, "-f", str(files)]
+    command += [f"-G{key}={value}" for key, value in parameters.items()]
+    start = time.monotonic()
+    with open(build / "log.txt", "w") as log:
+        try:
+            result = subprocess.run(command, cwd=build, env=env, stdout=log,
+                                    stderr=subprocess.STDOUT, timeout=timeout,
+                                    start_new_session=True)
+        except subprocess.TimeoutExpired:
+            return "fail", f"timed out after {timeout} s", time.monotonic() - start
+        except OSError as error:
+            return "fail", f"could not start the simulator: {error}", 0.0
+    elapsed = time.monotonic() - start
+    results = build / "results.xml"
+    if not results.exists():
+        return "fail", f"no results file (exit {result.returncode}, see {build / 'log.txt'})", elapsed
+    try:
+        cases = ElementTree.parse(results).getroot().iter("testcase")
+        outcome = None
+        for case in cases:
+            if case.get("name") != test:
+                continue
+            failure = case.find("failure")
+            error = case.find("error")
+            skipped = case.find("skipped")
+            if failure is not None or error is not None:
+                node = failure if failure is not None else error
+                outcome = ("fail", (node.get("message") or "failed").splitlines()[0][:200])
+            elif skipped is not None:
+                outcome = ("fail", "skipped")
+            else:
+                outcome = ("pass", "")
+    except ElementTree.ParseError as error:
+        return "fail", f"unreadable results file: {error}", elapsed
+    if outcome is None:
+        return "fail", "test missing from the results file", elapsed
+    if outcome[0] == "pass" and result.returncode != 0:
+        return "fail", (f"simulator exited {result.returncode} after the checks passed"
+                        f"{assertion_summary(build / 'log.txt')}"), elapsed
+    return outcome[0], outcome[1], elapsed
+
+
+def run_model(build_root, timeout):
+    start = time.monotonic()
+    build = build_root / "model"
+    build.mkdir(parents=True, exist_ok=True)
+    try:
+        result = subprocess.run([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+                                 str(DV / "tb" / "test_model.py")], cwd=DV,
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "fail", f"timed out after {timeout} s", time.monotonic() - start
+    (build / "log.txt").write_text(result.stdout + result.stderr)
+    summary = (result.stdout.strip().splitlines() or ["no output"])[-1]
+    return ("pass" if result.returncode == 0 else "fail"), summary, time.monotonic() - start
+
+
+def run_unit(script, build_root, timeout):
+    start = time.monotonic()
+    build = build_root / f"unit.{script.parent.name}"
+    build.mkdir(parents=True, exist_ok=True)
+    try:
+        result = subprocess.run(["bash", str(script)], cwd=ROOT, capture_output=True, text=True,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "fail", f"timed out after {timeout} s", time.monotonic() - start
+    (build / "log.txt").write_text(result.stdout + result.stderr)
+    lines = result.stdout.strip().splitlines()
+    summary = lines[-1] if lines else "no output"
+    return ("pass" if result.returncode == 0 else "fail"), summary, time.monotonic() - start
+
+
+def plan(selection):
+    jobs = []
+    names = []
+    for item in selection:
+        names += GROUPS.get(item, [item])
+    for name in dict.fromkeys(names):
+        if name == "model":
+            jobs.append(("model", None, None, None))
+            continue
+        module, _, test = name.partition(".")
+        if not (TESTS / f"{module}.py").exists():
+            raise SystemExit(f"unknown test or group: {name}")
+        tests, parameters, timeout = discover(module)
+        if test:
+            if test not in tests:
+                raise SystemExit(f"{module} has no test {test}")
+            tests = [test]
+        for each in tests:
+            jobs.append((module, each, parameters, timeout))
+    return jobs
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("tests", nargs="*", default=["all"],
+                        help="groups (" + ", ".join(GROUPS) + "), modules or module.test")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=600, help="seconds per test")
+    parser.add_argument("--build", default=os.environ.get("SMN_BUILD", str(ROOT / "build" / "dv")))
+    parser.add_argument("--units", action="store_true", help="also run dv/unit/*/run.sh")
+    parser.add_argument("--list", action="store_true")
+    args = parser.parse_args()
+
+    jobs = plan(args.tests)
+    units = sorted((DV / "unit").glob("*/run.sh")) if args.units else []
+    if args.list:
+        for module, test, parameters, _ in jobs:
+            print(module if test is None else f"{module}.{test}")
+        for script in units:
+            print(f"unit.{script.parent.name}")
+        return 0
+
+    build_root = Path(args.build).resolve()
+    build_root.mkdir(parents=True, exist_ok=True)
+    issues = known_issues()
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {}
+        for module, test, parameters, timeout in jobs:
+            name = module if test is None else f"{module}.{test}"
+            if test is None:
+                futures[pool.submit(run_model, build_root, args.timeout)] = name
+            else:
+                futures[pool.submit(run_cocotb, module, test, parameters, build_root,
+                                    timeout or args.timeout)] = name
+        for script in units:
+            futures[pool.submit(run_unit, script, build_root, args.timeout * 2)] = \
+                f"unit.{script.parent.name}"
+        for future in concurrent.futures.as_completed(futures):
+            name = futures[future]
+            try:
+                results[name] = future.result()
+            except Exception as error:  # a runner fault counts as a failure
+                results[name] = ("fail", f"runner error: {error}", 0.0)
+            status, detail, elapsed = results[name]
+            print(f"{status.upper():4} {name} ({elapsed:.0f} s){': ' + detail if detail else ''}",
+                  flush=True)
+
+    for name in sorted(results):
+        log = build_root / name / "log.txt"
+        if log.exists():
+            for line in log.read_text(errors="replace").splitlines():
+                if line.startswith("MEASURED "):
+                    print(f"{name}: {line[len('MEASURED '):]}")
+
+    passed = failed = known = 0
+    for name in sorted(results):
+        status, detail, _ = results[name]
+        short = name.split(".")[-1]
+        listed = issues.get(name) or issues.get(short)
+        if status == "pass":
+            passed += 1
+            if listed is not None:
+                print(f"listed as a known issue but passes, remove it: {name}")
+        elif listed is not None:
+            known += 1
+            print(f"known failure: {name}: {listed}")
+        else:
+            failed += 1
+            print(f"FAILED: {name}: {detail}")
+    print(f"{known} known failures")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1 @@
+"""Top-level testbench for the Semnan last-level cache."""

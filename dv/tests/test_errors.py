@@ -1,0 +1,214 @@
+"""Memory errors, illegal requests and timeouts: responses, the error log and the interrupt."""
+
+import cocotb
+
+from tb import regs
+from tb.env import setup
+from tb.messages import Op, Priv, Err
+from tb.traffic import final_sweep
+
+KIND_READ = 5
+KIND_WRITE = 6
+KIND_PROTOCOL = 7
+KIND_TIMEOUT = 8
+IRQ_ERROR = 1 << 16
+
+
+async def log_problems(env, kind, line=None, agent=None, opcode=None, slice_index=None,
+                       set_index=None, way=None, beat=None):
+    """Compare the error log and interrupt with one expected entry, then clear it."""
+    problems = []
+    status = await env.apb.read(regs.ERR_STATUS)
+    if not status & 1:
+        return [f"error log not valid (expected kind {kind})"]
+    if (status >> 4) & 0xF != kind:
+        problems.append(f"logged kind {(status >> 4) & 0xF}, expected {kind}")
+    info = await env.apb.read(regs.ERR_INFO)
+    if line is not None:
+        low = await env.apb.read(regs.ERR_ADDR_LO)
+        high = await env.apb.read(regs.ERR_ADDR_HI)
+        if (high & 0xFF) << 32 | low != line:
+            problems.append(f"logged line {(high & 0xFF) << 32 | low:#x}, expected {line:#x}")
+        if info & 0xF != env.model.map.slice_of(line):
+            problems.append(f"logged slice {info & 0xF}")
+    if slice_index is not None and info & 0xF != slice_index:
+        problems.append(f"logged slice {info & 0xF}, expected {slice_index}")
+    if set_index is not None and (info >> 18) & 0x7FF != set_index:
+        problems.append(f"logged set {(info >> 18) & 0x7FF}, expected {set_index}")
+    if way is not None and (info >> 4) & 0xF != way:
+        problems.append(f"logged way {(info >> 4) & 0xF}, expected {way}")
+    if beat is not None and (info >> 8) & 1 != beat:
+        problems.append(f"logged beat {(info >> 8) & 1}, expected {beat}")
+    if agent is not None and (info >> 9) & 0x1F != agent:
+        problems.append(f"logged agent {(info >> 9) & 0x1F}, expected {agent}")
+    if opcode is not None and (info >> 14) & 0xF != opcode:
+        problems.append(f"logged opcode {(info >> 14) & 0xF}, expected {opcode}")
+    await env.apb.write(regs.IRQ_ENABLE, IRQ_ERROR)
+    await env.cycles(2)
+    if int(env.dut.irq_error.value) != 1:
+        problems.append("irq_error_o not raised")
+    await env.apb.write(regs.ERR_STATUS, 1)
+    await env.cycles(2)
+    if (await env.apb.read(regs.ERR_STATUS)) & 1:
+        problems.append("writing 1 to VALID did not clear the log")
+    if int(env.dut.irq_error.value) != 0:
+        problems.append("irq_error_o still high after the clear")
+    await env.apb.write(regs.IRQ_ENABLE, 0)
+    return problems
+
+
+async def expect_log(env, kind, **fields):
+    problems = await log_problems(env, kind, **fields)
+    assert not problems, "; ".join(problems)
+
+
+@cocotb.test()
+async def test_memory_read_error(dut):
+    env = await setup(dut)
+    line = env.lines_in_set(1, 12, 1)[0]
+    env.memory.read_errors.add(line)
+    txn = await env.cores[0].request(Op.READ_SHARED, line)
+    assert txn.err == Err.DATA and txn.grant == Priv.I, (txn.err, txn.grant)
+    assert env.cores[0].state(line) == Priv.I
+    await env.quiesce()
+    await expect_log(env, KIND_READ, line=line)
+    env.memory.read_errors.clear()
+    reads = env.scoreboard.counts["memory_reads"]
+    again = await env.cores[1].request(Op.READ_SHARED, line)
+    assert again.err == Err.NONE and again.grant == Priv.S
+    assert env.scoreboard.counts["memory_reads"] == reads + 1, "the failed fill was installed"
+
+
+@cocotb.test()
+async def test_victim_write_error(dut):
+    env = await setup(dut, ordered=True)
+    lines = env.lines_in_set(2, 19, 17)
+    await env.run(3, Op.READ_UNIQUE, lines[0])
+    env.cores[3].store(lines[0])
+    await env.evict(3, lines[0])
+    for line in lines[1:16]:
+        await env.run(16, Op.READ_ONCE, line)
+        await env.run(16, Op.READ_ONCE, line)
+    env.memory.write_errors.add(lines[0])
+    txn = await env.run(5, Op.READ_SHARED, lines[16])
+    assert txn.expected.mem_writes == [lines[0]]
+    env.scoreboard.accept_loss(lines[0])
+    await expect_log(env, KIND_WRITE, line=lines[0])
+    env.memory.write_errors.clear()
+    await final_sweep(env, [lines[0]])
+
+
+@cocotb.test()
+async def test_illegal_requests(dut):
+    env = await setup(dut)
+    line = env.lines_in_set(0, 8, 1)[0]
+    cases = [
+        (env.cores[3], Op.READ_SHARED, dict(core_id=5)),
+        (env.io, Op.READ_SHARED, {}),
+        (env.cores[2], Op.WRITE_STASH, {}),
+    ]
+    wrong = []
+    for agent, op, fields in cases:
+        txn = await agent.request(op, line, **fields)
+        await env.quiesce()
+        if txn.response != "comp" or txn.err != Err.PROTOCOL:
+            wrong.append(f"agent {agent.index} {op.name} {fields}: {txn.response} "
+                         f"{Err(txn.err).name}")
+            if txn.response == "data" and op == Op.READ_SHARED and agent.is_core:
+                await env.evict(agent.index, line)
+            continue
+        for problem in await log_problems(env, KIND_PROTOCOL, agent=agent.index, opcode=int(op)):
+            wrong.append(f"agent {agent.index} {op.name}: {problem}")
+    assert not wrong, "; ".join(wrong)
+    txn = await env.cores[1].request(Op.READ_SHARED, line)
+    assert txn.err == Err.NONE
+
+
+@cocotb.test()
+async def test_comp_ack_timeout(dut):
+    env = await setup(dut)
+    await env.apb.write(regs.TIMEOUT, 300)
+    await env.cycles(8)
+    line = env.lines_in_set(3, 40, 1)[0]
+    env.cores[2].withhold_comp_ack = True
+    await env.cores[2].request(Op.READ_SHARED, line)
+    env.cores[2].withhold_comp_ack = False
+    start = env.cycle
+    other = await env.cores[6].request(Op.READ_UNIQUE, line)
+    waited = other.done_cycle - start
+    env.report("cycles a request waited behind a missing CompAck", waited)
+    assert other.grant == Priv.E and env.cores[2].state(line) == Priv.I
+    assert waited >= 250, f"the line was released after {waited} cycles, before the timeout"
+    await env.quiesce()
+    await expect_log(env, KIND_TIMEOUT, agent=2, opcode=int(Op.READ_SHARED))
+
+
+KIND_TAG = 2
+KIND_DATA = 4
+INJECT_TAG_SINGLE = 1
+INJECT_TAG_DOUBLE = 2
+INJECT_DATA_DOUBLE = 3
+
+
+def inject(slice_index, kind):
+    return slice_index | (kind << 4)
+
+
+@cocotb.test()
+async def test_tag_single_bit_corrected(dut):
+    env = await setup(dut, ordered=True)
+    lines = env.lines_in_set(2, 14, 4)
+    for line in lines:
+        await env.run(16, Op.READ_ONCE, line)
+    await env.apb.write(regs.ERR_INJECT, inject(2, INJECT_TAG_SINGLE))
+    await env.run(3, Op.READ_SHARED, lines[1])
+    await env.run(4, Op.READ_SHARED, lines[0])
+    for line in lines:
+        await env.run(5, Op.READ_SHARED, line)
+    assert await env.apb.read(regs.TAG_CORR_COUNT) >= 1, "corrected tag error not counted"
+    assert (await env.apb.read(regs.ERR_STATUS)) & 1 == 0, "a corrected error was logged"
+
+
+@cocotb.test()
+async def test_tag_double_bit_blocks_misses(dut):
+    """R6: way 0 of a set goes bad; hits in other ways go on, misses in the set get ErrTag."""
+    env = await setup(dut, ordered=True)
+    slice_index, set_index = 1, 22
+    lines = env.lines_in_set(slice_index, set_index, 6)
+    for line in lines[:4]:
+        await env.run(16, Op.READ_ONCE, line)
+    await env.apb.write(regs.ERR_INJECT, inject(slice_index, INJECT_TAG_DOUBLE))
+    await env.run(16, Op.READ_ONCE, lines[2])
+    env.ordered = False
+    reads = env.scoreboard.counts["memory_reads"]
+    for line in lines[1:4]:
+        txn = await env.io.request(Op.READ_ONCE, line)
+        assert txn.err == Err.NONE, f"hit on a good way of the set answered {txn.err.name}"
+    for line in (lines[0], lines[4]):
+        txn = await env.cores[6].request(Op.READ_SHARED, line)
+        assert txn.response == "comp" and txn.err == Err.TAG, (txn.response, txn.err)
+    await env.quiesce()
+    assert env.scoreboard.counts["memory_reads"] == reads, "a miss in the set read memory"
+    problems = await log_problems(env, KIND_TAG, slice_index=slice_index, set_index=set_index,
+                                  way=0)
+    assert not problems, "; ".join(problems)
+    other = env.lines_in_set(slice_index, set_index + 1, 1)[0]
+    txn = await env.cores[6].request(Op.READ_SHARED, other)
+    assert txn.err == Err.NONE, "a miss in another set was refused"
+
+
+@cocotb.test()
+async def test_data_double_bit_flagged(dut):
+    env = await setup(dut, ordered=True)
+    line = env.lines_in_set(3, 5, 1)[0]
+    await env.apb.write(regs.ERR_INJECT, inject(3, INJECT_DATA_DOUBLE))
+    await env.cycles(8)
+    await env.run(2, Op.READ_SHARED, line)
+    env.scoreboard.data_errors.clear()
+    await env.evict(2, line)
+    env.ordered = False
+    txn = await env.cores[4].request(Op.READ_SHARED, line)
+    assert txn.beat_err.get(0) == Err.DATA and txn.beat_err.get(1) == Err.NONE, txn.beat_err
+    assert txn.grant == Priv.S
+    await env.quiesce()
+    await expect_log(env, KIND_DATA, slice_index=3, set_index=env.model.map.set_of(line), beat=0)

@@ -1,0 +1,37 @@
+"""The full-size top level: 16 slices of 2,048 sets."""
+
+import cocotb
+
+from tb.env import setup
+from tb.messages import Priv
+from tb.traffic import ConcurrentCore, final_sweep, run_concurrent, sequential_mix
+from test_performance import HIT_LATENCY_LIMIT, measure_hit_latency
+
+TOPLEVEL_PARAMETERS = dict(NUM_SLICES=16, SETS=2048, TRACKERS=48)
+RUN_TIMEOUT = 900
+
+
+@cocotb.test()
+async def test_full_size_flows_and_latency(dut):
+    env = await setup(dut, ordered=True, seed=31)
+    assert env.num_slices == 16 and env.sets == 2048
+    lines = []
+    for slice_index in (0, 7, 15):
+        lines += env.lines_in_set(slice_index, 2047 - slice_index, 18)
+    await sequential_mix(env, lines, 40)
+    env.ordered = False
+    worst = await measure_hit_latency(env, samples=6)
+    env.report("full-size unloaded read-hit latency (worst of 6)", worst, "cycles")
+    assert worst <= HIT_LATENCY_LIMIT
+
+
+@cocotb.test()
+async def test_full_size_concurrent_mix(dut):
+    env = await setup(dut, seed=32, ready_probability=0.8, memory_ready=0.8)
+    lines = []
+    for slice_index in range(16):
+        lines += env.lines_in_set(slice_index, 1000 + slice_index, 18)
+    streams = [ConcurrentCore(env, core, lines, 20, depth=6, cls=core % 3) for core in range(16)]
+    await run_concurrent(env, streams)
+    await final_sweep(env, lines[::5])
+    assert env.cores[0].state(lines[0]) in (Priv.I, Priv.S, Priv.E, Priv.M)

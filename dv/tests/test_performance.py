@@ -1,0 +1,129 @@
+"""Measured targets: read-hit latency, hit throughput and miss throughput."""
+
+import time
+
+import cocotb
+
+from tb.env import setup
+from tb.messages import Op
+from tb.traffic import ConcurrentCore
+
+HIT_LATENCY_LIMIT = 16
+HIT_LINES_PER_CYCLE = 0.45
+MISS_LINES_PER_CYCLE = 0.22
+
+
+async def measure_hit_latency(env, samples=8):
+    worst = 0
+    for index in range(samples):
+        slice_index = index % env.num_slices
+        line = env.lines_in_set(slice_index, 100 + index, 1)[0]
+        await env.cores[index % 16].request(Op.READ_SHARED, line)
+        await env.quiesce()
+        op = Op.READ_ONCE if index % 2 else Op.READ_SHARED
+        txn = await env.cores[(index + 5) % 16].request(op, line)
+        await env.quiesce()
+        worst = max(worst, txn.first_beat_cycle - txn.accept_cycle)
+    return worst
+
+
+@cocotb.test()
+async def test_read_hit_latency(dut):
+    env = await setup(dut)
+    worst = await measure_hit_latency(env)
+    env.report("unloaded read-hit latency (worst of 8)", worst, "cycles")
+    assert worst <= HIT_LATENCY_LIMIT, f"read hit took {worst} cycles, target {HIT_LATENCY_LIMIT}"
+
+
+class Window:
+    def __init__(self, env):
+        self.env = env
+        self.start_cycle = env.cycle
+        self.start_reads = env.scoreboard.counts["reads"]
+        self.start_memory = env.scoreboard.counts["memory_reads"]
+
+    def rates(self):
+        cycles = self.env.cycle - self.start_cycle
+        reads = self.env.scoreboard.counts["reads"] - self.start_reads
+        misses = self.env.scoreboard.counts["memory_reads"] - self.start_memory
+        per_slice = cycles * self.env.num_slices
+        return cycles, reads / per_slice, misses / per_slice
+
+
+@cocotb.test()
+async def test_hit_throughput(dut):
+    env = await setup(dut, private_capacity=12, max_cycles=400_000)
+    started = time.monotonic()
+    lines = []
+    for slice_index in range(env.num_slices):
+        for set_index in range(64):
+            lines += env.lines_in_set(slice_index, set_index, 6)
+    # warm: every line into the cache, all cores at once
+    queues = [list(lines[core::16]) for core in range(16)]
+
+    def warm():
+        for core, queue in zip(env.cores, queues):
+            if queue and core.outstanding() < 12:
+                core.issue(Op.READ_ONCE, queue.pop())
+
+    env.hooks.append(warm)
+    while any(queues):
+        await env.cycles(50)
+    env.hooks.remove(warm)
+    await env.quiesce()
+    env.log.info("warm-up done at cycle %d, %.0f s", env.cycle, time.monotonic() - started)
+    misses_before = env.scoreboard.counts["memory_reads"]
+
+    mix = dict(read_once=0.0, read_unique=0.0, evict=0.0)
+    streams = [ConcurrentCore(env, core, lines, 10**9, depth=16, mix=mix) for core in range(16)]
+    for stream in streams:
+        env.hooks.append(stream.tick)
+    await env.cycles(300)
+    window = Window(env)
+    await env.cycles(2000)
+    cycles, reads, _ = window.rates()
+    for stream in streams:
+        env.hooks.remove(stream.tick)
+    await env.quiesce()
+    extra_misses = env.scoreboard.counts["memory_reads"] - misses_before
+    env.report("hit throughput", f"{reads:.3f}", f"lines/cycle/slice over {cycles} cycles")
+    assert extra_misses == 0, f"{extra_misses} reads missed in a footprint that fits"
+    assert reads >= HIT_LINES_PER_CYCLE, f"{reads:.3f} lines/cycle/slice, target {HIT_LINES_PER_CYCLE}"
+
+
+class FreshLines:
+    """A stream of lines that no one has used, spread over every slice."""
+
+    def __init__(self, core):
+        self.next = (core + 1) << 24
+
+    def __call__(self):
+        self.next += 1
+        return self.next
+
+
+@cocotb.test()
+async def test_miss_throughput(dut):
+    env = await setup(dut, private_capacity=16, max_cycles=400_000)
+    sources = [FreshLines(core) for core in range(16)]
+    cores = env.cores
+
+    def tick():
+        for core, source in zip(cores, sources):
+            if len(core.lines) >= core.capacity:
+                victim = core.victim_line()
+                if victim is not None:
+                    core.evict(victim)
+                    continue
+            if core.outstanding() < 16:
+                core.issue(Op.READ_SHARED, source())
+
+    env.hooks.append(tick)
+    await env.cycles(500)
+    window = Window(env)
+    await env.cycles(2000)
+    cycles, _, misses = window.rates()
+    env.hooks.remove(tick)
+    await env.quiesce()
+    env.report("miss throughput", f"{misses:.3f}", f"misses/cycle/slice over {cycles} cycles")
+    assert misses >= MISS_LINES_PER_CYCLE, f"{misses:.3f} misses/cycle/slice, target {MISS_LINES_PER_CYCLE}"
