@@ -10,4 +10,13 @@ export COCOTB_TOPLEVEL=$toplevel
 export COCOTB_TEST_MODULES=$modules
 export PYGPI_PYTHON_BIN=$python_bin
 export GPI_USERS="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)"
-exec poppy sim --timescale 1ns/1ps -vpi "$(cocotb-config --lib-name-path vpi icarus)" --top "$toplevel" "$@"
+extra=()
+# Compiled work is kept between runs of the same design when a cache folder is given
+if [ -n "${SMN_SIM_CACHE:-}" ]; then
+  extra+=(--cache "$SMN_SIM_CACHE")
+fi
+# Sequential state and RAM contents start from random values with this seed
+if [ -n "${SMN_RANDOM_INIT_SEED:-}" ]; then
+  extra+=(-initreg "random:$SMN_RANDOM_INIT_SEED")
+fi
+exec poppy sim "${extra[@]}" --timescale 1ns/1ps -vpi "$(cocotb-config --lib-name-path vpi icarus)" --top "$toplevel" "$@"
