@@ -12,7 +12,7 @@ BUILDS        := FULL REDUCED
 
 include tools/flow.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test test-units model clean
+.PHONY: all lint lint-verilator lint-slang elab test test-units model mutants clean
 
 all: lint elab test
 
@@ -37,7 +37,10 @@ elab:
 	done
 
 test:
-	python3 dv/run.py --units --all
+	SMN_SIM_CACHE=$(abspath $(BUILD))/simcache python3 dv/run.py --build $(BUILD)/dv --units all
+
+mutants:
+	python3 dv/mutants/run.py $(MUTANTS)
 
 model:
 	@mkdir -p $(BUILD)/model
