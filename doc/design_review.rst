@@ -6,8 +6,9 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it, recomputed
 its budgets and reported the faults they could show. Every finding below was
 fixed in the plan, and the specification carries the fix. The last column
-names the test or run that covers the finding. None of them has been written
-yet.
+names the test or run that covers the finding, or says that none is written
+yet. Top-level tests are named by module and function, and the results of
+each run are in the README.
 
 .. list-table::
    :header-rows: 1
@@ -25,9 +26,11 @@ yet.
      - Hang
      - A release is compared with the passes in T2 to T5, and such a pass
        replays instead of parking.
-     - Not yet written: ``test_r1_compack_sweep`` (CompAck delay swept over
-       the cycles a second request is in T2 to T5), and the pipeline
-       protocol model.
+     - ``test_races.test_comp_ack_delay_sweep``. The lock table's own
+       testbench (``dv/unit/lock_table``) releases the line in every cycle
+       from just before T1 to two cycles after T5, with a tracker and with a
+       writeback entry as the holder. The pipeline protocol model reaches
+       the case as well.
    * - R2
      - Core 3 has WriteBackDirty X in flight. A WriteStash to X targets
        core 3, which answers the invalidation with its data and then accepts
@@ -36,8 +39,8 @@ yet.
      - Data corruption
      - Protocol rule 8: a core declines SnpStash for a line on which it has
        any request outstanding.
-     - Not yet written: ``test_r2_stash_crossing_writeback``, and the
-       message protocol model with stash.
+     - Directed test not yet written, because WriteStash is not built. The
+       message protocol model checks rule 8 with stash.
    * - R3
      - A fill's array write waits in a bank queue behind hits. The
        requester's CompAck retires the tracker, and another core's read of
@@ -45,9 +48,7 @@ yet.
      - Data corruption
      - A tracker releases its lines only after its array writes have
        completed.
-     - Not yet written: ``test_r3_fill_before_release`` (one bank saturated
-       with hits, a just-filled line read by another core as soon as its
-       lock can drop).
+     - Not yet written.
    * - R4
      - Class 1's mask is one way holding L. Cores 2 and 3 keep L's waiter
        chain busy with ReadShared and EvictClean, and core 1's miss parked on
@@ -56,8 +57,7 @@ yet.
      - A miss that cannot take a way parks behind the line in the way the
        victim order would choose, so later requests for that line queue
        behind it.
-     - Not yet written: ``test_r4_one_way_mask_progress`` (the miss retires
-       within the stated bound).
+     - ``test_races.test_one_way_mask_progress``.
    * - R5
      - A miss on Y evicting X has waiters on both Y and X but one successor
        link. Or X is held only by a writeback entry waiting for B, and
@@ -65,8 +65,9 @@ yet.
      - Hang
      - One successor link per locked line. Writeback entries head chains,
        and their B wakes the successor.
-     - Not yet written: ``test_r5_waiters_on_both_lines`` and
-       ``test_r5_read_behind_held_b``.
+     - ``test_races.test_read_of_victim_waits_for_write_response``, and the
+       lock table testbench's cases with waiters on both lines of one miss
+       and with a writeback entry holding the victim line.
    * - R6
      - A double-bit tag error hits a way holding L in M in core 3. Core 5's
        ReadUnique L misses and allocates another way from stale memory. Two
@@ -74,16 +75,14 @@ yet.
      - Data corruption
      - Misses in a set with an uncorrectable way complete with ErrTag and
        allocate nothing, until reset. Hits in the other ways go on.
-     - Not yet written: ``test_r6_tag_double_error`` (hits served, misses
-       answered with ErrTag, nothing allocated, error logged, interrupt).
+     - ``test_errors.test_tag_double_bit_blocks_misses``.
    * - R7
      - The OS reads a class's random-tier count, an event lands, and the OS
        writes the restore value. The event is in no count.
      - Lost count
      - A swap register exchanges the count atomically, that cycle's events
        included, and the window sequence number is readable.
-     - Not yet written: ``test_r7_swap_same_cycle`` (swap in the cycle of a
-       random-tier event, the model's total conserved).
+     - Not yet written, because the swap register is not built.
    * - R8
      - CleanInvalid's writeback gets SLVERR. The Comp goes out clean and the
        data is gone.
@@ -91,8 +90,8 @@ yet.
      - The Comp of CleanShared and CleanInvalid carries ErrWrite, the flush
        status shows it, and victim write errors are logged with the address
        and raise the error interrupt.
-     - Not yet written: ``test_r8_clean_write_error`` (SLVERR on a
-       CleanInvalid write and on a range flush step).
+     - ``test_errors.test_victim_write_error`` for the victim write. The
+       CleanInvalid and flush part is not yet written.
    * - R9
      - One core holds RDAT ready low with 48 reads outstanding to one slice,
        or never sends CompAck. Every tracker is its own, and every other
@@ -100,9 +99,11 @@ yet.
      - Hang
      - A per-agent tracker limit per slice, two trackers kept for
        maintenance, and a timeout on CompAck, SRSP and WDAT waits that logs
-       an error and completes the tracker.
-     - Not yet written: ``test_r9_stalled_agent`` (other cores and the
-       scrubber still complete, the timeout is logged).
+       an error and completes the tracker. The design adds a cap of 8
+       response-queue lines per agent and slice, and requests that a slice
+       cannot admit wait in their agent's own port buffer.
+     - ``test_races.test_stalled_core_does_not_block_others`` and
+       ``test_errors.test_comp_ack_timeout``.
    * - R10
      - Set pinning. Eight attacker misses lock ways 8 to 15. A ninth finds
        tiers 2 and 3 locked, falls to the random tier and back-invalidates
@@ -111,8 +112,7 @@ yet.
      - Tiers are judged with locked ways counted, and a miss whose winning
        tier is all locked parks. The victim's class needs a quota of at
        least 8.
-     - Not yet written: ``test_set_pinning`` (15 attackers in one class
-       with quota 4, at least 8 of 16 ways kept).
+     - ``test_victim.test_set_pinning_steady_state``.
    * - R11
      - With one candidate request a cycle, the rule that a T1 read must not
        meet a T5 write on its bank caps issue at 0.8 passes a cycle, below
@@ -120,14 +120,15 @@ yet.
      - Target missed
      - A slice input buffer of at least 4 entries, from which the arbiter
        takes the oldest request whose bank and set are free.
-     - Not yet written: ``test_hit_throughput`` (private caches that
-       evict).
+     - ``test_performance.test_hit_throughput``, and the router testbench's
+       request saturation test.
    * - R12
      - 8 request credits per port cannot cover the round trip at 0.9
        requests a cycle per core.
      - Target missed
      - 16-entry request buffers per port.
-     - Not yet written: ``test_hit_throughput``.
+     - ``test_performance.test_hit_throughput``, and the router testbench's
+       request saturation test.
    * - R13
      - The plan counted 13 cycles for a read hit but left out the inbound
        traversal and the bank queue. The real count is 14 to 15 with no
@@ -135,4 +136,4 @@ yet.
      - Target at risk
      - Budget recounted. Empty bank queues and an idle response path are
        bypassed.
-     - Not yet written: ``test_read_hit_latency``.
+     - ``test_performance.test_read_hit_latency``.

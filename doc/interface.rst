@@ -272,8 +272,8 @@ order of the write addresses, without interleaving. ``m_axi_rready_o`` and
 
 A slice never has two writes to one line outstanding, and never reads a line
 while a write to it is outstanding, because the writeback entry keeps its
-line locked until B arrives and any request for that line waits. The memory is therefore
-free to reorder transfers with different IDs.
+line locked until B arrives and any request for that line waits. The memory
+is therefore free to reorder transfers with different IDs.
 
 APB4
 ----
@@ -347,6 +347,9 @@ Slices always accept WDAT and SRSP traffic, because the sink of every data
 beat and answer is reserved before the agent is asked to send it. WDAT and
 SRSP credits therefore return within a bounded time whatever the other
 channels are doing. REQ credits return as requests move on to the slices.
+A request that its slice cannot admit yet (see `Slice configuration`_) keeps
+its place in the port's request buffer, and so keeps its credit, until the
+slice admits it.
 
 Outbound valid and ready
 ------------------------
@@ -380,6 +383,17 @@ CompAck, so a snoop for the line is only sent after the core has the data
 (rule 5 below). For the same reason a core never has two snoops for one line
 outstanding, and never two RDAT lines or two RSP messages for one line on
 their way to it.
+
+A slice admits an agent's requests only up to its tracker limit and only
+while the agent is below its response-line cap (see `Slice configuration`_).
+The requests it cannot admit yet wait in the agent's own request buffer at
+the port. They hold up neither other agents' requests to that slice nor the
+agent's own requests to other slices, because the oldest request for every
+slice can leave the buffer. The only cost falls on the agent itself, whose
+REQ credits stay in its buffer until the slice admits those requests. For
+example, a core that holds ``rdat_ready_i`` low and keeps sending reads to
+slice 3 ends with its whole request buffer waiting for slice 3 and no REQ
+credit left, while every other agent keeps the full use of slice 3.
 
 
 Messages
@@ -710,9 +724,9 @@ Snoop answers
 -------------
 
 A core answers a snoop from its state for the line and its outstanding
-request, if any. Snoops go only to cores whose core-valid bit is set, and
-SnpStash only to a core whose bit is clear, so the combinations marked "not
-sent" never occur.
+request, if any. SnpInvalidate goes only to cores whose core-valid bit is
+set, SnpShared only to the owner, and SnpStash only to a core whose bit is
+clear, so the combinations marked "not sent" never occur.
 
 .. list-table::
    :header-rows: 1
@@ -744,22 +758,29 @@ sent" never occur.
      - not sent
    * - E, with or without a request outstanding
      - I
-     - S or I
+     - S
      - not sent
    * - M, with or without a request outstanding
      - I with data
-     - S with data, or I with data
+     - S with data
      - not sent
 
 "With data" means an SRSP with ``data_follows`` set, followed by two WDAT
 beats carrying the SNP's slice and handle. Only a core in M, or one with the
 line waiting in its writeback, sends data. A core sends the SRSP first and
-then the data beats, but the slice accepts them in either order of arrival.
-A core in S, E or M can be snooped by the tracker of its own CleanShared,
-CleanInvalid or Atomic, and answers like any other snoop.
+then the data beats, but the slice accepts them in either order of arrival
+and acts on the answer only when it has the SRSP and both beats. A core in
+S, E or M can be snooped by the tracker of its own CleanShared, CleanInvalid
+or Atomic, and answers like any other snoop.
 
-Once a core has answered with I, a later WriteBackDirty of the line gets
-Comp only (rule 4), and a later EvictClean gets a Comp that changes nothing.
+SnpShared leaves the line with no owner. An owner that answers S keeps an S
+copy, and when it was in M its data makes the line Dirty in the cache.
+
+Once a core has answered with I, its core-valid bit is clear, so it gets no
+further snoop for the line until it requests the line again. In particular a
+core whose WriteBackDirty waits answers exactly one snoop for that line
+before its Comp. A later WriteBackDirty of the line gets Comp only (rule 4),
+and a later EvictClean gets a Comp that changes nothing.
 
 Requests and flows
 ------------------
@@ -935,7 +956,14 @@ WriteBackDirty
 
 From the agent's side a WriteBackDirty ends when it has its DBIDResp and has
 sent both beats, or when it has its Comp. The slice keeps the line locked
-until the data is written into the array.
+until the data is written into the array. A WriteBackDirty that finds the
+line locked waits like any other request, and when a snoop for the line is
+already under way the core answers it first (rule 3).
+
+A core sends WriteBackDirty only for a line it holds in M, so one from a
+core whose bit is set but which is not the owner breaks the protocol. The
+cache does not tell it apart from a writeback that lost its data to a snoop.
+It answers with a plain Comp and logs nothing.
 
 WriteStash
 ~~~~~~~~~~
@@ -958,17 +986,22 @@ not read memory.
      - DBIDResp, sends two WDAT beats, then Comp
      - Dirty, core_valid empty, class of the request
    * - Hit
-     - SnpInvalidate to every holder. Their data, if any, is discarded
+     - SnpInvalidate to every holder, the target included. Their data, if
+       any, is discarded
      - DBIDResp, sends two WDAT beats, then Comp after every answer
      - Dirty, core_valid empty, no owner, class of the request
 
-The Comp goes to the I/O agent once the line is written into the array. The
-slice then sends SnpStash to the target core, which answers with
+The DBIDResp goes out in the lookup, without waiting for the snoops. The I/O
+data is written into the line only when both beats and every snoop answer
+are in, and snooped data is dropped because the stash replaces the whole
+line. The Comp goes to the I/O agent once the line is written into the
+array. The slice then sends SnpStash to the target core, which answers with
 SrspStashAccept or SrspStashDecline.
 
-- On accept, the target receives two RDAT beats with state E and ``stash``
-  set, and sends CompAck. The directory then has core_valid {target} and
-  owner target, and the line stays Dirty.
+- On accept, the target receives two RDAT beats with state E, the line's
+  data and ``stash`` set, and sends CompAck. The directory then has
+  core_valid {target} and owner target, and the line stays Dirty and locked
+  until the CompAck.
 - On decline, nothing more happens. The line stays Dirty with no holder.
 
 The current RTL answers WriteStash with a Comp carrying ErrUnsupported.
@@ -1093,9 +1126,15 @@ line's memory read is issued at the same time, not after the eviction.
      - SnpInvalidate to *o*
      - *o*'s data if it sent any, otherwise the array's copy if Dirty
 
-The victim's holders may include the requester itself. Requests for the
-victim line wait until every answer is in and, if a write was made, until its
-B has arrived. They then miss and read memory.
+Every holder of a victim ends in I. The victim's holders may include the
+requester itself. Requests for the victim line wait until every answer is in
+and, if a write was made, until its B has arrived. They then miss and read
+memory.
+
+When *o*'s answer times out (see `Slice configuration`_), the memory write
+takes the array's copy if the line is Dirty, and nothing is written if it is
+Clean. Data that *o* sends after the timeout is dropped, so a line that *o*
+had modified is lost.
 
 Message sequences
 ~~~~~~~~~~~~~~~~~
@@ -1235,8 +1274,9 @@ The *allowed* ways of a miss are ``RegWayMask[c]`` of the request's class
 otherwise. Only allowed ways are candidates. Shield counting and aging look
 at the whole set.
 
-A way is *locked* while a tracker is working on it (see `Locked ways`_). Every allowed way is classified, locked or not, the first
-non-empty tier wins, and a locked way is never chosen.
+A way is *locked* while a tracker is working on it (see `Locked ways`_).
+Every allowed way is classified, locked or not, the first non-empty tier
+wins, and a locked way is never chosen.
 
 A line is *privately held* when its core_valid vector is not zero.
 
@@ -1343,9 +1383,10 @@ choose if nothing were locked:
 - Tiers 2 and 3, the member with the highest RRPV, lowest-numbered on ties.
 - Tier 4, the first allowed way at or after ``q[3:0]``.
 
-Requests for that line that arrive later queue behind the parked miss, so
-the way is free for it when the holders ahead of it are done. The miss then
-runs its lookup again, with the state of that moment. Falling through
+The parked miss holds the lock of its own line as well. Requests for either
+line that arrive later queue behind it, so the way is free for the miss when
+the holders ahead of it are done. The miss then runs its lookup again, with
+the state of that moment, and takes that way. Falling through
 instead would let misses in flight push the random tier onto shielded lines,
 which is how a set-pinning attacker would defeat the quota.
 
@@ -1690,11 +1731,14 @@ Indexed registers are 4 bytes apart: *s* is a slice (0 to
      - ``CLASS`` [15:0]: class crossed its cross-core threshold
 
 In the current RTL the counter, window, threshold, swap and flush registers
-are not built yet. RegRandThresh, RegXcoreThresh, RegRandCount,
-RegXcoreCount, RegSwapSelect, RegSwapData, RegWindowLength, RegWindowSeq,
-RegIoIrqCore, RegCausedCount, RegReceivedCount, the seven flush registers,
-RegRandAlarm, RegXcoreAlarm and bits 15:0 of RegIrqStatus and RegIrqEnable
-read as zero there, and writes to them are accepted and ignored.
+are not built yet, and all of them read as zero. RegRandThresh,
+RegXcoreThresh, RegRandCount, RegXcoreCount, RegSwapSelect, RegSwapData,
+RegWindowLength, RegIoIrqCore, RegCausedCount, RegReceivedCount, the seven
+flush registers, RegRandAlarm, RegXcoreAlarm and bits 15:0 of RegIrqStatus
+and RegIrqEnable accept writes and ignore them, and none of their invalid
+values is refused yet. RegWindowLength therefore reads zero, not its reset
+value, until the window is built. RegWindowSeq is read-only and refuses
+writes with ``PSLVERR`` like every read-only register.
 
 Slice configuration
 -------------------
@@ -1704,13 +1748,27 @@ selection as described in `Victim selection`_, with the timing given in
 `Configuration timing`_. A way mask applies to misses of its class when the
 slice's ``MASKS`` bit is set, and to WriteStash misses always.
 
-RegTrackerLimit is the number of trackers one agent may hold in one slice. A
-request from an agent at its limit waits, and other agents' requests pass
-it. Waiting requests of an agent at its limit never keep another agent's
-requests out of the slice, whether they wait in the router or in the slice. Two trackers of every slice are kept for flush and scrub
-steps, so requests can use at most ``TRACKERS - 2``. Lowering the limit below
-what an agent holds takes nothing away, and the agent gets no new tracker
-until it is below the new limit.
+RegTrackerLimit is the number of requests one agent may have in one slice at
+once. A request counts from the cycle the slice admits it until its tracker
+retires, and it keeps its tracker while it waits behind a locked line. Two
+trackers of every slice are kept for flush and scrub steps, so requests can
+use at most ``TRACKERS - 2``. Lowering the limit below what an agent has
+takes nothing away, and the slice admits no request from the agent until it
+is below the new limit.
+
+An agent also has a response-line cap of 8 in every slice. A line of the
+slice's response queue counts for its agent from the cycle the slice reserves
+it for a read until the line leaves the queue. While an agent has 8
+or more lines in a slice, that slice admits no new request from it, so an
+agent that holds ``rdat_ready_i`` low cannot take the whole queue. Requests
+admitted before the agent reached the cap still get their lines.
+
+Every slice tells the router, per agent, how many more requests it can
+admit: the tracker limit less the agent's busy trackers and its requests
+waiting in the slice, or none while the agent is at its response-line cap.
+The router keeps the agent's other requests for that slice in the agent's
+request buffer at the port, as described in `Ordering`_, and other agents'
+requests pass them.
 
 RegTimeout bounds every wait of a tracker on an agent: a snoop answer and
 its data, write data after DBIDResp, a stash answer and a CompAck. A wait is
@@ -1720,16 +1778,18 @@ that lasts more than ``CYCLES`` cycles ends as follows, and logs a timeout
 error (kind 8) with the agent and opcode:
 
 - A snoop answer or its data: the core is taken to have answered I without
-  data, and its bit is cleared.
+  data, and its bit is cleared. For a victim, the array's copy is written to
+  memory if the line is Dirty (see `Victim eviction`_).
 - Write data: nothing is written and the line keeps its previous data. A
   WriteBackDirty still clears the writer's bit and ownership. The Comp of a
   WriteStash and the RDAT beat of an Atomic then carry ErrProtocol.
 - A stash answer: the offer counts as declined.
 - A CompAck: the tracker finishes as if it had arrived.
 
-A new timeout value applies to waits already running. Answers and data that
-arrive after their wait has ended are unexpected, and
-are dropped and logged as protocol errors.
+A new timeout value applies to waits already running, and a wait that has
+already lasted longer than the new value ends at once. A zero value is
+refused, so every wait is bounded. Answers and data that arrive after their
+wait has ended are unexpected, and are dropped and logged as protocol errors.
 
 Windows, counts and thresholds
 ------------------------------
@@ -1782,8 +1842,8 @@ Count save and restore
 ----------------------
 
 RegSwapSelect names one count by its class and ``COUNTER``, 0 for the
-random-tier count and 1 for the cross-core count. A write to RegSwapData in cycle *C*
-exchanges that count with the written value:
+random-tier count and 1 for the cross-core count. A write to RegSwapData in
+cycle *C* exchanges that count with the written value:
 
 - The value the count would have had at the end of cycle *C*, with that
   cycle's events included, is latched and is what RegSwapData reads from then
@@ -1852,8 +1912,9 @@ Invalid values, answered with ``PSLVERR``: a start while ``BUSY``, ``KIND``
 at or above ``SETS``, and a range start whose end line is below its start
 line.
 
-The current RTL has no flush engine. Its registers read as zero and writes
-to them are ignored.
+The current RTL has no flush engine. Its registers read as zero and accept
+and ignore every write, so none of the values above is refused yet (see the
+end of `Register map`_).
 
 Scrub
 -----
@@ -1877,9 +1938,24 @@ The error log keeps the first error. While ``VALID`` is set, a further error
 sets ``OVERFLOW`` and is otherwise dropped. When errors from several slices
 arrive in one cycle with ``VALID`` clear, the one from the lowest-numbered
 slice is logged and ``OVERFLOW`` is set. Writing 1 to ``VALID`` clears it and
-``OVERFLOW``. The information registers keep their contents until the next
-error is logged. Corrected errors are only counted, in RegTagCorrCount and
-RegDataCorrCount, which saturate at 2\ :sup:`32` - 1 and can be written.
+``OVERFLOW``, and an error that arrives in the cycle of the clear is logged.
+A clear leaves ``KIND`` and the information registers as they were, so they
+read the last logged error until the next one is logged, and ``KIND`` does
+not return to zero.
+
+An uncorrectable tag way is logged again by every pass that reads its set.
+While ``VALID`` is set those passes only set ``OVERFLOW``, and after a clear
+the next access to the set logs the way again.
+
+Corrected errors are only counted, in RegTagCorrCount and RegDataCorrCount,
+which saturate at 2\ :sup:`32` - 1. A pass that corrects tag ways counts one,
+however many ways it corrected. A data read counts one for every beat that
+needed correction, and the beat counts again on every later read until it is
+rewritten. A beat that also has an uncorrectable word is logged as
+uncorrectable and not counted. A write to either count replaces it at the end
+of its access cycle. The counts run two cycles behind the slices, and the
+increment in that pipeline when the write lands is lost. Corrections of later
+cycles add to the written value.
 
 ==== ==================== ==========================================================
 KIND Error                Fields filled in
@@ -1907,12 +1983,17 @@ KIND Injection        Effect
                       that reads the set corrects it and counts it
 2    tag, two bits    As kind 1 with two bits. The way becomes uncorrectable, with the
                       effects given in `Errors`_
-3    data, two bits   The next line write into the slice's data array flips two bits of
-                      beat 0. A later read of the line reports ErrData on beat 0
+3    data, two bits   The next line write into the slice's data array, other than a scrub
+                      rewrite, flips two bits of beat 0. A later read of the line
+                      reports ErrData on beat 0
 ==== ================ ==================================================================
 
-A write with ``SLICE`` at or above ``NUM_SLICES`` is answered with
-``PSLVERR``.
+A write whose access phase completes in cycle *C* arms the slice from cycle
+``C + 2`` on, within ``ConfigDelay`` cycles like a configuration write, and
+the injection applies to the first matching write from then on. A tag
+injection and a data injection can be armed at the same time. A second arm of
+the same group (tag or data) before the first has fired replaces it. A write
+with ``SLICE`` at or above ``NUM_SLICES`` is answered with ``PSLVERR``.
 
 
 Where requests meet
@@ -1996,6 +2077,19 @@ each request behaving as if it had run alone.
        for the step.
    * - A memory write and a later read of the same line
      - The read waits for the write's B, so memory never sees them reordered.
+   * - Requests of an agent at its tracker limit or response-line cap in a
+       slice, and other agents' requests to that slice
+     - The others are admitted. The held-back requests wait in their own
+       agent's port buffer (see `Ordering`_).
+   * - A victim's snoop timing out while the owner's data is on its way
+     - The data is dropped when it arrives, and the array's copy is written
+       to memory if the line is Dirty (see `Victim eviction`_).
+   * - An error-log clear in the cycle a new error arrives
+     - The new error is logged (see `Error log and injection`_).
+   * - A write to RegTagCorrCount or RegDataCorrCount while corrections are
+       counted
+     - The increment in the counting pipeline at the write is lost (see
+       `Error log and injection`_).
 
 
 Errors
@@ -2135,6 +2229,9 @@ memory latency and the time agents take to answer. We write:
    * - D
      - Longest wait of an array write in its bank queue, a fixed number of
        cycles stated by the data array.
+   * - P
+     - Longest total wait of a tracker for the ports that all trackers of a
+       slice share and take in round robin, ``6 * TRACKERS`` cycles.
    * - N
      - ``TRACKERS``.
    * - E
@@ -2143,15 +2240,16 @@ memory latency and the time agents take to answer. We write:
 The timeout caps S and A at ``RegTimeout + 2`` cycles each. A tracker that
 holds its line runs for at most ::
 
-   H = 2 * (6 + Q) + LR + LW + 4 * max(S, A) + D + 8
+   H = 2 * (6 + Q) + LR + LW + 4 * max(S, A) + D + P + 8
 
 cycles: two passes (lookup and completion), one memory read, one memory write
 (CleanShared and CleanInvalid), at most four waits on agents one after the
-other (the WriteStash flow: write data, snoop answers, stash answer, CompAck)
-and one array write. A writeback entry holds its line for at most
-``LW + 2 * E`` cycles, its own write time plus the writes ahead of it in AW
-order. A tracker can wait behind at most N - 1 other trackers and E writeback
-entries for its line, so it retires within ::
+other (the WriteStash flow: write data, snoop answers, stash answer, CompAck),
+one array write and the waits for the shared ports. A writeback entry holds
+its line for at most ``LW + 2 * E`` cycles, its own write time plus the
+writes ahead of it in AW order. A tracker can wait behind at most N - 1
+other trackers and E writeback entries for its line, so it retires
+within ::
 
    R = N * H + E * (LW + 2 * E)
 
@@ -2160,10 +2258,11 @@ chain like any waiter, and later requests for the line queue behind it, so
 the same bound holds for it.
 
 With the defaults (48 trackers, ``RegTimeout`` 4,096, a 150-cycle memory and
-D = 32), H is 17,224 cycles and R is 835,952. The bound is loose, because it
+D = 32), H is 17,512 cycles and R is 849,776. The bound is loose, because it
 assumes every agent stalls to the timeout. With agents that answer within
-100 cycles it drops to 68,336. Each tracker checks R with an assertion whose
-parameter is computed from these terms.
+100 cycles, R drops to 82,160. Each tracker checks H and R with assertions
+computed from these terms, with S and A taken at their cap of
+``RegTimeout + 2``.
 
 
 Performance targets

@@ -126,10 +126,6 @@ requests wait in an eight-entry input buffer and the arbiter takes the oldest
 one whose bank and set are free, round robin over agents and then classes
 among equals, and never ahead of an older request for the same line.
 
-A new request needs more than two free trackers, because two are kept for
-maintenance, and its agent must be below its tracker limit in this slice.
-Otherwise it waits in the input buffer and others pass it.
-
 The lookup pass writes the directory entry the request will leave. A miss
 writes the new line's entry (tag, Clean, the requester's bit) straight into
 the victim's way and locks the way, so the fill is invisible until the
@@ -141,7 +137,31 @@ and owner.
 A way that cannot be corrected is written back exactly as read, so the error
 stays visible, and it never matches and is never a victim. A miss in its set
 is answered with ErrTag until reset, because the missing line may be the one
-that was lost.
+that was lost. Every pass that reads the set reports the way to the error
+log again. A pass that corrects ways rewrites all of them but reports one
+correction, for the lowest corrected way.
+
+
+Slice input buffer
+------------------
+
+The input buffer is shared by all agents, so it must never fill with the
+requests of an agent that cannot get a tracker. The arbiter therefore tells
+the router, every cycle and per agent, how many more requests it may admit.
+This *allowance* is the agent's tracker limit less its busy trackers and its
+requests already in the buffer (or just picked from it), and it is zero
+while the agent is at its response-line cap. It is registered, counts every
+request accepted before the cycle it is sent in, and is capped at 7, which is
+more than the router can have in flight toward one slice, so the cap never
+holds a request back. The router keeps the rest in the agent's own port
+buffer (see `Router`_).
+
+An agent's requests in the buffer and in trackers thus never exceed its
+limit, and a buffered request waits only for its bank and set, for an older
+request for its line, or for a free tracker. A new request needs more than
+two free trackers, because two are kept for maintenance. The arbiter still
+checks the agent's limit when it picks, which only matters when software
+has just lowered the limit.
 
 
 Locks and retry chains
@@ -158,13 +178,25 @@ AXI B. The holders of one line form a FIFO through the successor links.
   woken tracker issues a retry pass.
 - If the holder released between the pass's T2 lookup and its T5, the pass
   replays at once instead of parking, because it would otherwise wait for a
-  wake-up that has already happened. This is design review finding R1.
+  wake-up that has already happened. This is design review finding R1. The
+  release is compared by line address with the passes in T2 to T5, T2
+  included, and a handover of a line to its next holder counts as a
+  release. The compare covers a pass that would wait for the line's way as
+  well as one that wants the line itself, because the protocol models found
+  the shortest failing case with a miss parked behind a way.
 - A miss whose winning victim tier is all locked parks behind the line in
   the way the victim order would choose if nothing were locked, using its
   lock B slot. Hits and evictions on that line then queue behind the miss,
   so it gets the way in its turn (R4). Falling through to a later tier
   instead would let misses in flight push the random tier onto shielded
   lines (R10).
+- A miss that is woken from a way's chain holds that line's lock as its
+  victim lock, with the same successor link, and takes the way on its
+  replay.
+- When a dirty victim moves to the writeback buffer, the tracker hands its
+  victim lock and successor link to the writeback entry in one cycle. A
+  tracker whose victim is dirty holds the victim lock while it waits for a
+  free entry.
 - A writeback entry's B wakes the request waiting on its line (R5), which
   then misses and reads memory that now holds the data.
 - A pass that finds no free writeback entry for a dirty or owned victim
@@ -194,10 +226,14 @@ A read hit updates the row and sends the data array's beats straight into the
 response queue. A miss issues its AXI read right after T5 and evicts its
 victim in parallel: the victim's holders get SnpInvalidate, and dirty data,
 from a snoop or from the array's own Dirty copy, goes to the writeback
-entry. Snoop data wins over the array copy. The fill is written from the line
-buffer into the array only after the victim's array read has been issued
-ahead of it in the same bank queue, and the same line-buffer read feeds the
-response to the requester.
+entry. Snoop data wins over the array copy, except after a snoop timeout.
+Then the tracker reads the array's Dirty copy into the entry, the read
+*claims* the entry, and snoop data that arrives for a claimed entry is
+dropped, so the entry holds exactly the array's line.
+
+The fill is written from the line buffer into the array only after the
+victim's array read has been issued ahead of it in the same bank queue, and
+the same line-buffer read feeds the response to the requester.
 
 The snoop engine keeps one snoop slot per tracker: the kind, line and sink
 in a register, and a core-by-tracker matrix of snoops still to send. Each
@@ -220,22 +256,32 @@ it, and once eligible it waits for at most two reads, which bounds the time
 a tracker waits for its array writes. An unloaded hit that finds its bank
 idle goes straight to the RAM.
 
-The response queue holds whole lines in one RAM, linked into one FIFO per
-agent, so a slow agent never holds up the others. Space for a hit is reserved
-a pipeline depth ahead through a credit to the tag pipe, which cannot stall.
-Correctable errors are corrected on the way out and counted. Uncorrectable
-beats carry their error flag.
+The response queue holds 32 whole lines in one RAM, linked into one FIFO per
+agent, so a slow agent never holds up the others' lines. Space for a hit is
+reserved a pipeline depth ahead through a credit to the tag pipe, which
+cannot stall. The queue also counts each agent's lines, from the reservation
+until the line is read out toward the router, and flags an agent that has 8.
+The arbiter then gives that agent no allowance, so an agent that stops
+taking its data gets no new request in once it has a quarter of the queue.
+Lines reserved by requests admitted before the flag still come in, so the
+count can pass 8.
+
+Read beats are decoded in the sink stage, one cycle after the RAM access.
+Correctable errors are corrected on the way out and counted once per beat,
+whichever sink the beat goes to. Uncorrectable beats carry their error flag.
 
 Writeback buffer and AXI master
 -------------------------------
 
 The writeback buffer holds 40 entries of address and data. An entry is taken
 at T5 for a victim that is Dirty or owned, filled by an array read or by
-snoop data, and then committed or, when no data came, dropped. Committed
-entries write in commit order: AW once both beats are in, then the two W
-beats. B responses come back by ID in any order and free the entry, which
-releases its line lock. Reads use the tracker index as ARID, come back in any
-order and go one beat a cycle into the line buffers.
+snoop data, and then committed or, when no data came, dropped. An array read
+claims its entry, and snoop data for a claimed entry is dropped (see
+`Transactions and data`_). Committed entries write in commit order: AW once
+both beats are in, then the two W beats. B responses come back by ID in any
+order and free the entry, which releases its line lock. Reads use the
+tracker index as ARID, come back in any order and go one beat a cycle into
+the line buffers.
 
 Because a line stays locked until its write's B, the slice never has two
 writes to one line outstanding, and never reads a line that is being
@@ -257,17 +303,78 @@ with worked examples, is in the interface document.
 Router
 ======
 
-Inbound, each port has a 16-entry request buffer from which the oldest
-request for each slice can leave, so one busy slice does not block a port.
-Requests from one port to one slice stay in order, which gives the per-line
-order the slices rely on. WDAT and SRSP have one FIFO per port. Each slice
-input takes one message a cycle per network, round robin among ports.
+The router has six separate networks, so responses never wait behind
+requests.
 
-Outbound, a slice raises a pending bit per destination once a whole message
-for it is queued. Each destination picks one slice round robin, each slice
-accepts one grant a cycle per network, and the granted slice streams the
-message from the next cycle. RDAT lines go out as two beats back to back.
-Every network is separate, so responses never wait behind requests.
+REQ
+---
+
+Each port has a 16-entry request buffer. Its entries are linked into one
+list per slice, so the oldest request for every slice is known from the list
+heads without a search, and one busy slice does not block the port. The
+crossbar has two planes. Every cycle a port offers up to two slices, one on
+each plane, among those whose list is not empty, whose input FIFO has room
+and for which the agent's allowance has room. Each slice grants one port per
+plane, round robin among the ports offering on that plane, and takes the
+granted requests into a four-entry input FIFO that it drains into its input
+buffer at one a cycle. One plane with a single-pass allocator cannot carry
+0.9 requests a cycle from every port under uniform traffic, which two planes
+can. A request takes four cycles from the port to the slice: buffer write,
+port offer, slice grant and crossbar traversal.
+
+A port offers a slice again while an earlier offer to it is in flight only
+when a second request for that slice waits behind the first and the
+allowance has room for both. The granted slice always gets the head of the
+list as it stands, so requests from one port to one slice leave in order,
+which gives the per-line order the slices rely on.
+
+The router counts, per slice and agent, the requests it has granted that the
+slice's allowance does not count yet. A request leaves this count one cycle
+after the slice pops it, the cycle in which the allowance starts to count it,
+so the two neither overlap nor leave a gap. A slice grants a port only while
+that count is below the allowance, and the port's offers use the same
+compare a cycle earlier. An agent at its limit therefore keeps its requests
+in its own port buffer and never fills a slice FIFO that other agents need.
+
+WDAT and SRSP
+-------------
+
+WDAT and SRSP have one FIFO per port (8 entries), whose head names its
+slice. Every slice grants one port a cycle, round robin among the heads
+addressed to it, and the granted entry crosses in the next cycle into a
+three-entry FIFO at the slice. Traffic on these channels only answers
+requests the slice made, and the slice always has room for it, so a head
+never waits long and head-of-line blocking costs little.
+
+RDAT
+----
+
+A line holds its slice and its agent for two cycles, so RDAT grants are made
+in two-cycle frames by a wavefront allocator. The request matrix has a bit
+for every slice with a whole line queued for an agent whose five-beat output
+FIFO has room for two beats. In the first cycle of a frame the allocator
+samples the matrix, pads it to 17 by 17 and rotates its columns so that the
+diagonal with top priority comes first. It then visits the 17 wrapped
+diagonals in order, half in each cycle, and a cell wins when its slice and
+its agent are both still free. The result is a maximal matching, so no
+slice and agent that could be paired are left idle in a frame, and the top
+diagonal moves on by one every frame. Frames never overlap, so no slice or
+agent is granted while it still streams. The granted slice sends beat 0 in
+the cycle after the grant and beat 1 right behind it. An atomic's single
+beat, marked last, frees the second place.
+
+RSP and SNP
+-----------
+
+RSP and SNP carry single-beat messages and allocate in two stages. In the
+first, every destination with room in its three-entry output FIFO picks one
+slice, round robin among those pending for it. In the second, every slice
+accepts one of the destinations that picked it, checked against its pending
+bits of that cycle, and the grant goes to the slice without a flop so that
+the slice sends the message in the next cycle.
+
+Credits
+-------
 
 Credits cover the round trip: 16 REQ credits per port sustain 0.9 requests a
 cycle (R12). The router returns no credits until every slice has finished its
@@ -283,8 +390,18 @@ exactly ``ConfigDelay`` cycles after the APB transfer completes. Each slice
 sends at most one victim event a cycle. The monitor adds them into the
 per-class windowed counts and the per-agent counts. A 32-bit add takes a
 whole stage at the slow corner, so a threshold crossing is found by a
-compare that runs beside the add, not after it. The error log keeps the first
-error and counts corrected ones.
+compare that runs beside the add, not after it.
+
+Slice error events are registered on entry. The error log keeps the first
+error, taking the lowest slice when several arrive together, and a clear in
+the cycle of a new error leaves the new one logged. The corrected counts take
+two stages, a population count over the slices and then a saturating add. A
+software write replaces the count in the second stage, and the increment
+waiting there is lost.
+
+An error injection write sends a one-cycle arm to the named slice in the next
+cycle. The tag pipe and the data array controller each hold their own arm
+until the next row or line write they can apply it to.
 
 
 Budgets
