@@ -39,9 +39,11 @@ module smn_data_bank
     input  data_read_t                        write_info_i,
     input  logic                              write_array_i,
     input  logic                              write_respond_i,
+    input  logic                              write_error_i,
     input  logic       [1:0][BEAT_CODE_W-1:0] write_code_i,
     output logic                              write_full_o,
     output logic       [1:0][BEAT_CODE_W-1:0] write_head_code_o,
+    output logic                              write_head_error_o,
 
     // Sinks able to take a line now
     input logic response_ok_i,
@@ -129,6 +131,7 @@ module smn_data_bank
   data_read_t [WRITE_DEPTH-1:0]                                  write_info_q;
   logic       [WRITE_DEPTH-1:0]                                  write_array_q;
   logic       [WRITE_DEPTH-1:0]                                  write_respond_q;
+  logic       [WRITE_DEPTH-1:0]                                  write_error_q;
   logic       [WRITE_DEPTH-1:0][           1:0][BEAT_CODE_W-1:0] write_code_q;
   logic       [WRITE_DEPTH-1:0][ HitCountW-1:0]                  older_hits_q;
   logic       [WRITE_DEPTH-1:0][ReadCountW-1:0]                  older_reads_q;
@@ -178,12 +181,14 @@ module smn_data_bank
       write_info_q[write_tail_q] <= write_info_i;
       write_array_q[write_tail_q] <= write_array_i;
       write_respond_q[write_tail_q] <= write_respond_i;
+      write_error_q[write_tail_q] <= write_error_i;
       write_code_q[write_tail_q] <= write_code_i;
     end
   end
 
   assign write_full_o = (write_count_q == WriteCountW'(WRITE_DEPTH));
   assign write_head_code_o = write_code_q[write_head_q];
+  assign write_head_error_o = write_error_q[write_head_q];
 
   // Bank state
   logic                       busy_q;

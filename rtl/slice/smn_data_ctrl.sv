@@ -17,7 +17,8 @@ module smn_data_ctrl
     parameter int unsigned SETS = 2048,
     parameter int unsigned TRACKERS = 48,
     parameter int unsigned SLICE_INDEX = 0,
-    parameter int unsigned READ_LEAD = 4
+    parameter int unsigned READ_LEAD = 4,
+    parameter int unsigned AGENT_LINES = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -34,7 +35,8 @@ module smn_data_ctrl
     output logic        write_done_valid_o,
     output tracker_id_t write_done_tracker_o,
 
-    // Response queue toward the router
+    // Response queue toward the router, and the agents holding AGENT_LINES lines or more
+    output agent_vec_t  rdat_agent_full_o,
     output agent_vec_t  rdat_pending_o,
     input  grant_t      rdat_grant_i,
     output logic        rdat_valid_o,
@@ -47,6 +49,8 @@ module smn_data_ctrl
     output logic           wb_data_valid_o,
     output wb_data_t       wb_data_o,
     input  logic           wb_data_ready_i,
+    output logic           wb_claim_valid_o,
+    output wb_id_t         wb_claim_id_o,
 
     // Monitor
     input  slice_inject_t inject_i,
@@ -117,11 +121,13 @@ module smn_data_ctrl
   logic [Banks-1:0] bank_hit_valid, bank_read_push, bank_write_push;
   logic [BankW-1:0] hit_bank, read_bank, write_bank;
   logic hits_have_room;
+  logic read_room, write_room;
   logic read_responds;
   logic read_accept, write_accept;
-  logic [      1:0] reserve_count;
-  logic             scrub_push;
-  logic [BankW-1:0] scrub_bank;
+  logic      [      2:0] reserve_valid;
+  agent_id_t [      2:0] reserve_agent;
+  logic                  scrub_push;
+  logic      [BankW-1:0] scrub_bank;
 
   assign hit_bank = bank_of(read_i[0].set[BankW-1:0], read_i[0].way[BankW-1:0]);
   assign read_bank = bank_of(read_i[1].set[BankW-1:0], read_i[1].way[BankW-1:0]);
@@ -141,15 +147,22 @@ module smn_data_ctrl
   // still bring a read, so we raise read_ready_o[0] only while READ_LEAD + 1 of each are free,
   // and the other two sources keep that headroom after their own reservations.
   assign read_ready_o[0] = active_q && hits_have_room && (response_credit > CreditW'(READ_LEAD));
-  assign read_ready_o[1] = active_q && !read_full[read_bank] &&
+
+  // The senders' payload registers are not reset, so the payload-dependent terms of the other
+  // two readies count only behind their valid. An idle port reads as ready.
+  assign read_room = !read_full[read_bank] &&
       (!read_responds || response_credit > CreditW'(READ_LEAD + 2));
-  assign write_ready_o = active_q && !write_full[write_bank] && !scrub_push &&
+  assign write_room = !write_full[write_bank] &&
       (!write_i.respond || response_credit > CreditW'(READ_LEAD + 1));
+  assign read_ready_o[1] = active_q && (!read_valid_i[1] || read_room);
+  assign write_ready_o = active_q && !scrub_push && (!write_valid_i || write_room);
 
   assign read_accept = read_valid_i[1] && read_ready_o[1];
   assign write_accept = write_valid_i && write_ready_o;
-  assign reserve_count = 2'(read_valid_i[0]) + 2'(read_accept && read_responds) +
-      2'(write_accept && write_i.respond);
+  assign reserve_valid = {
+    write_accept && write_i.respond, read_accept && read_responds, read_valid_i[0]
+  };
+  assign reserve_agent = {write_i.header.agent, read_i[1].header.agent, read_i[0].header.agent};
 
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
@@ -173,7 +186,7 @@ module smn_data_ctrl
   logic        [1:0][BeatCodeW-1:0] encode_code;
   logic        [1:0][BeatCodeW-1:0] write_code;
   data_read_t                       write_info;
-  logic write_array, write_respond;
+  logic write_array, write_respond, write_error;
 
   assign encode_line = scrub_push ? scrub_line_q : write_i.data;
 
@@ -215,6 +228,7 @@ module smn_data_ctrl
       write_info.dest = DestScrub;
       write_array = 1'b1;
       write_respond = 1'b0;
+      write_error = 1'b0;
     end else begin
       write_info.set = write_i.set;
       write_info.way = write_i.way;
@@ -223,6 +237,7 @@ module smn_data_ctrl
       write_info.dest = write_i.respond ? DestResponse : DestLineBuffer;
       write_array = write_i.write;
       write_respond = write_i.respond;
+      write_error = write_i.error;
     end
   end
 
@@ -243,6 +258,7 @@ module smn_data_ctrl
   logic        [Banks-1:0]                               bank_write;
   logic        [Banks-1:0][BeatCodeW-1:0]                bank_rdata;
   logic        [Banks-1:0][          1:0][BeatCodeW-1:0] bank_head_code;
+  logic        [Banks-1:0]                               bank_head_error;
   logic        [Banks-1:0]                               bank_done;
   tracker_id_t [Banks-1:0]                               bank_done_tracker;
   logic        [Banks-1:0]                               bank_done_clear;
@@ -256,34 +272,36 @@ module smn_data_ctrl
         .WRITE_WAIT_LIMIT(WriteWaitLimit),
         .BEAT_CODE_W     (BeatCodeW)
     ) u_bank (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .hit_valid_i      (bank_hit_valid[bank]),
-        .hit_i            (read_i[0]),
-        .hit_free_o       (hit_free[bank]),
-        .read_push_i      (bank_read_push[bank]),
-        .read_i           (read_i[1]),
-        .read_full_o      (read_full[bank]),
-        .write_push_i     (bank_write_push[bank]),
-        .write_info_i     (write_info),
-        .write_array_i    (write_array),
-        .write_respond_i  (write_respond),
-        .write_code_i     (write_code),
-        .write_full_o     (write_full[bank]),
-        .write_head_code_o(bank_head_code[bank]),
-        .response_ok_i    (sink_free[ToResponse]),
-        .line_ok_i        (line_ok),
-        .scrub_ok_i       (scrub_ok),
-        .writeback_ok_i   (writeback_ok),
-        .sink_request_o   (sink_request[bank]),
-        .sink_grant_i     (bank_grant[bank]),
-        .issue_o          (bank_issue[bank]),
-        .issue_op_o       (bank_op[bank]),
-        .issue_write_o    (bank_write[bank]),
-        .rdata_o          (bank_rdata[bank]),
-        .done_valid_o     (bank_done[bank]),
-        .done_tracker_o   (bank_done_tracker[bank]),
-        .done_clear_i     (bank_done_clear[bank])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .hit_valid_i       (bank_hit_valid[bank]),
+        .hit_i             (read_i[0]),
+        .hit_free_o        (hit_free[bank]),
+        .read_push_i       (bank_read_push[bank]),
+        .read_i            (read_i[1]),
+        .read_full_o       (read_full[bank]),
+        .write_push_i      (bank_write_push[bank]),
+        .write_info_i      (write_info),
+        .write_array_i     (write_array),
+        .write_respond_i   (write_respond),
+        .write_error_i     (write_error),
+        .write_code_i      (write_code),
+        .write_full_o      (write_full[bank]),
+        .write_head_code_o (bank_head_code[bank]),
+        .write_head_error_o(bank_head_error[bank]),
+        .response_ok_i     (sink_free[ToResponse]),
+        .line_ok_i         (line_ok),
+        .scrub_ok_i        (scrub_ok),
+        .writeback_ok_i    (writeback_ok),
+        .sink_request_o    (sink_request[bank]),
+        .sink_grant_i      (bank_grant[bank]),
+        .issue_o           (bank_issue[bank]),
+        .issue_op_o        (bank_op[bank]),
+        .issue_write_o     (bank_write[bank]),
+        .rdata_o           (bank_rdata[bank]),
+        .done_valid_o      (bank_done[bank]),
+        .done_tracker_o    (bank_done_tracker[bank]),
+        .done_clear_i      (bank_done_clear[bank])
     );
   end
 
@@ -324,6 +342,7 @@ module smn_data_ctrl
   logic       [Sinks-1:0][    BankW-1:0] sink_bank_q;
   data_read_t [Sinks-1:0]                sink_op_q;
   logic                                  sink_write_q;
+  logic                                  sink_write_error_q;
   logic       [SlotW-1:0]                sink_slot_q;
   beat_t                                 response_raw_q;
   logic       [SlotW-1:0]                alloc_slot;
@@ -350,10 +369,11 @@ module smn_data_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sink_valid_q <= '0;
-      sink_beat_q  <= '0;
-      sink_bank_q  <= '0;
+      sink_beat_q <= '0;
+      sink_bank_q <= '0;
       sink_write_q <= 1'b0;
-      sink_slot_q  <= '0;
+      sink_write_error_q <= 1'b0;
+      sink_slot_q <= '0;
     end else begin
       for (int unsigned sink = 0; sink < Sinks; sink++) begin
         if (sink_start[sink]) begin
@@ -368,7 +388,8 @@ module smn_data_ctrl
       end
       if (sink_start[ToResponse]) begin
         sink_write_q <= start_write;
-        sink_slot_q  <= alloc_slot;
+        sink_write_error_q <= start_write && bank_head_error[sink_grant_index[ToResponse]];
+        sink_slot_q <= alloc_slot;
       end
     end
   end
@@ -382,7 +403,8 @@ module smn_data_ctrl
   end
 
   // Responding writes skip the decoder; their beats come from the bank's write queue head,
-  // which stays in place until beat 1 has been written
+  // which stays in place until beat 1 has been written. Their error flag is the tracker's, for
+  // data that was already bad when it reached the line buffer (a failed memory read).
   always_ff @(posedge clk_i) begin
     if (sink_start[ToResponse] && start_write) begin
       response_raw_q <= data_bits(bank_head_code[sink_grant_index[ToResponse]][0]);
@@ -441,19 +463,22 @@ module smn_data_ctrl
 
   smn_resp_queue #(
       .LINES      (RespLines),
+      .AGENT_LINES(AGENT_LINES),
       .SLICE_INDEX(SLICE_INDEX)
   ) u_resp_queue (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .reserve_count_i(reserve_count),
+      .reserve_valid_i(reserve_valid),
+      .reserve_agent_i(reserve_agent),
       .credit_o       (response_credit),
+      .agent_full_o   (rdat_agent_full_o),
       .alloc_i        (sink_start[ToResponse]),
       .alloc_slot_o   (alloc_slot),
       .write_valid_i  (sink_valid_q[ToResponse]),
       .write_slot_i   (sink_slot_q),
       .write_beat_i   (sink_beat_q[ToResponse]),
       .write_data_i   (sink_write_q ? response_raw_q : sink_data[ToResponse]),
-      .write_error_i  (sink_any_uncorrectable[ToResponse]),
+      .write_error_i  (sink_write_q ? sink_write_error_q : sink_any_uncorrectable[ToResponse]),
       .write_header_i (sink_op_q[ToResponse].header),
       .rdat_pending_o (rdat_pending_o),
       .rdat_grant_i   (rdat_grant_i),
@@ -517,7 +542,28 @@ module smn_data_ctrl
   );
 
   assign wb_data_valid_o = !writeback_empty;
-  assign writeback_pop = !writeback_empty && wb_data_ready_i;
+  assign writeback_pop   = !writeback_empty && wb_data_ready_i;
+
+  // A writeback read claims its entry the cycle after it is accepted, which is before the
+  // tracker can commit the entry. Snoop data that came in anyway (a core that sent its data but
+  // never answered the snoop) must not be written to memory in place of the array's beats.
+  logic   wb_claim_valid_q;
+  wb_id_t wb_claim_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_claim_valid_q <= 1'b0;
+      wb_claim_id_q <= '0;
+    end else begin
+      wb_claim_valid_q <= read_accept && read_i[1].dest == DestWriteback;
+      if (read_accept) begin
+        wb_claim_id_q <= read_i[1].wb_id;
+      end
+    end
+  end
+
+  assign wb_claim_valid_o = wb_claim_valid_q;
+  assign wb_claim_id_o = wb_claim_id_q;
 
   // Both beats' places are taken when the operation starts
   assign line_start = sink_start[ToLine] && start_op[ToLine].dest != DestScrub;
@@ -775,7 +821,12 @@ module smn_data_ctrl
   `SMN_ASSERT_KNOWN(ErrorValidKnown, error_event_o.valid)
   `SMN_ASSERT_KNOWN(ReadReadyKnown, read_ready_o)
   `SMN_ASSERT_KNOWN(WriteReadyKnown, write_ready_o)
+  `SMN_ASSERT(ClaimIdInRange, wb_claim_valid_o |-> 32'(wb_claim_id_o) < WbEntries)
+  `SMN_ASSERT_KNOWN(ClaimValidKnown, wb_claim_valid_o)
+  `SMN_ASSERT_KNOWN(AgentFullKnown, rdat_agent_full_o)
   `SMN_COVER(AllBanksBusy, &bank_issue)
+  `SMN_COVER(AgentAtLineCap, |rdat_agent_full_o)
+  `SMN_COVER(RespondWithError, sink_valid_q[ToResponse] && sink_write_q && sink_write_error_q)
   `SMN_COVER(ScrubRewrites, scrub_push)
   `SMN_COVER(HitReadyLow, active_q && !read_ready_o[0])
 

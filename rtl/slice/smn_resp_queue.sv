@@ -3,7 +3,9 @@
 // Slots are reserved by credit when a read or responding write is accepted, allocated when its
 // bank operation starts, and linked onto their agent's list when beat 0 is written. Each agent's
 // list is a FIFO, and an agent that is slow to take its lines does not hold up the others. A grant
-// streams the head line of one agent, beat 0 in the next cycle and beat 1 right after it.
+// streams the head line of one agent, beat 0 in the next cycle and beat 1 right after it. We also
+// count the lines each agent has reserved or queued and flag the agents at AGENT_LINES, so that
+// an agent that stops taking its data can be held off before it owns the whole queue.
 
 `include "smn_assert.svh"
 
@@ -12,6 +14,7 @@ module smn_resp_queue
   import smn_slice_pkg::*;
 #(
     parameter int unsigned LINES = 32,
+    parameter int unsigned AGENT_LINES = 8,
     parameter int unsigned SLICE_INDEX = 0,
     localparam int unsigned SlotW = $clog2(LINES),
     localparam int unsigned CreditW = $clog2(LINES + 1)
@@ -19,9 +22,11 @@ module smn_resp_queue
     input logic clk_i,
     input logic rst_ni,
 
-    // Credits
-    input  logic [        1:0] reserve_count_i,
-    output logic [CreditW-1:0] credit_o,
+    // Credits: a hit, a tracker read and a responding write may each take one a cycle
+    input  logic       [        2:0] reserve_valid_i,
+    input  agent_id_t  [        2:0] reserve_agent_i,
+    output logic       [CreditW-1:0] credit_o,
+    output agent_vec_t               agent_full_o,
 
     // Slot allocation when a bank operation starts
     input  logic             alloc_i,
@@ -118,7 +123,10 @@ module smn_resp_queue
     free_d |= release_onehot;
   end
 
-  assign credit_d = credit_q - CreditW'(reserve_count_i) + CreditW'(|release_onehot);
+  logic [1:0] reserve_count;
+
+  assign reserve_count = 2'(reserve_valid_i[0]) + 2'(reserve_valid_i[1]) + 2'(reserve_valid_i[2]);
+  assign credit_d = credit_q - CreditW'(reserve_count) + CreditW'(|release_onehot);
   assign credit_o = credit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -128,6 +136,33 @@ module smn_resp_queue
     end else begin
       free_q   <= free_d;
       credit_q <= credit_d;
+    end
+  end
+
+  // Lines per agent
+  logic [NumAgents-1:0][CreditW-1:0] agent_lines_q, agent_lines_d;
+  logic [NumAgents-1:0][1:0] agent_reserved;
+  logic [NumAgents-1:0]      agent_released;
+
+  always_comb begin
+    for (int unsigned agent = 0; agent < NumAgents; agent++) begin
+      agent_reserved[agent] = '0;
+      for (int unsigned source = 0; source < 3; source++) begin
+        agent_reserved[agent] += 2'(reserve_valid_i[source] &&
+                                    reserve_agent_i[source] == AgentW'(agent));
+      end
+      agent_released[agent] = (out_valid_q && !out_beat_q) && out_header_q.agent == AgentW'(agent);
+      agent_lines_d[agent] = agent_lines_q[agent] + CreditW'(agent_reserved[agent]) -
+          CreditW'(agent_released[agent]);
+      agent_full_o[agent] = agent_lines_q[agent] >= CreditW'(AGENT_LINES);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agent_lines_q <= '0;
+    end else begin
+      agent_lines_q <= agent_lines_d;
     end
   end
 
@@ -248,7 +283,24 @@ module smn_resp_queue
     end
   end
 
-  `SMN_ASSERT(CreditNoUnderflow, credit_q >= CreditW'(reserve_count_i))
+  logic [CreditW+4:0] lines_of_agents;
+  logic               reserve_agents_ok;
+  always_comb begin
+    lines_of_agents = '0;
+    for (int unsigned agent = 0; agent < NumAgents; agent++) begin
+      lines_of_agents += (CreditW + 5)'(agent_lines_q[agent]);
+    end
+    reserve_agents_ok = 1'b1;
+    for (int unsigned source = 0; source < 3; source++) begin
+      if (reserve_valid_i[source] && 32'(reserve_agent_i[source]) >= NumAgents) begin
+        reserve_agents_ok = 1'b0;
+      end
+    end
+  end
+
+  `SMN_ASSERT(CreditNoUnderflow, credit_q >= CreditW'(reserve_count))
+  `SMN_ASSERT(AgentLinesAddUp, lines_of_agents + (CreditW + 5)'(credit_q) == (CreditW + 5)'(LINES))
+  `SMN_ASSERT(ReserveAgentInRange, reserve_agents_ok)
   `SMN_ASSERT(CreditNoOverflow, credit_q <= CreditW'(LINES))
   `SMN_ASSERT(SlotsWithinReservations,
               slots_in_use + (CreditW + 1)'(credit_q) <= (CreditW + 1)'(LINES))
@@ -269,6 +321,8 @@ module smn_resp_queue
   `SMN_ASSERT_KNOWN(ValidKnown, rdat_valid_o)
   `SMN_ASSERT_VALID_KNOWN(RdatKnown, rdat_valid_o, rdat_o)
   `SMN_ASSERT_KNOWN(WriteValidKnown, write_valid_i)
+  `SMN_ASSERT_KNOWN(ReserveValidKnown, reserve_valid_i)
+  `SMN_ASSERT_KNOWN(AgentFullKnown, agent_full_o)
   `SMN_COVER(BackToBackGrant, grant_valid ##2 grant_valid)
 
 endmodule

@@ -27,6 +27,10 @@ module smn_wb_axi
     input  wb_data_t [1:0] wb_data_i,
     output logic           wb_data_ready_o,
 
+    // An array read for an entry was accepted; only the array's beats count from now on
+    input logic   wb_claim_valid_i,
+    input wb_id_t wb_claim_id_i,
+
     // Commit or drop from the tracker
     input logic   wb_commit_valid_i,
     input wb_id_t wb_commit_id_i,
@@ -120,6 +124,7 @@ module smn_wb_axi
   logic         [Entries-1:0]      notify_q;
   tracker_id_t  [Entries-1:0]      tracker_q;
   logic         [Entries-1:0][1:0] beats_q;
+  logic         [Entries-1:0]      claimed_q;
 
   logic drop_now, commit_now;
   logic     aw_handshake;
@@ -127,30 +132,49 @@ module smn_wb_axi
   axi_b_t   b_head;
   logic     data_write;
   wb_data_t data_beat;
+  logic     snoop_claimed;
+  logic     snoop_write;
 
-  assign drop_now = wb_commit_valid_i && wb_drop_i;
+  assign drop_now   = wb_commit_valid_i && wb_drop_i;
   assign commit_now = wb_commit_valid_i && !wb_drop_i;
 
-  // Snoop data cannot wait, so it takes the write port first
+  // Snoop data cannot wait, so it takes the write port first. Snoop data for a claimed entry is
+  // dropped, because the array read that claimed it will bring the line.
+  always_comb begin
+    snoop_claimed = wb_claim_valid_i && wb_claim_id_i == wb_data_i[1].wb_id;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (wb_data_i[1].wb_id == WbIdW'(entry) && claimed_q[entry]) begin
+        snoop_claimed = 1'b1;
+      end
+    end
+  end
+
+  assign snoop_write = wb_data_valid_i[1] && !snoop_claimed;
   assign wb_data_ready_o = active_q && !wb_data_valid_i[1];
-  assign data_write = wb_data_valid_i[1] || (wb_data_valid_i[0] && wb_data_ready_o);
+  assign data_write = snoop_write || (wb_data_valid_i[0] && wb_data_ready_o);
   assign data_beat = wb_data_valid_i[1] ? wb_data_i[1] : wb_data_i[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q   <= {Entries{EntryFree}};
       beats_q   <= '0;
+      claimed_q <= '0;
       notify_q  <= '0;
       tracker_q <= '0;
     end else begin
       if (alloc_valid_i) begin
         state_q[alloc_id_o]   <= EntryOpen;
         beats_q[alloc_id_o]   <= '0;
+        claimed_q[alloc_id_o] <= 1'b0;
         notify_q[alloc_id_o]  <= alloc_i.notify;
         tracker_q[alloc_id_o] <= alloc_i.tracker;
       end
       if (data_write) begin
         beats_q[data_beat.wb_id][data_beat.beat] <= 1'b1;
+      end
+      if (wb_claim_valid_i) begin
+        beats_q[wb_claim_id_i]   <= '0;
+        claimed_q[wb_claim_id_i] <= 1'b1;
       end
       if (commit_now) begin
         state_q[wb_commit_id_i] <= EntryQueued;
@@ -174,25 +198,25 @@ module smn_wb_axi
     end
   end
 
-  // The lowest free entry is offered a cycle ahead, so the tag pipe takes it without a search
+  // The lowest free entry is offered a cycle ahead, so the tag pipe takes it without a search. An
+  // entry freed by a drop or B is offered only from the cycle after its registered release leaves,
+  // because the lock table must drop the entry's old line lock before the entry locks a new line.
   logic [Entries-1:0] free_now, free_next;
   logic [Entries-1:0] unused_free_onehot;
-  logic [Entries-1:0] taken, released;
+  logic [Entries-1:0] taken;
   wb_id_t free_index;
-  logic   free_any;
-  logic   free_q;
+  logic free_any;
+  logic free_q;
   wb_id_t alloc_id_q;
 
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       free_now[entry] = (state_q[entry] == EntryFree);
       taken[entry] = alloc_valid_i && (alloc_id_o == WbIdW'(entry));
-      released[entry] = (drop_now && wb_commit_id_i == WbIdW'(entry)) ||
-          (b_take && b_head.id == WbIdW'(entry));
     end
   end
 
-  assign free_next = (free_now & ~taken) | released;
+  assign free_next = free_now & ~taken;
 
   smn_lowest_one #(
       .N(Entries)
@@ -583,8 +607,13 @@ module smn_wb_axi
 
   `SMN_ASSERT(AllocWhenFree, alloc_valid_i |-> free_o && alloc_i.wb_id == alloc_id_o)
   `SMN_ASSERT(AllocEntryFree, alloc_valid_i |-> state_q[alloc_id_o] == EntryFree)
+  `SMN_ASSERT(AllocAfterRelease, alloc_valid_i |-> !(release_valid_q && release_id_q == alloc_id_o))
   `SMN_ASSERT(DataToLiveEntry,
               data_write |-> state_q[data_beat.wb_id] inside {EntryOpen, EntryQueued})
+  `SMN_ASSERT(ClaimOpenEntry, wb_claim_valid_i |-> state_q[wb_claim_id_i] == EntryOpen)
+  `SMN_ASSERT(ClaimIdInRange, wb_claim_valid_i |-> 32'(wb_claim_id_i) < Entries)
+  `SMN_ASSERT(ClaimNotWithAlloc, wb_claim_valid_i && alloc_valid_i |-> wb_claim_id_i != alloc_id_o)
+  `SMN_ASSERT(ArrayDataClaimed, wb_data_valid_i[0] |-> claimed_q[wb_data_i[0].wb_id])
   `SMN_ASSERT(DataBeforeAw, data_write |-> !(aw_load && aw_entry == data_beat.wb_id))
   `SMN_ASSERT(CommitOpenEntry, wb_commit_valid_i |-> state_q[wb_commit_id_i] == EntryOpen)
   `SMN_ASSERT(CommitIdInRange, wb_commit_valid_i |-> 32'(wb_commit_id_i) < Entries)
@@ -620,6 +649,8 @@ module smn_wb_axi
   `SMN_ASSERT_VALID_KNOWN(AllocKnown, alloc_valid_i, alloc_i)
   `SMN_ASSERT_KNOWN(DataValidKnown, wb_data_valid_i)
   `SMN_ASSERT_KNOWN(CommitValidKnown, wb_commit_valid_i)
+  `SMN_ASSERT_KNOWN(ClaimValidKnown, wb_claim_valid_i)
+  `SMN_ASSERT_VALID_KNOWN(ClaimKnown, wb_claim_valid_i, wb_claim_id_i)
   `SMN_ASSERT_KNOWN(AxiValidKnown, {m_axi_bvalid_i, m_axi_rvalid_i, m_axi_awready_i,
                                     m_axi_wready_i, m_axi_arready_i})
   `SMN_ASSERT_VALID_KNOWN(BKnown, m_axi_bvalid_i, m_axi_b_i)
@@ -631,5 +662,7 @@ module smn_wb_axi
   `SMN_COVER(ReadErrorMeetsB, read_error_now && !b_empty)
   `SMN_COVER(LinebufBusy, linebuf_write_valid_o && !linebuf_write_ready_i)
   `SMN_COVER(SnoopAndArrayData, wb_data_valid_i == 2'b11)
+  `SMN_COVER(ClaimClearsBeats, wb_claim_valid_i && beats_q[wb_claim_id_i] != '0)
+  `SMN_COVER(SnoopDataDropped, wb_data_valid_i[1] && snoop_claimed)
 
 endmodule

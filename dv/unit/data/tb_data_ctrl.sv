@@ -9,6 +9,7 @@ module tb_data_ctrl;
   localparam int unsigned SETS = 256;
   localparam int unsigned TRACKERS = 48;
   localparam int unsigned LEAD = 4;
+  localparam int unsigned AgentLines = 8;
   localparam int unsigned SliceIndex = 3;
   localparam int unsigned Rows = SETS * Ways;
   localparam int unsigned PoolRows = 64;
@@ -36,6 +37,7 @@ module tb_data_ctrl;
   logic                 done_valid;
   tracker_id_t          done_tracker;
   agent_vec_t           pending;
+  agent_vec_t           agent_full;
   grant_t               grant;
   logic                 rdat_valid;
   slice_rdat_t          rdat;
@@ -45,6 +47,8 @@ module tb_data_ctrl;
   logic                 wb_valid;
   wb_data_t             wb_beat;
   logic                 wb_ready;
+  logic                 claim_valid;
+  wb_id_t               claim_id;
   slice_inject_t        inject;
   error_event_t         error_event;
 
@@ -52,7 +56,8 @@ module tb_data_ctrl;
       .SETS       (SETS),
       .TRACKERS   (TRACKERS),
       .SLICE_INDEX(SliceIndex),
-      .READ_LEAD  (LEAD)
+      .READ_LEAD  (LEAD),
+      .AGENT_LINES(AgentLines)
   ) dut (
       .clk_i                (clk),
       .rst_ni               (rst_n),
@@ -64,6 +69,7 @@ module tb_data_ctrl;
       .write_ready_o        (write_ready),
       .write_done_valid_o   (done_valid),
       .write_done_tracker_o (done_tracker),
+      .rdat_agent_full_o    (agent_full),
       .rdat_pending_o       (pending),
       .rdat_grant_i         (grant),
       .rdat_valid_o         (rdat_valid),
@@ -74,6 +80,8 @@ module tb_data_ctrl;
       .wb_data_valid_o      (wb_valid),
       .wb_data_o            (wb_beat),
       .wb_data_ready_i      (wb_ready),
+      .wb_claim_valid_o     (claim_valid),
+      .wb_claim_id_o        (claim_id),
       .inject_i             (inject),
       .error_event_o        (error_event)
   );
@@ -90,7 +98,13 @@ module tb_data_ctrl;
     rdat_header_t header;
     bit           got_beat0;
     int           issued;
+    bit           poisoned;
   } expect_t;
+
+  typedef struct {
+    int key;
+    int cycle;
+  } claim_t;
 
   typedef struct {
     error_kind_e kind;
@@ -115,6 +129,8 @@ module tb_data_ctrl;
   int                      free_trackers   [        $];
   int                      free_wb_ids     [        $];
   int                      next_txn        [NumAgents];
+  claim_t                  claim_due       [        $];
+  bit                      claimed         [int];
 
   int                      errors;
   int                      cycle;
@@ -128,6 +144,8 @@ module tb_data_ctrl;
   int                      line_ready_rate;
   int                      wb_ready_rate;
   int                      scrub_share;
+  int                      poison_share;
+  int                      poisoned_beats;
   bit      [NumAgents-1:0] stalled;
   int                      forced_row;
   int                      forced_kind;
@@ -255,6 +273,11 @@ module tb_data_ctrl;
     stage.valid = 1'b0;
     if (!pick_read_row(row)) return;
     if (!take_txn(agent, txn)) return;
+    // The arbiter holds new requests of an agent at its line cap
+    if (agent_full[agent]) begin
+      next_txn[agent] = txn;
+      return;
+    end
     stage.valid = 1'b1;
     stage.row = row;
     stage.op = '0;
@@ -365,6 +388,9 @@ module tb_data_ctrl;
       default: done_expect[read_key_q] = read_expect_q;
     endcase
     expect_events(row, read_expect_q.status[0], read_expect_q.status[1]);
+    if (read_kind_q == KindWriteback) begin
+      claim_due.push_back('{key: read_key_q, cycle: cycle + 1});
+    end
     if (read_kind_q != KindScrub) begin
       presented[row]--;
     end
@@ -392,6 +418,7 @@ module tb_data_ctrl;
     op.tracker = tracker_id_t'(tracker);
     op.write = array;
     op.respond = respond;
+    op.error = respond && poison_share > $urandom_range(99);
     op.data = array ? random_line() : model[row];
     expected.kind = KindWrite;
     expected.row = row;
@@ -401,6 +428,7 @@ module tb_data_ctrl;
     expected.header = op.header;
     expected.got_beat0 = 1'b0;
     expected.issued = cycle;
+    expected.poisoned = op.error;
     write_expect_q = expected;
     write_row_q = row;
     writing[row] = 1'b1;
@@ -525,11 +553,14 @@ module tb_data_ctrl;
     end
     if (expected.status[beat] == 2) begin
       if (rdat.rdat.err !== ErrData) fail("RDAT of an uncorrectable beat without ErrData");
+    end else if (expected.poisoned) begin
+      if (rdat.rdat.err !== ErrData) fail("RDAT of a write with its error set without ErrData");
+      poisoned_beats++;
     end else begin
       if (rdat.rdat.err !== ErrNone) fail("RDAT error flag on a good beat");
-      if (rdat.rdat.data !== beat_of(expected.data, beat)) begin
-        fail($sformatf("RDAT data, row %0d beat %0d", expected.row, beat));
-      end
+    end
+    if (expected.status[beat] != 2 && rdat.rdat.data !== beat_of(expected.data, beat)) begin
+      fail($sformatf("RDAT data, row %0d beat %0d", expected.row, beat));
     end
     if (beat == 1) begin
       response_expect.delete(key);
@@ -579,6 +610,7 @@ module tb_data_ctrl;
       return;
     end
     expected = writeback_expect[key];
+    if (!claimed.exists(key)) fail($sformatf("writeback beat for entry %0d before its claim", key));
     if (beat != (wb_seen.exists(key) ? 1 : 0)) fail("writeback beats out of order");
     if (expected.status[beat] != 2 && wb_beat.data !== beat_of(expected.data, beat)) begin
       fail($sformatf("writeback data, row %0d beat %0d", expected.row, beat));
@@ -586,12 +618,39 @@ module tb_data_ctrl;
     if (beat == 1) begin
       writeback_expect.delete(key);
       wb_seen.delete(key);
+      claimed.delete(key);
       free_wb_ids.push_back(key);
       complete(expected.row, KindWriteback);
     end else begin
       wb_seen[key] = 1;
     end
   endtask
+
+  // Each accepted writeback read claims its entry in the next cycle
+  task automatic check_claim();
+    if (claim_valid) begin
+      if (claim_due.size() == 0 || claim_due[0].cycle != cycle ||
+          claim_due[0].key != int'(claim_id)) begin
+        fail($sformatf("unexpected claim of writeback entry %0d", claim_id));
+      end else begin
+        claimed[claim_due[0].key] = 1'b1;
+        void'(claim_due.pop_front());
+      end
+    end
+    if (claim_due.size() != 0 && claim_due[0].cycle < cycle) begin
+      fail($sformatf("no claim of writeback entry %0d", claim_due[0].key));
+      void'(claim_due.pop_front());
+    end
+  endtask
+
+  // Lines an agent has reserved or queued, hits in the pipe included
+  function automatic int lines_held(int agent);
+    int count = 0;
+    foreach (response_expect[key]) begin
+      if (key / 256 == agent) count++;
+    end
+    return count;
+  endfunction
 
   task automatic check_done();
     int key;
@@ -662,13 +721,19 @@ module tb_data_ctrl;
     cycle <= cycle + 1;
     if (!rst_n) begin
       read_valid <= '0;
+      read <= 'x;
       write_valid <= 1'b0;
+      write <= 'x;
       grant <= '0;
       granted_last = 1'b0;
       inject <= '0;
       hit_out.valid = 1'b0;
     end else begin
       // Results of the cycle that ends here
+      if ($isunknown(read_ready) || $isunknown(write_ready)) begin
+        fail($sformatf("read ready %b, write ready %b", read_ready, write_ready));
+      end
+      check_claim();
       check_rdat();
       check_line();
       check_writeback();
@@ -680,13 +745,16 @@ module tb_data_ctrl;
       end
 
       // Handshakes
+      // Idle payloads are unknown, as a sender's unreset payload register would be
       if (read_valid[1] && read_ready[1]) begin
         accept_read();
         read_valid[1] <= 1'b0;
+        read[1] <= 'x;
       end
       if (write_valid && write_ready) begin
         accept_write();
         write_valid <= 1'b0;
+        write <= 'x;
       end
       inject <= '0;
 
@@ -696,7 +764,7 @@ module tb_data_ctrl;
       end
       hit_out = hit_pipe[LEAD-2];
       read_valid[0] <= hit_out.valid;
-      read[0] <= hit_out.op;
+      read[0] <= hit_out.valid ? hit_out.op : 'x;
       if (hit_out.valid && hit_latency_start == -2) begin
         hit_latency_start = cycle;
         hit_latency_agent = int'(hit_out.op.header.agent);
@@ -791,6 +859,8 @@ module tb_data_ctrl;
     grant_agent_q.delete();
     line_seen.delete();
     wb_seen.delete();
+    claim_due.delete();
+    claimed.delete();
     free_trackers.delete();
     free_wb_ids.delete();
     inject_pending = 1'b0;
@@ -854,11 +924,13 @@ module tb_data_ctrl;
     line_ready_rate = 100;
     wb_ready_rate = 100;
     scrub_share = 0;
+    poison_share = 25;
+    poisoned_beats = 0;
     stop_traffic();
     read_valid = '0;
-    read = '0;
+    read = 'x;
     write_valid = 1'b0;
-    write = '0;
+    write = 'x;
     grant = '0;
     inject = '0;
     line_ready = 1'b1;
@@ -922,19 +994,36 @@ module tb_data_ctrl;
     wb_ready_rate = 100;
     grant_rate = 100;
 
-    // Read by destination: agent 2 takes nothing while the others keep going
-    stalled[2] = 1'b1;
-    start_lines = lines_delivered;
-    hit_rate = 60;
-    wait_cycles(1500);
-    stop_traffic();
-    wait_cycles(100);
-    $display("with agent 2 stalled: %0d lines delivered to the others",
-             lines_delivered - start_lines);
-    if (lines_delivered - start_lines < 200) fail("other agents stalled behind agent 2");
-    if (!pending[2]) fail("agent 2 had no line waiting");
-    stalled[2] = 1'b0;
-    drain("stalled agent");
+    // Read by destination: agent 2 takes nothing while the others keep going. Its lines stop at
+    // the cap plus the hits already in the pipe, so the queue never fills and the others' rate
+    // holds up long after agent 2 would have taken every line.
+    begin
+      int most_held, full_seen, late_start;
+      most_held = 0;
+      full_seen = 0;
+      stalled[2] = 1'b1;
+      start_lines = lines_delivered;
+      hit_rate = 60;
+      for (int step = 0; step < 4000; step++) begin
+        @(negedge clk);
+        if (step == 3000) late_start = lines_delivered;
+        if (lines_held(2) > most_held) most_held = lines_held(2);
+        if (agent_full[2]) full_seen++;
+      end
+      rate = real'(lines_delivered - late_start) / 1000.0;
+      stop_traffic();
+      wait_cycles(100);
+      $display("with agent 2 stalled: %0d lines delivered to the others, %0.3f a cycle at the end",
+               lines_delivered - start_lines, rate);
+      $display("agent 2 held at most %0d lines and was flagged full for %0d cycles", most_held,
+               full_seen);
+      if (rate < 0.3) fail("other agents stalled behind agent 2");
+      if (most_held > AgentLines + LEAD) fail("agent 2 held more lines than its cap allows");
+      if (full_seen == 0) fail("agent 2 was never flagged at its line cap");
+      if (!pending[2]) fail("agent 2 had no line waiting");
+      stalled[2] = 1'b0;
+      drain("stalled agent");
+    end
 
     // With every agent stalled the response queue fills and read_ready_o[0] drops
     begin
@@ -1036,6 +1125,8 @@ module tb_data_ctrl;
 
     $display("error events: %0d corrected, %0d uncorrectable", events_seen[EvDataCorrected],
              events_seen[EvDataUncorr]);
+    $display("RDAT beats of writes with their error set: %0d", poisoned_beats);
+    if (poisoned_beats == 0) fail("no write with its error set was answered");
     if (events_seen[EvDataCorrected] == 0 || events_seen[EvDataUncorr] == 0) begin
       fail("the run saw no corrected or no uncorrectable beat");
     end

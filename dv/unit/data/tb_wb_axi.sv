@@ -29,6 +29,8 @@ module tb_wb_axi;
   logic           [1:0] data_valid;
   wb_data_t       [1:0] data;
   logic                 data_ready;
+  logic                 claim_valid;
+  wb_id_t               claim_id;
   logic                 commit_valid;
   wb_id_t               commit_id;
   logic                 drop;
@@ -64,6 +66,8 @@ module tb_wb_axi;
       .wb_data_valid_i      (data_valid),
       .wb_data_i            (data),
       .wb_data_ready_o      (data_ready),
+      .wb_claim_valid_i     (claim_valid),
+      .wb_claim_id_i        (claim_id),
       .wb_commit_valid_i    (commit_valid),
       .wb_commit_id_i       (commit_id),
       .wb_drop_i            (drop),
@@ -117,6 +121,13 @@ module tb_wb_axi;
     tracker_id_t tracker;
     bit          dropping;
     bit          beat_sent[2];
+    bit          from_array;
+    bit          claim_sent;
+    int          claim_cycle;
+    bit          race;
+    bit          stray_sent[2];
+    bit          late_stray_sent;
+    int          offered_from;
     bit          commit_sent;
     int          commit_after;
     int          alloc_cycle;
@@ -175,6 +186,8 @@ module tb_wb_axi;
   int min_latency;
   int max_latency;
   bit quick_data;
+  int race_share;
+  int races;
 
   function automatic void fail(string message);
     errors++;
@@ -197,7 +210,7 @@ module tb_wb_axi;
 
   function automatic int lowest_free();
     for (int entry = 0; entry < WbEntries; entry++) begin
-      if (entries[entry].state == TbFree) return entry;
+      if (entries[entry].state == TbFree && entries[entry].offered_from <= cycle) return entry;
     end
     return -1;
   endfunction
@@ -232,7 +245,10 @@ module tb_wb_axi;
         release_expect.delete(entry);
         if (done_expect.exists(entry))
           fail($sformatf("entry %0d released without its wb_done", entry));
+        // The lock table drops the old line lock with this release, so the entry is offered
+        // again only from the next cycle
         entries[entry].state = TbFree;
+        entries[entry].offered_from = cycle + 1;
       end
     end
   endtask
@@ -478,6 +494,14 @@ module tb_wb_axi;
       pending_entry.dropping = ($urandom_range(99) < drop_share);
       pending_entry.beat_sent[0] = 1'b0;
       pending_entry.beat_sent[1] = 1'b0;
+      pending_entry.from_array = !pending_entry.dropping && (quick_data || $urandom_range(1) == 0);
+      pending_entry.claim_sent = 1'b0;
+      pending_entry.claim_cycle = 0;
+      pending_entry.race = !quick_data && pending_entry.from_array &&
+          ($urandom_range(99) < race_share);
+      pending_entry.stray_sent[0] = 1'b0;
+      pending_entry.stray_sent[1] = 1'b0;
+      pending_entry.late_stray_sent = 1'b0;
       pending_entry.commit_sent = 1'b0;
       pending_entry.slverr = ($urandom_range(99) < error_share);
       alloc_want <= 1'b1;
@@ -491,23 +515,62 @@ module tb_wb_axi;
       alloc_want <= 1'b0;
     end
 
-    // Port 0 holds its beat until ready; port 1 sends at random and is never refused
+    // Port 0 carries array beats, only after the entry's claim; it holds its beat until ready.
+    // Port 1 carries snoop beats at random and is never refused. A race entry first takes a
+    // whole line of snoop data that must not be written, then its claim, then its commit before
+    // any array beat, and now and then one more stray snoop beat after the claim.
     if (data_valid[0] && data_ready) begin
       entries[data_entry_q].beat_sent[data_beat_q] = 1'b1;
       data_valid[0] <= 1'b0;
       port0_pending = 1'b0;
     end
     if (data_valid[1]) data_valid[1] <= 1'b0;
+    claim_valid <= 1'b0;
+    begin
+      int choices[$];
+      for (int entry = 0; entry < WbEntries; entry++) begin
+        bit strays_in;
+        strays_in = entries[entry].stray_sent[0] && entries[entry].stray_sent[1];
+        if (entries[entry].state == TbOpen && entries[entry].from_array &&
+            !entries[entry].claim_sent && entries[entry].alloc_cycle < cycle &&
+            (!entries[entry].race || strays_in)) begin
+          choices.push_back(entry);
+        end
+      end
+      if (choices.size() != 0 && (quick_data || $urandom_range(1) == 0)) begin
+        int entry;
+        entry = choices[$urandom_range(choices.size()-1)];
+        claim_valid <= 1'b1;
+        claim_id <= wb_id_t'(entry);
+        entries[entry].claim_sent  = 1'b1;
+        entries[entry].claim_cycle = cycle;
+        if (entries[entry].race) begin
+          entries[entry].commit_after = cycle + 1;
+          races++;
+        end
+      end
+    end
     for (int pass = 0; pass < 2; pass++) begin
       int choices[$];
       bit port_busy;
       port_busy = (pass == 0) ? port0_pending : 1'b0;
       if (!port_busy && (quick_data ? 1 : $urandom_range(2) == 0)) begin
         for (int entry = 0; entry < WbEntries; entry++) begin
+          bit wants;
+          if (pass == 0) begin
+            wants = entries[entry].from_array && entries[entry].claim_sent &&
+                entries[entry].claim_cycle < cycle && !(port0_pending && data_entry_q == entry) &&
+                (!entries[entry].beat_sent[0] || !entries[entry].beat_sent[1]);
+          end else if (entries[entry].race) begin
+            wants = !entries[entry].claim_sent ?
+                (!entries[entry].stray_sent[0] || !entries[entry].stray_sent[1]) :
+                (!entries[entry].late_stray_sent && $urandom_range(3) == 0);
+          end else begin
+            wants = !entries[entry].from_array &&
+                (!entries[entry].beat_sent[0] || !entries[entry].beat_sent[1]);
+          end
           if (entries[entry].state inside {TbOpen, TbCommitted} && !entries[entry].dropping &&
-              entries[entry].alloc_cycle < cycle &&
-              !(port0_pending && data_entry_q == entry) &&
-              (!entries[entry].beat_sent[0] || !entries[entry].beat_sent[1])) begin
+              entries[entry].alloc_cycle < cycle && wants) begin
             choices.push_back(entry);
           end
         end
@@ -515,27 +578,42 @@ module tb_wb_axi;
           int entry;
           int beat;
           entry = choices[$urandom_range(choices.size()-1)];
-          beat = entries[entry].beat_sent[0] ? 1 : (entries[entry].beat_sent[1] ? 0 : $urandom_range(
-              1));
-          if (quick_data || pass == 0) begin
-            data_valid[0] <= 1'b1;
-            data[0] <= '{
-                wb_id: wb_id_t'(entry),
-                beat: logic'(beat),
-                data: entries[entry].data[beat*BeatW+:BeatW]
-            };
-            data_entry_q  = entry;
-            data_beat_q   = beat;
-            port0_pending = 1'b1;
-            if (quick_data) break;
-          end else begin
-            entries[entry].beat_sent[beat] = 1'b1;
+          if (pass == 1 && entries[entry].race) begin
+            beat = entries[entry].stray_sent[0] ? 1 : (entries[entry].stray_sent[1] ? 0 :
+                $urandom_range(1));
+            if (entries[entry].claim_sent) begin
+              beat = $urandom_range(1);
+              entries[entry].late_stray_sent = 1'b1;
+            end
+            entries[entry].stray_sent[beat] = 1'b1;
             data_valid[1] <= 1'b1;
             data[1] <= '{
                 wb_id: wb_id_t'(entry),
                 beat: logic'(beat),
-                data: entries[entry].data[beat*BeatW+:BeatW]
+                data: ~entries[entry].data[beat*BeatW+:BeatW]
             };
+          end else begin
+            beat = entries[entry].beat_sent[0] ? 1 : (entries[entry].beat_sent[1] ? 0 :
+                $urandom_range(1));
+            if (pass == 0) begin
+              data_valid[0] <= 1'b1;
+              data[0] <= '{
+                  wb_id: wb_id_t'(entry),
+                  beat: logic'(beat),
+                  data: entries[entry].data[beat*BeatW+:BeatW]
+              };
+              data_entry_q  = entry;
+              data_beat_q   = beat;
+              port0_pending = 1'b1;
+            end else begin
+              entries[entry].beat_sent[beat] = 1'b1;
+              data_valid[1] <= 1'b1;
+              data[1] <= '{
+                  wb_id: wb_id_t'(entry),
+                  beat: logic'(beat),
+                  data: entries[entry].data[beat*BeatW+:BeatW]
+              };
+            end
           end
         end
       end
@@ -547,13 +625,18 @@ module tb_wb_axi;
       int choices[$];
       for (int entry = 0; entry < WbEntries; entry++) begin
         if (entries[entry].state == TbOpen && !entries[entry].commit_sent &&
-            entries[entry].commit_after <= cycle) begin
+            entries[entry].commit_after <= cycle &&
+            (!entries[entry].from_array ||
+             (entries[entry].claim_sent && entries[entry].claim_cycle < cycle))) begin
           choices.push_back(entry);
         end
       end
       if (choices.size() != 0) begin
         int entry;
         entry = choices[$urandom_range(choices.size()-1)];
+        foreach (choices[index]) begin
+          if (entries[choices[index]].race) entry = choices[index];
+        end
         commit_valid <= 1'b1;
         commit_id <= wb_id_t'(entry);
         drop <= entries[entry].dropping;
@@ -619,6 +702,7 @@ module tb_wb_axi;
     cycle <= cycle + 1;
     if (!rst_n) begin
       data_valid <= '0;
+      claim_valid <= 1'b0;
       commit_valid <= 1'b0;
       mem_read_valid <= 1'b0;
       bvalid <= 1'b0;
@@ -655,7 +739,8 @@ module tb_wb_axi;
     for (int entry = 0; entry < WbEntries; entry++) begin
       if (entries[entry].state != TbFree) return 1'b0;
     end
-    return free_trackers.size() == TRACKERS && !mem_read_valid && !alloc_want && !commit_valid;
+    return free_trackers.size() == TRACKERS && !mem_read_valid && !alloc_want && !commit_valid &&
+        !claim_valid;
   endfunction
 
   task automatic drain(string phase);
@@ -679,7 +764,10 @@ module tb_wb_axi;
   endtask
 
   task automatic reset_reference();
-    for (int entry = 0; entry < WbEntries; entry++) entries[entry].state = TbFree;
+    for (int entry = 0; entry < WbEntries; entry++) begin
+      entries[entry].state = TbFree;
+      entries[entry].offered_from = 0;
+    end
     for (int tracker = 0; tracker < TRACKERS; tracker++) reads[tracker].valid = 1'b0;
     free_trackers.delete();
     for (int tracker = 0; tracker < TRACKERS; tracker++) free_trackers.push_back(tracker);
@@ -704,6 +792,10 @@ module tb_wb_axi;
     read_errors_seen = 0;
     data_valid = '0;
     data = '0;
+    claim_valid = 1'b0;
+    claim_id = '0;
+    race_share = 0;
+    races = 0;
     commit_valid = 1'b0;
     commit_id = '0;
     drop = 1'b0;
@@ -740,15 +832,19 @@ module tb_wb_axi;
       line_ready_rate = 70;
       drop_share = 15;
       error_share = 15;
+      race_share = 25;
       min_latency = 5;
       max_latency = 120;
       wait_cycles(2000);
       drain($sformatf("random round %0d", round));
     end
+    race_share = 0;
     $display(
         "random traffic: %0d writes, %0d reads, %0d reads returned out of order, %0d read errors",
         writes_done, reads_done, reordered_reads, read_errors_seen);
     if (reordered_reads == 0) fail("no read came back out of order");
+    $display("claimed entries that held stray snoop data: %0d", races);
+    if (races == 0) fail("no entry held snoop data when its array read claimed it");
 
     // Misses at 0.22 a cycle against a 150-cycle memory, a writeback with each
     alloc_rate = 22;
