@@ -18,6 +18,7 @@ module smn_dir_decide
     input  logic        hit_i,
     input  dir_entry_t  entry_i,
     input  logic        set_has_tag_error_i,
+    input  logic        illegal_i = 1'b0,
     output dir_action_t action_o
 );
 
@@ -48,8 +49,9 @@ module smn_dir_decide
       || (opcode_i == OpWriteBackDirty);
 
   // Reserved opcodes, and opcodes the port may not send: the I/O agent holds
-  // no private copies and only it stashes
-  assign illegal = (opcode_i > OpAtomic) || (core_only && !is_core)
+  // no private copies and only it stashes. Fields the pass does not carry,
+  // such as the core ID, were checked at allocation and arrive as illegal_i.
+  assign illegal = illegal_i || (opcode_i > OpAtomic) || (core_only && !is_core)
       || ((opcode_i == OpWriteStash) && is_core);
   assign unsupported = (opcode_i == OpWriteStash) || (opcode_i == OpCleanShared)
       || (opcode_i == OpCleanInvalid) || (opcode_i == OpAtomic);
@@ -194,7 +196,7 @@ module smn_dir_decide
       || entry_i.core_valid == (core_vec_t'(1) << entry_i.owner);
 
   always_comb begin
-    if (!$isunknown({opcode_i, agent_i, hit_i, set_has_tag_error_i})) begin
+    if (!$isunknown({opcode_i, agent_i, hit_i, set_has_tag_error_i, illegal_i})) begin
       OneDataSource :
       assert final (!(action_o.read_array && action_o.read_memory))
       else $error("array and memory both read");
@@ -205,6 +207,9 @@ module smn_dir_decide
       assert final (!action_o.error || !(action_o.allocate || action_o.write_way
           || action_o.snoop || action_o.read_array || action_o.read_memory))
       else $error("error decision with side effects");
+      IllegalRefused :
+      assert final (!illegal_i || (action_o.error && action_o.err == ErrProtocol))
+      else $error("marked request not refused");
       SnoopNotRequester :
       assert final (!action_o.snoop || ((action_o.snoop_mask & requester_bit) == '0
           && action_o.snoop_mask != '0))

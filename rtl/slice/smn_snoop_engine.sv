@@ -219,18 +219,20 @@ module smn_snoop_engine
     assign complete[t] = active_q[t] && (timed_out_q[t]
         || (waiting_q[t] == '0 && (!data_announced_q[t] || beats_q[t] == 2'b11)));
     assign expired[t] = active_q[t] && !complete[t] && (cfg_i.timeout != '0)
-        && (timer_q[t] == cfg_i.timeout);
+        && (timer_q[t] >= cfg_i.timeout);
   end
 
-  // A timeout record needs the error port, so it waits for a cycle without an
-  // unexpected answer
+  // A timeout record needs the error port, so it waits for a cycle in which no
+  // unexpected answer or data is logged
   logic unexpected_answer;
   logic unexpected_data;
   logic error_port_busy;
+  error_event_t held_q;
 
   assign unexpected_answer = answer_valid && !answer_expected;
   assign unexpected_data   = data_valid && !data_expected;
-  assign error_port_busy   = unexpected_answer || unexpected_data;
+  assign error_port_busy   = unexpected_answer || unexpected_data || held_q.valid;
+
   // The slot to report, selected by the one-hot grant
   logic                             done_timed_out;
   logic                             done_odd;
@@ -240,6 +242,7 @@ module smn_snoop_engine
   logic       [$bits(opcode_e)-1:0] done_opcode_bits;
   opcode_e                          done_opcode;
   core_vec_t                        done_waiting;
+  core_vec_t                        done_short;
   core_id_t                         done_silent_core;
 
   always_comb begin
@@ -250,10 +253,14 @@ module smn_snoop_engine
     done_line = '0;
     done_opcode_bits = '0;
     done_waiting = '0;
+    done_short = '0;
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       if (done_grant[t]) begin
         done_opcode_bits |= OpcodeW'(opcode_q[t]);
         done_waiting |= waiting_q[t];
+        if (data_announced_q[t] && beats_q[t] != 2'b11) begin
+          done_short |= core_vec_t'(1) << data_core_q[t];
+        end
         done_timed_out |= timed_out_q[t];
         done_odd |= odd_q[t];
         done_dirty |= (beats_q[t] == 2'b11) && !waiting_q[t][data_core_q[t]];
@@ -264,10 +271,11 @@ module smn_snoop_engine
   end
 
   // The core named in a timeout record is the lowest one that never answered
+  // or never sent the data it announced
   always_comb begin
     done_silent_core = '0;
     for (int c = NumCores - 1; c >= 0; c--) begin
-      if (done_waiting[c]) begin
+      if (done_waiting[c] || done_short[c]) begin
         done_silent_core = core_id_t'(c);
       end
     end
@@ -300,7 +308,8 @@ module smn_snoop_engine
       if (done_take) begin
         done_q.tracker <= tracker_id_t'(done_index);
         done_q.dirty <= done_dirty;
-        done_q.kept <= done_kept;
+        // A core whose data never came counts as having answered I
+        done_q.kept <= done_kept & ~done_short;
         done_q.error <= done_timed_out || done_odd;
       end
     end
@@ -487,28 +496,58 @@ module smn_snoop_engine
   // Error records
   // ---------------------------------------------------------------------
 
+  // An unexpected answer and unexpected data in one cycle keep the data's
+  // record for the next cycle, so the log sees both
+  error_event_t answer_record;
+  error_event_t data_record;
+  error_event_t timeout_record;
+  error_event_t held_d;
+  error_event_t error_d;
   error_event_t error_q;
+  logic         held_lost;
+
+  always_comb begin
+    answer_record = '0;
+    answer_record.valid = unexpected_answer;
+    answer_record.kind = EvProtocol;
+    answer_record.agent = agent_id_t'(answer_core);
+    data_record = '0;
+    data_record.valid = unexpected_data;
+    data_record.kind = EvProtocol;
+    data_record.agent = wdat_i.agent;
+    timeout_record = '0;
+    timeout_record.valid = done_take && done_timed_out;
+    timeout_record.kind = EvTimeout;
+    timeout_record.agent = agent_id_t'(done_silent_core);
+    timeout_record.opcode = done_opcode;
+    timeout_record.line_addr = done_line;
+  end
+
+  always_comb begin
+    error_d = '0;
+    held_d = '0;
+    held_lost = 1'b0;
+    if (held_q.valid) begin
+      error_d = held_q;
+      held_d = unexpected_answer ? answer_record : data_record;
+      held_lost = unexpected_answer && unexpected_data;
+    end else if (unexpected_answer) begin
+      error_d = answer_record;
+      held_d  = data_record;
+    end else if (unexpected_data) begin
+      error_d = data_record;
+    end else begin
+      error_d = timeout_record;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_q <= '0;
+      held_q  <= '0;
     end else begin
-      error_q <= '0;
-      if (unexpected_answer) begin
-        error_q.valid <= 1'b1;
-        error_q.kind  <= EvProtocol;
-        error_q.agent <= agent_id_t'(answer_core);
-      end else if (unexpected_data) begin
-        error_q.valid <= 1'b1;
-        error_q.kind  <= EvProtocol;
-        error_q.agent <= wdat_i.agent;
-      end else if (done_take && done_timed_out) begin
-        error_q.valid <= 1'b1;
-        error_q.kind <= EvTimeout;
-        error_q.agent <= agent_id_t'(done_silent_core);
-        error_q.opcode <= done_opcode;
-        error_q.line_addr <= done_line;
-      end
+      error_q <= error_d;
+      held_q  <= held_d;
     end
   end
 
@@ -547,5 +586,9 @@ module smn_snoop_engine
   `SMN_ASSERT_VALID_KNOWN(RequestKnown, request_valid_i, request_i)
   `SMN_ASSERT_VALID_KNOWN(SnpKnown, snp_valid_o, snp_o)
   `SMN_ASSERT_VALID_KNOWN(DoneKnown, done_valid_o, done_o)
+  `SMN_ASSERT(TimeoutRecordSent, done_take && done_timed_out |-> !error_port_busy)
+  `SMN_ASSERT(ShortOnlyOnTimeout, done_take && done_short != '0 |-> done_timed_out)
+  `SMN_COVER(StrayRecordHeld, held_q.valid)
+  `SMN_COVER(StrayRecordLost, held_lost)
 
 endmodule

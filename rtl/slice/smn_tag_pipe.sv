@@ -379,6 +379,7 @@ module smn_tag_pipe
       .hit_i              (t3_hit),
       .entry_i            (t3_lookup_entry),
       .set_has_tag_error_i(t3_uncorrectable_q != '0),
+      .illegal_i          (t3_pass_q.illegal),
       .action_o           (t3_action)
   );
 
@@ -848,6 +849,8 @@ module smn_tag_pipe
       TagFits,
       TagW <= TagMaxW && SETS >= 128 && 2 ** SetBits == SETS && SetBits <= SetMaxW && NUM_SLICES <= MaxSlices && TRACKERS <= 2 ** TrackerIdW)
   `SMN_ASSERT_KNOWN(PassValidKnown, pass_valid_i)
+  `SMN_ASSERT(MarkedPassRefused,
+              t4_valid_q && t4_lookup && t4_pass_q.illegal && !t4_line_park_q |-> t4_error_q)
   `SMN_ASSERT_VALID_KNOWN(PassKnown, pass_valid_i, pass_i)
   `SMN_ASSERT(NoPassBeforeInit, pass_valid_i |-> init_done_q)
   `SMN_ASSERT(InitDoneHolds, init_done_q |=> init_done_q)

@@ -99,63 +99,63 @@ module smn_tracker
   // Per-tracker signals
   // ---------------------------------------------------------------------
 
-  logic           [TRACKERS-1:0] alloc_hit;
-  logic           [TRACKERS-1:0] result_hit;
-  agent_id_t      [TRACKERS-1:0] agent;
+  logic           [TRACKERS-1:0]      alloc_hit;
+  logic           [TRACKERS-1:0]      result_hit;
+  agent_id_t      [TRACKERS-1:0]      agent;
 
-  logic           [TRACKERS-1:0] pass_request;
-  logic           [TRACKERS-1:0] pass_complete;
-  pass_t          [TRACKERS-1:0] pass_data;
-  logic           [TRACKERS-1:0] pass_issued;
+  logic           [TRACKERS-1:0]      pass_request;
+  logic           [TRACKERS-1:0]      pass_complete;
+  pass_t          [TRACKERS-1:0]      pass_data;
+  logic           [TRACKERS-1:0]      pass_issued;
 
-  logic           [TRACKERS-1:0] release_request;
-  lock_release_t  [TRACKERS-1:0] release_data;
-  logic           [TRACKERS-1:0] release_issued;
+  logic           [TRACKERS-1:0]      release_request;
+  lock_release_t  [TRACKERS-1:0]      release_data;
+  logic           [TRACKERS-1:0]      release_issued;
 
-  logic           [TRACKERS-1:0] snoop_request;
-  snoop_request_t [TRACKERS-1:0] snoop_data;
-  logic           [TRACKERS-1:0] snoop_issued;
-  logic           [TRACKERS-1:0] snoop_done;
+  logic           [TRACKERS-1:0]      snoop_request;
+  snoop_request_t [TRACKERS-1:0]      snoop_data;
+  logic           [TRACKERS-1:0]      snoop_issued;
+  logic           [TRACKERS-1:0]      snoop_done;
 
-  logic           [TRACKERS-1:0] mem_request;
-  mem_read_t      [TRACKERS-1:0] mem_data;
-  logic           [TRACKERS-1:0] mem_issued;
-  logic           [TRACKERS-1:0] mem_done;
+  logic           [TRACKERS-1:0]      mem_request;
+  mem_read_t      [TRACKERS-1:0]      mem_data;
+  logic           [TRACKERS-1:0]      mem_issued;
+  logic           [TRACKERS-1:0]      mem_done;
 
-  logic           [TRACKERS-1:0] read_request;
-  data_read_t     [TRACKERS-1:0] read_data;
-  logic           [TRACKERS-1:0] read_issued;
-  logic           [TRACKERS-1:0] read_accepted;
+  logic           [TRACKERS-1:0]      read_request;
+  data_read_t     [TRACKERS-1:0]      read_data;
+  logic           [TRACKERS-1:0]      read_issued;
+  logic           [TRACKERS-1:0]      read_accepted;
 
-  logic           [TRACKERS-1:0] write_request;
-  data_write_t    [TRACKERS-1:0] write_data;
-  logic           [TRACKERS-1:0] write_issued;
-  logic           [TRACKERS-1:0] write_done;
+  logic           [TRACKERS-1:0]      write_request;
+  data_write_t    [TRACKERS-1:0]      write_data;
+  logic           [TRACKERS-1:0]      write_issued;
+  logic           [TRACKERS-1:0]      write_done;
 
-  logic           [TRACKERS-1:0] linebuf_hit;
-  logic           [TRACKERS-1:0] wdat_open;
-  logic           [TRACKERS-1:0] ack_open;
-  logic           [TRACKERS-1:0] ack;
+  logic           [TRACKERS-1:0]      linebuf_hit;
+  logic           [TRACKERS-1:0][1:0] wdat_open;
+  logic           [TRACKERS-1:0]      ack_open;
+  logic           [TRACKERS-1:0]      ack;
 
-  logic           [TRACKERS-1:0] rsp_request;
-  slice_rsp_t     [TRACKERS-1:0] rsp_data;
-  logic           [TRACKERS-1:0] rsp_issued;
+  logic           [TRACKERS-1:0]      rsp_request;
+  slice_rsp_t     [TRACKERS-1:0]      rsp_data;
+  logic           [TRACKERS-1:0]      rsp_issued;
 
-  logic           [TRACKERS-1:0] commit_request;
-  wb_id_t         [TRACKERS-1:0] commit_id;
-  logic           [TRACKERS-1:0] commit_drop;
-  logic           [TRACKERS-1:0] commit_issued;
+  logic           [TRACKERS-1:0]      commit_request;
+  wb_id_t         [TRACKERS-1:0]      commit_id;
+  logic           [TRACKERS-1:0]      commit_drop;
+  logic           [TRACKERS-1:0]      commit_issued;
 
-  logic           [TRACKERS-1:0] timeout_request;
-  error_event_t   [TRACKERS-1:0] timeout_data;
-  logic           [TRACKERS-1:0] timeout_issued;
+  logic           [TRACKERS-1:0]      record_request;
+  error_event_t   [TRACKERS-1:0]      record_data;
+  logic           [TRACKERS-1:0]      record_issued;
 
   // Line buffer write port, chosen below
-  logic                          linebuf_we;
-  tracker_id_t                   linebuf_tracker;
-  logic                          linebuf_beat;
-  logic                          linebuf_error;
-  beat_t                         linebuf_wdata;
+  logic                               linebuf_we;
+  tracker_id_t                        linebuf_tracker;
+  logic                               linebuf_beat;
+  logic                               linebuf_error;
+  beat_t                              linebuf_wdata;
 
   // ---------------------------------------------------------------------
   // Trackers
@@ -227,9 +227,9 @@ module smn_tracker
         .commit_id_o      (commit_id[t]),
         .commit_drop_o    (commit_drop[t]),
         .commit_issued_i  (commit_issued[t]),
-        .timeout_request_o(timeout_request[t]),
-        .timeout_o        (timeout_data[t]),
-        .timeout_issued_i (timeout_issued[t])
+        .record_request_o (record_request[t]),
+        .record_o         (record_data[t]),
+        .record_issued_i  (record_issued[t])
     );
   end
 
@@ -238,11 +238,11 @@ module smn_tracker
   localparam int unsigned Slots = 1 << TrackerBits;
   localparam int unsigned AgentSlots = 1 << AgentW;
 
-  logic         [Slots-1:0] ack_open_at;
-  logic         [Slots-1:0] wdat_open_at;
-  agent_id_t    [Slots-1:0] agent_at;
-  data_write_t  [Slots-1:0] write_data_at;
-  error_event_t [Slots-1:0] timeout_data_at;
+  logic         [Slots-1:0]      ack_open_at;
+  logic         [Slots-1:0][1:0] wdat_open_at;
+  agent_id_t    [Slots-1:0]      agent_at;
+  data_write_t  [Slots-1:0]      write_data_at;
+  error_event_t [Slots-1:0]      record_data_at;
 
   for (genvar t = 0; t < Slots; t++) begin : g_view
     if (t < TRACKERS) begin : g_live
@@ -250,13 +250,13 @@ module smn_tracker
       assign wdat_open_at[t] = wdat_open[t];
       assign agent_at[t] = agent[t];
       assign write_data_at[t] = write_data[t];
-      assign timeout_data_at[t] = timeout_data[t];
+      assign record_data_at[t] = record_data[t];
     end else begin : g_pad
       assign ack_open_at[t] = 1'b0;
-      assign wdat_open_at[t] = 1'b0;
+      assign wdat_open_at[t] = '0;
       assign agent_at[t] = '0;
       assign write_data_at[t] = '0;
-      assign timeout_data_at[t] = '0;
+      assign record_data_at[t] = '0;
     end
   end
 
@@ -410,7 +410,8 @@ module smn_tracker
 
   assign wdat_mine = wdat_valid_i && !wdat_i.wdat.handle.snoop;
   assign wdat_tracker = wdat_i.wdat.handle.tracker;
-  assign wdat_expected = (32'(wdat_tracker) < TRACKERS) && wdat_open_at[TrackerBits'(wdat_tracker)]
+  assign wdat_expected = (32'(wdat_tracker) < TRACKERS)
+      && wdat_open_at[TrackerBits'(wdat_tracker)][wdat_i.wdat.beat]
       && (agent_at[TrackerBits'(wdat_tracker)] == wdat_i.agent);
   assign unexpected_wdat = wdat_mine && !wdat_expected;
 
@@ -654,51 +655,74 @@ module smn_tracker
   // Error records
   // ---------------------------------------------------------------------
 
-  // Unexpected answers are logged in the cycle they arrive; a timeout record
-  // waits for a free cycle
-  logic [TRACKERS-1:0] timeout_grant;
-  logic [TrackerBits-1:0] timeout_index;
-  logic timeout_any;
-  logic timeout_take;
+  // Unexpected answers are logged in the cycle they arrive. When a stray SRSP
+  // and a stray WDAT meet, the WDAT record is held for a cycle, so the log
+  // still sees both and sets its overflow flag. Tracker records (timeouts and
+  // illegal requests) wait for a free cycle.
+  error_event_t srsp_record;
+  error_event_t wdat_record;
+  error_event_t held_d;
+  error_event_t held_q;
+  logic held_lost;
+  logic [TRACKERS-1:0] record_grant;
+  logic [TrackerBits-1:0] record_index;
+  logic record_any;
+  logic record_take;
   error_event_t error_d;
   error_event_t error_q;
 
-  assign timeout_take = !unexpected_srsp && !unexpected_wdat;
+  always_comb begin
+    srsp_record = '0;
+    srsp_record.valid = unexpected_srsp;
+    srsp_record.kind = EvProtocol;
+    srsp_record.agent = agent_id_t'(srsp_i.core);
+    wdat_record = '0;
+    wdat_record.valid = unexpected_wdat;
+    wdat_record.kind = EvProtocol;
+    wdat_record.agent = wdat_i.agent;
+  end
+
+  assign record_take = !held_q.valid && !unexpected_srsp && !unexpected_wdat;
 
   smn_rr_arb #(
       .N(TRACKERS)
-  ) u_timeout_arb (
+  ) u_record_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (timeout_request),
-      .advance_i    (timeout_take),
-      .grant_o      (timeout_grant),
-      .grant_index_o(timeout_index),
-      .valid_o      (timeout_any)
+      .req_i        (record_request),
+      .advance_i    (record_take),
+      .grant_o      (record_grant),
+      .grant_index_o(record_index),
+      .valid_o      (record_any)
   );
 
-  assign timeout_issued = timeout_take ? timeout_grant : '0;
+  assign record_issued = record_take ? record_grant : '0;
 
   always_comb begin
     error_d = '0;
-    if (unexpected_srsp) begin
-      error_d.valid = 1'b1;
-      error_d.kind  = EvProtocol;
-      error_d.agent = agent_id_t'(srsp_i.core);
+    held_d = '0;
+    held_lost = 1'b0;
+    if (held_q.valid) begin
+      error_d = held_q;
+      held_d = unexpected_srsp ? srsp_record : wdat_record;
+      held_lost = unexpected_srsp && unexpected_wdat;
+    end else if (unexpected_srsp) begin
+      error_d = srsp_record;
+      held_d  = wdat_record;
     end else if (unexpected_wdat) begin
-      error_d.valid = 1'b1;
-      error_d.kind  = EvProtocol;
-      error_d.agent = wdat_i.agent;
-    end else if (timeout_any) begin
-      error_d = timeout_data_at[timeout_index];
+      error_d = wdat_record;
+    end else if (record_any) begin
+      error_d = record_data_at[record_index];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_q <= '0;
+      held_q  <= '0;
     end else begin
       error_q <= error_d;
+      held_q  <= held_d;
     end
   end
 
@@ -746,5 +770,8 @@ module smn_tracker
   `SMN_ASSERT(WriteHeld, data_write_valid_o && !data_write_ready_i |=> data_write_valid_o && $stable
                          (data_write_o))
   `SMN_ASSERT(ReleaseOnePerTracker, $onehot0(release_issued))
+  `SMN_ASSERT(RecordOnePerCycle, $onehot0(record_issued))
+  `SMN_COVER(StrayRecordHeld, held_q.valid)
+  `SMN_COVER(StrayRecordLost, held_lost)
 
 endmodule

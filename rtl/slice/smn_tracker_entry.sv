@@ -71,10 +71,10 @@ module smn_tracker_entry
     input  logic        write_done_i,
 
     // Line buffer beats in
-    input  logic linebuf_write_i,
-    input  logic linebuf_beat_i,
-    input  logic linebuf_error_i,
-    output logic wdat_open_o,
+    input logic linebuf_write_i,
+    input logic linebuf_beat_i,
+    input logic linebuf_error_i,
+    output logic [1:0] wdat_open_o,
 
     // CompAck
     output logic ack_open_o,
@@ -91,10 +91,10 @@ module smn_tracker_entry
     output logic   commit_drop_o,
     input  logic   commit_issued_i,
 
-    // Timeout record
-    output logic         timeout_request_o,
-    output error_event_t timeout_o,
-    input  logic         timeout_issued_i
+    // Error record, a timeout or an illegal request
+    output logic         record_request_o,
+    output error_event_t record_o,
+    input  logic         record_issued_i
 );
 
   localparam tracker_id_t Self = tracker_id_t'(INDEX);
@@ -114,6 +114,7 @@ module smn_tracker_entry
   // Request
   logic               maint_q;
   maint_req_t         maint_req_q;
+  logic               illegal_q;
   opcode_e            opcode_q;
   line_addr_t         line_q;
   agent_id_t          agent_q;
@@ -167,7 +168,8 @@ module smn_tracker_entry
   logic               complete_done_q;
   logic               ack_done_q;
   logic               timed_out_q;
-  logic               timeout_logged_q;
+  logic               protocol_q;
+  logic               recorded_q;
   logic        [15:0] timer_q;
 
   // ---------------------------------------------------------------------
@@ -194,6 +196,7 @@ module smn_tracker_entry
   logic               complete_needed;
   logic               line_complete;
   logic               wdat_complete;
+  logic               record_needed;
   logic               done;
 
   assign in_flow = (state_q == StFlow);
@@ -242,6 +245,8 @@ module smn_tracker_entry
 
   assign wdat_complete = !want_wdat_q || line_complete || timed_out_q;
 
+  assign record_needed = timed_out_q || protocol_q;
+
   assign done = in_flow
       && (!need_snoop || snoop_done_q)
       && (!miss_q || mem_done_q)
@@ -252,7 +257,7 @@ module smn_tracker_entry
       && (!victim_wb_q || commit_sent_q)
       && (!complete_needed || complete_done_q)
       && (!expect_ack_q || ack_done_q || timed_out_q)
-      && (!timed_out_q || timeout_logged_q);
+      && (!record_needed || recorded_q);
 
   // ---------------------------------------------------------------------
   // Requests to the shared ports
@@ -274,6 +279,7 @@ module smn_tracker_entry
     pass_o.agent = agent_q;
     pass_o.cls = cls_q;
     pass_o.txn_id = txn_id_q;
+    pass_o.illegal = illegal_q;
     pass_o.maint_kind = maint_req_q.kind;
     pass_o.way = maint_q ? maint_req_q.way : way_q;
     pass_o.update = update_q;
@@ -342,8 +348,9 @@ module smn_tracker_entry
     write_o.error = linebuf_error_q || (miss_q && mem_error_q);
   end
 
-  assign wdat_open_o = in_flow && want_wdat_q && response_queued_q && !line_complete
-      && !timed_out_q;
+  // Each beat is taken once; a repeated beat is unexpected
+  assign wdat_open_o = {2{in_flow && want_wdat_q && response_queued_q && !line_complete
+      && !timed_out_q}} & ~beats_q;
   assign ack_open_o = in_flow && expect_ack_q && response_queued_q && !ack_done_q && !timed_out_q;
 
   assign rsp_request_o = in_flow && rsp_needed && rsp_ready && !rsp_sent_q;
@@ -363,17 +370,15 @@ module smn_tracker_entry
   assign commit_id_o = victim_wb_id_q;
   assign commit_drop_o = !((victim_snoop && snoop_dirty_q) || victim_read_needed);
 
-  assign timeout_request_o = in_flow && timed_out_q && !timeout_logged_q;
+  assign record_request_o = in_flow && record_needed && !recorded_q;
 
   always_comb begin
-    timeout_o = '0;
-    timeout_o.valid = 1'b1;
-    timeout_o.kind = EvTimeout;
-    timeout_o.set = set_q;
-    timeout_o.way = way_q;
-    timeout_o.line_addr = line_q;
-    timeout_o.agent = agent_q;
-    timeout_o.opcode = opcode_q;
+    record_o = '0;
+    record_o.valid = 1'b1;
+    record_o.kind = protocol_q ? EvProtocol : EvTimeout;
+    record_o.line_addr = line_q;
+    record_o.agent = agent_q;
+    record_o.opcode = opcode_q;
   end
 
   // ---------------------------------------------------------------------
@@ -389,8 +394,10 @@ module smn_tracker_entry
   assign complete_result = result_i && (result_data_i.kind == PassComplete);
 
   // Timer of the agent waits, CompAck or WDAT, which never overlap
-  assign waiting = ack_open_o || wdat_open_o;
-  assign expired = waiting && (timeout_i != '0) && (timer_q == timeout_i);
+  assign waiting = ack_open_o || |wdat_open_o;
+  // A lower timeout written during a wait ends it at once, so the compare is
+  // not an equality
+  assign expired = waiting && (timeout_i != '0) && (timer_q >= timeout_i);
 
   always_comb begin
     state_d = state_q;
@@ -448,11 +455,20 @@ module smn_tracker_entry
     end
   end
 
+  // A core port must carry its own core ID. The pass does not hold the ID, so
+  // we check it here and mark every pass of the request, and the directory
+  // decision refuses a marked pass.
+  logic wrong_core;
+
+  assign wrong_core = (alloc_data_i.request.agent < AgentW'(NumCores))
+      && (alloc_data_i.request.req.core_id != alloc_data_i.request.agent[CoreW-1:0]);
+
   // Request, kept for the tracker's life
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       maint_q <= 1'b0;
       maint_req_q <= '0;
+      illegal_q <= 1'b0;
       opcode_q <= OpReadShared;
       line_q <= '0;
       agent_q <= '0;
@@ -464,6 +480,7 @@ module smn_tracker_entry
       if (alloc_i) begin
         maint_q <= alloc_data_i.maint;
         maint_req_q <= alloc_data_i.maint_req;
+        illegal_q <= !alloc_data_i.maint && wrong_core;
         opcode_q <= alloc_data_i.request.req.opcode;
         line_q <= alloc_data_i.request.req.addr[AddrW-1:LineOffsetW];
         agent_q <= alloc_data_i.request.agent;
@@ -484,6 +501,12 @@ module smn_tracker_entry
   assign take_decision = (state_q == StLookup) && lookup_result
       && (result_data_i.outcome inside {OutcomeDone, OutcomeError});
   assign result_error = (result_data_i.outcome == OutcomeError) || result_data_i.action.error;
+
+  // Illegal requests are answered with ErrProtocol and logged
+  logic refused;
+
+  assign refused = !maint_q && result_data_i.action.error
+      && (result_data_i.action.err == ErrProtocol);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -570,7 +593,8 @@ module smn_tracker_entry
       complete_done_q <= 1'b0;
       ack_done_q <= 1'b0;
       timed_out_q <= 1'b0;
-      timeout_logged_q <= 1'b0;
+      protocol_q <= 1'b0;
+      recorded_q <= 1'b0;
       timer_q <= '0;
     end else if (start) begin
       // A hit whose data the tag pipe already read counts as answered
@@ -599,7 +623,8 @@ module smn_tracker_entry
       complete_done_q <= 1'b0;
       ack_done_q <= 1'b0;
       timed_out_q <= 1'b0;
-      timeout_logged_q <= 1'b0;
+      protocol_q <= refused;
+      recorded_q <= 1'b0;
       timer_q <= '0;
     end else begin
       if (snoop_issued_i) begin
@@ -683,8 +708,8 @@ module smn_tracker_entry
         complete_needed_q <= 1'b1;
         update_q.state <= previous_state_q;
       end
-      if (timeout_issued_i) begin
-        timeout_logged_q <= 1'b1;
+      if (record_issued_i) begin
+        recorded_q <= 1'b1;
       end
       timer_q <= waiting ? timer_q + 16'd1 : '0;
     end
@@ -727,7 +752,7 @@ module smn_tracker_entry
   `SMN_ASSERT(WriteIssuedWhenAsked, write_issued_i |-> write_request_o)
   `SMN_ASSERT(RspIssuedWhenAsked, rsp_issued_i |-> rsp_request_o)
   `SMN_ASSERT(CommitIssuedWhenAsked, commit_issued_i |-> commit_request_o)
-  `SMN_ASSERT(TimeoutIssuedWhenAsked, timeout_issued_i |-> timeout_request_o)
+  `SMN_ASSERT(RecordIssuedWhenAsked, record_issued_i |-> record_request_o)
   `SMN_ASSERT(SnoopDoneExpected, snoop_done_i |-> in_flow && snoop_sent_q && !snoop_done_q)
   `SMN_ASSERT(MemDoneExpected, mem_done_i |-> in_flow && mem_sent_q && !mem_done_q)
   `SMN_ASSERT(WriteDoneExpected, write_done_i |-> in_flow && write_sent_q && !write_done_q)
@@ -736,6 +761,9 @@ module smn_tracker_entry
   `SMN_ASSERT(LinebufWriteInLife, linebuf_write_i |-> state_q != StIdle)
   `SMN_ASSERT(FillHasData, write_issued_i && miss_q |-> fill_ready && victim_settled)
   `SMN_ASSERT(DecisionKnown, take_decision |-> !$isunknown(result_data_i.action))
+  `SMN_ASSERT(MarkedPassRefused, take_decision && illegal_q |-> refused)
+  `SMN_ASSERT(MarkedPassOnly, pass_request_o && illegal_q |-> !pass_complete_o)
+  `SMN_ASSERT(OneRecord, !(timed_out_q && protocol_q))
 
 `ifndef SYNTHESIS
   // Retirement bound. A tracker holds its line for at most hold_bound cycles:

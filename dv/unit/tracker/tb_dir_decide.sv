@@ -14,6 +14,7 @@ module tb_dir_decide;
   logic        hit;
   dir_entry_t  entry;
   logic        tag_error;
+  logic        marked;
   dir_action_t action;
 
   smn_dir_decide u_dut (
@@ -23,12 +24,14 @@ module tb_dir_decide;
     .hit_i              (hit),
     .entry_i            (entry),
     .set_has_tag_error_i(tag_error),
+    .illegal_i          (marked),
     .action_o           (action)
   );
 
   int unsigned errors;
   int unsigned checks;
   int unsigned seen[16];
+  int unsigned marked_seen;
 
 
   // A directory entry that keeps the owner rule: an owner is the only holder
@@ -81,8 +84,8 @@ module tb_dir_decide;
     if (bad) begin
       errors++;
       if (errors <= 10) begin
-        $display("MISMATCH op=%s agent=%0d hit=%0d tag_error=%0d entry=%p", opcode.name(), agent,
-                 hit, tag_error, entry);
+        $display("MISMATCH op=%s agent=%0d hit=%0d tag_error=%0d marked=%0d entry=%p",
+                 opcode.name(), agent, hit, tag_error, marked, entry);
         $display("  expected %p", expected);
         $display("  actual   %p", action);
       end
@@ -92,12 +95,14 @@ module tb_dir_decide;
   initial begin
     errors = 0;
     checks = 0;
+    marked_seen = 0;
     for (int round = 0; round < Rounds; round++) begin
-      opcode = opcode_e'($urandom_range(0, 11));
+      opcode = opcode_e'($urandom_range(0, 15));
       agent = ($urandom_range(0, 7) == 0) ? agent_id_t'(IoAgent) : agent_id_t'($urandom_range(0, 15));
       cls = class_id_t'($urandom);
       hit = $urandom_range(0, 2) != 0;
       tag_error = $urandom_range(0, 5) == 0;
+      marked = $urandom_range(0, 9) == 0;
       entry = random_entry();
       // Bias toward the requester holding or owning the line
       if (hit && agent < NumCores && $urandom_range(0, 2) == 0) begin
@@ -110,10 +115,15 @@ module tb_dir_decide;
         end
       end
       #1;
-      compare(ref_decide(opcode, agent, cls, hit, entry, tag_error));
+      compare(ref_decide(opcode, agent, cls, hit, entry, tag_error, marked));
       seen[opcode]++;
+      if (marked && opcode <= OpAtomic) marked_seen++;
     end
-    for (int op = 0; op < 12; op++) begin
+    if (marked_seen == 0) begin
+      $display("FAIL no marked pass of a legal opcode tried");
+      errors++;
+    end
+    for (int op = 0; op < 16; op++) begin
       if (seen[op] == 0) begin
         $display("FAIL opcode %0d never tried", op);
         errors++;

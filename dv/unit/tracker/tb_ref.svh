@@ -12,9 +12,11 @@ function automatic bit ref_unsupported(opcode_e opcode);
 endfunction
 
 // What the slice must decide for one request, written from the protocol
-// rules: grants, snoops, data source and the entry the lookup writes
+// rules: grants, snoops, data source and the entry the lookup writes. A
+// marked pass carries a request whose core ID is not its core port's.
 function automatic dir_action_t ref_decide(opcode_e opcode, agent_id_t agent, class_id_t cls,
-                                           bit hit, dir_entry_t entry, bit tag_error);
+                                           bit hit, dir_entry_t entry, bit tag_error,
+                                           bit marked);
   dir_action_t action;
   bit          from_core;
   core_vec_t   mine;
@@ -39,7 +41,7 @@ function automatic dir_action_t ref_decide(opcode_e opcode, agent_id_t agent, cl
 
   // Opcodes by port: cores send all but WriteStash, the I/O agent sends
   // ReadOnce, WriteStash, CleanShared, CleanInvalid and Atomic
-  if (int'(opcode) > 9 || (from_core && opcode == OpWriteStash)
+  if (marked || int'(opcode) > 9 || (from_core && opcode == OpWriteStash)
       || (!from_core && !(opcode inside {OpReadOnce, OpWriteStash, OpCleanShared,
                                          OpCleanInvalid, OpAtomic}))) begin
     action.error = 1;

@@ -12,6 +12,7 @@ module tb_tracker;
 
   localparam int unsigned SliceIndex = 3;
   localparam int unsigned Timeout = 400;
+  localparam int unsigned LowTimeout = 300;
   localparam longint MaxCycles = 600000;
 
   // ---------------------------------------------------------------------
@@ -210,15 +211,22 @@ module tb_tracker;
     CovMemError,
     CovUnsupported,
     CovIoProtocol,
+    CovWrongCore,
+    CovReservedOpcode,
     CovTagError,
     CovPark,
     CovReplay,
     CovAckTimeout,
     CovWdatTimeout,
     CovSnoopTimeout,
+    CovSnoopDataLost,
+    CovTimeoutLowered,
     CovLateAck,
     CovStrayWdat,
     CovStraySrsp,
+    CovStrayPair,
+    CovRepeatedBeat,
+    CovSnoopStrayPair,
     CovCount
   } cover_e;
 
@@ -231,6 +239,8 @@ module tb_tracker;
     // Request and lookup
     opcode_e opcode;
     agent_id_t agent;
+    core_id_t core_id;
+    bit wrong_core;
     class_id_t cls;
     txn_id_t txn_id;
     line_addr_t line;
@@ -257,6 +267,7 @@ module tb_tracker;
     bit answer_data[NumCores];
     bit answer_never[NumCores];
     bit silent_data[NumCores];
+    bit data_lost[NumCores];
 
     // Expected
     bit exp_snoop;
@@ -283,6 +294,7 @@ module tb_tracker;
     way_update_t exp_update;
     bit exp_ack;
     bit keep_way;
+    bit exp_record;
 
     // Seen
     bit lookup_done;
@@ -300,6 +312,8 @@ module tb_tracker;
     bit complete_result_sent;
     bit response_seen;
     bit ack_sent;
+    bit record_seen;
+    longint wait_start;
   endclass
 
   Txn active[TRACKERS];
@@ -393,6 +407,7 @@ module tb_tracker;
       x.answer_data[c] = 0;
       x.answer_never[c] = 0;
       x.silent_data[c] = 0;
+      x.data_lost[c] = 0;
       if (!cores[c]) continue;
       if (entry.owner_valid && entry.owner == core_id_t'(c)) begin
         x.answer_data[c] = owner_dirty;
@@ -406,6 +421,10 @@ module tb_tracker;
         x.answer_never[c] = 1;
         x.silent_data[c] = x.answer_data[c] && chance(50);
         x.answer_data[c] = 0;
+      end else if (allow_never && x.answer_data[c] && chance(6)) begin
+        // The answer announces data that never comes: the core counts as
+        // having answered I
+        x.data_lost[c] = 1;
       end
     end
   endfunction
@@ -434,6 +453,7 @@ module tb_tracker;
     x = new();
     x.id = next_id++;
     x.tracker = tracker;
+    x.wait_start = -1;
     x.cls = class_id_t'($urandom);
     x.txn_id = txn_id_t'($urandom);
     x.line = random_line();
@@ -449,11 +469,18 @@ module tb_tracker;
     else if (pick < 57) x.opcode = OpReadOnce;
     else if (pick < 70) x.opcode = OpEvictClean;
     else if (pick < 88) x.opcode = OpWriteBackDirty;
-    else if (pick < 93) x.opcode = opcode_e'($urandom_range(6, 9));
+    else if (pick < 91) x.opcode = opcode_e'($urandom_range(6, 9));
+    else if (pick < 93) x.opcode = opcode_e'($urandom_range(10, 15));
     else x.opcode = opcode_e'($urandom_range(0, 5));
     if (x.opcode == OpReadOnce && chance(30)) x.agent = agent_id_t'(IoAgent);
-    if (pick >= 93 && chance(50)) x.agent = agent_id_t'(IoAgent);
+    if (pick >= 88 && chance(40)) x.agent = agent_id_t'(IoAgent);
     mine = ref_core_bit(x.agent);
+
+    // A core port must carry its own core ID; the I/O port's is ignored
+    x.wrong_core = x.agent != agent_id_t'(IoAgent) && chance(3);
+    if (x.agent == agent_id_t'(IoAgent)) x.core_id = core_id_t'($urandom);
+    else if (x.wrong_core) x.core_id = random_core_except(x.agent);
+    else x.core_id = x.agent[CoreW-1:0];
 
     x.hit = chance(60);
     case (x.opcode)
@@ -475,8 +502,9 @@ module tb_tracker;
     end
     x.entry = make_entry(holding, x.agent);
     x.tag_error = !x.hit && chance(6);
-    x.action = ref_decide(x.opcode, x.agent, x.cls, x.hit, x.entry, x.tag_error);
+    x.action = ref_decide(x.opcode, x.agent, x.cls, x.hit, x.entry, x.tag_error, x.wrong_core);
     x.error_flow = x.action.error;
+    x.exp_record = x.action.error && x.action.err == ErrProtocol;
     x.final_outcome = (x.tag_error && !x.hit) ? OutcomeError
         : (x.action.error && chance(50)) ? OutcomeError : OutcomeDone;
     allocate = x.action.allocate && !x.error_flow;
@@ -523,9 +551,9 @@ module tb_tracker;
     x.snoop_timeout = 0;
     for (int c = 0; c < NumCores; c++) begin
       if (!x.exp_snoop || !x.exp_snoop_request.cores[c]) continue;
-      if (x.answer_never[c]) x.snoop_timeout = 1;
-      if (x.answer_data[c]) x.dirty = 1;
-      if (x.answer_state[c] == PrivS && !x.answer_never[c]) x.kept[c] = 1;
+      if (x.answer_never[c] || x.data_lost[c]) x.snoop_timeout = 1;
+      if (x.answer_data[c] && !x.data_lost[c]) x.dirty = 1;
+      if (x.answer_state[c] == PrivS && !x.answer_never[c] && !x.data_lost[c]) x.kept[c] = 1;
     end
     finish_expectations(x);
     return x;
@@ -561,7 +589,7 @@ module tb_tracker;
       x.exp_write_error = 0;
       x.exp_write_state = x.action.grant;
       for (int c = 0; c < NumCores; c++) begin
-        if (x.exp_snoop_request.cores[c] && x.answer_data[c]) begin
+        if (x.exp_snoop_request.cores[c] && x.answer_data[c] && !x.data_lost[c]) begin
           x.exp_write_data = {ref_snoop_beat(x.line, core_id_t'(c), 1),
                               ref_snoop_beat(x.line, core_id_t'(c), 0)};
         end
@@ -616,9 +644,11 @@ module tb_tracker;
     victim_snoop = x.victim_valid && x.victim_entry.core_valid != '0;
     if (x.parks_left > 0) coverage[CovPark]++;
     if (x.error_flow) begin
-      if (x.tag_error && !x.hit) coverage[CovTagError]++;
-      else if (ref_unsupported(x.opcode)) coverage[CovUnsupported]++;
-      else coverage[CovIoProtocol]++;
+      if (x.wrong_core) coverage[CovWrongCore]++;
+      else if (int'(x.opcode) > 9) coverage[CovReservedOpcode]++;
+      else if (x.action.err == ErrProtocol) coverage[CovIoProtocol]++;
+      else if (x.action.err == ErrTag) coverage[CovTagError]++;
+      else if (x.action.err == ErrUnsupported) coverage[CovUnsupported]++;
       return;
     end
     if (x.hit && x.action.read_array && x.opcode != OpReadOnce) coverage[CovReadArray]++;
@@ -651,6 +681,9 @@ module tb_tracker;
     if (x.ack_never) coverage[CovAckTimeout]++;
     if (x.wdat_never) coverage[CovWdatTimeout]++;
     if (x.snoop_timeout) coverage[CovSnoopTimeout]++;
+    for (int c = 0; c < NumCores; c++) begin
+      if (x.exp_snoop && x.exp_snoop_request.cores[c] && x.data_lost[c]) coverage[CovSnoopDataLost]++;
+    end
   endfunction
 
   // ---------------------------------------------------------------------
@@ -736,6 +769,11 @@ module tb_tracker;
 
   function automatic void schedule_ack(Txn x, longint after);
     slice_srsp_t item;
+    if (x.exp_ack && x.ack_never && !x.response_seen) begin
+      x.response_seen = 1;
+      x.wait_start = cycle;
+      return;
+    end
     if (!x.exp_ack || x.ack_never || x.response_seen) return;
     x.response_seen = 1;
     item = '0;
@@ -772,7 +810,7 @@ module tb_tracker;
     item.srsp.data_follows = x.answer_data[core];
     item.core = core_id_t'(core);
     srsp_queue.push_back('{due: cycle + $urandom_range(1, 30), srsp: item});
-    if (x.answer_data[core]) begin
+    if (x.answer_data[core] && !x.data_lost[core]) begin
       for (int b = 0; b < 2; b++) begin
         beat = '0;
         beat.wdat.data = ref_snoop_beat(x.exp_snoop_request.line_addr, core_id_t'(core), b[0]);
@@ -787,7 +825,26 @@ module tb_tracker;
 
   function automatic void schedule_wdat(Txn x);
     slice_wdat_t beat;
+    longint due;
     if (x.wdat_never) return;
+
+    // Now and then beat 0 comes twice, the copy with other data, before beat 1;
+    // the copy is unexpected and must not reach the line
+    if (chance(4)) begin
+      due = cycle + $urandom_range(1, 10);
+      for (int k = 0; k < 3; k++) begin
+        beat = '0;
+        beat.wdat.beat = (k == 2);
+        beat.wdat.data = (k == 1) ? ~ref_wdat_beat(x.line, 1'b0) : ref_wdat_beat(x.line, beat.wdat.beat);
+        beat.wdat.slice = slice_id_t'(SliceIndex);
+        beat.wdat.handle = '{snoop: 1'b0, tracker: tracker_id_t'(x.tracker)};
+        beat.agent = x.agent;
+        wdat_queue.push_back('{due: due + k * 2, wdat: beat});
+      end
+      exp_tracker_protocol++;
+      coverage[CovRepeatedBeat]++;
+      return;
+    end
     for (int b = 0; b < 2; b++) begin
       beat = '0;
       beat.wdat.data = ref_wdat_beat(x.line, b[0]);
@@ -836,6 +893,8 @@ module tb_tracker;
     if (x.exp_complete && !x.complete_result_sent) fail($sformatf("txn %0d released before its completion pass", x.id));
     if (x.exp_ack && !x.ack_never && !x.ack_sent) fail($sformatf("txn %0d released before CompAck", x.id));
     if (release_data.keep_way != x.keep_way) fail($sformatf("txn %0d keep_way %0d, expected %0d", x.id, release_data.keep_way, x.keep_way));
+    if (x.exp_record && !x.record_seen) fail($sformatf("txn %0d illegal request released without its record", x.id));
+    if (x.exp_record) exp_tracker_protocol++;
     if (!retire_valid || retire_agent != x.agent) fail($sformatf("txn %0d retire agent %0d", x.id, retire_agent));
     note_coverage(x);
     active[t] = null;
@@ -878,6 +937,10 @@ module tb_tracker;
         || pass.agent != x.agent || pass.txn_id != x.txn_id || pass.cls != x.cls || pass.set != x.set) begin
       fail($sformatf("txn %0d retry pass %p", x.id, pass));
     end
+    if (pass.illegal !== x.wrong_core) begin
+      fail($sformatf("txn %0d retry pass marked %0d, core ID %0d on port %0d", x.id, pass.illegal,
+                     x.core_id, x.agent));
+    end
     schedule_result(lookup_for(x), cycle + 5);
   endfunction
 
@@ -890,6 +953,7 @@ module tb_tracker;
       return;
     end
     x.seen_snoop_request = 1;
+    if (x.snoop_timeout) x.wait_start = cycle;
     if (snoop_request.kind != x.exp_snoop_request.kind || snoop_request.line_addr != x.exp_snoop_request.line_addr
         || snoop_request.cores != x.exp_snoop_request.cores || snoop_request.sink != x.exp_snoop_request.sink
         || snoop_request.opcode != x.opcode
@@ -904,6 +968,7 @@ module tb_tracker;
     if (x == null) return;
     if (!x.seen_snoop_request || x.snoop_done_seen) fail($sformatf("txn %0d unexpected snoop done", x.id));
     x.snoop_done_seen = 1;
+    x.wait_start = -1;
     if (snoop_done.dirty != x.dirty) fail($sformatf("txn %0d snoop dirty %0d", x.id, snoop_done.dirty));
     if (snoop_done.kept != x.kept) fail($sformatf("txn %0d snoop kept %h, expected %h", x.id, snoop_done.kept, x.kept));
     if (snoop_done.error != x.snoop_timeout) fail($sformatf("txn %0d snoop error %0d", x.id, snoop_done.error));
@@ -1022,6 +1087,7 @@ module tb_tracker;
       fail($sformatf("txn %0d RSP %p", x.id, rsp));
     end
     if (x.exp_snoop && x.hit && !x.snoop_done_seen) fail($sformatf("txn %0d Comp before its snoops", x.id));
+    if (rsp.rsp.kind == RspDbidResp && x.wdat_never) x.wait_start = cycle;
     if (rsp.rsp.kind == RspDbidResp) schedule_wdat(x);
     if (rsp.rsp.kind == RspComp) schedule_ack(x, 0);
   endfunction
@@ -1064,6 +1130,30 @@ module tb_tracker;
     if (!matched) fail($sformatf("writeback data for entry %0d matches no victim", wb_data.wb_id));
   endfunction
 
+  // A stray SRSP and a stray WDAT due in the same cycle, both for the
+  // trackers or both for the snoop engine; each must be logged
+  function automatic void send_stray_pair(int first, int second, bit for_snoop);
+    slice_srsp_t item;
+    slice_wdat_t beat;
+    quarantine[first] = 1;
+    quarantine[second] = 1;
+    item = '0;
+    item.srsp.kind = for_snoop ? SrspSnoop : SrspCompAck;
+    item.srsp.slice = slice_id_t'(SliceIndex);
+    item.srsp.handle = '{snoop: for_snoop, tracker: tracker_id_t'(first)};
+    item.core = core_id_t'($urandom);
+    beat = '0;
+    beat.wdat.data = beat_t'({8{$urandom}});
+    beat.wdat.beat = 1'($urandom);
+    beat.wdat.slice = slice_id_t'(SliceIndex);
+    beat.wdat.handle = '{snoop: for_snoop, tracker: tracker_id_t'(second)};
+    beat.agent = agent_id_t'($urandom_range(0, NumCores - 1));
+    srsp_queue.push_back('{due: cycle + 1, srsp: item});
+    wdat_queue.push_back('{due: cycle + 1, wdat: beat});
+    if (for_snoop) exp_snoop_protocol += 2;
+    else exp_tracker_protocol += 2;
+  endfunction
+
   function automatic bit any_quarantine();
     for (int t = 0; t < TRACKERS; t++) if (quarantine[t]) return 1;
     return 0;
@@ -1088,6 +1178,9 @@ module tb_tracker;
   bit reset_done;
   bit force_alloc;
   int unsigned timeout_base[3];
+  bit timeout_lowered;
+  longint lowered_cycle;
+  int lowered_ids[$];
 
   function automatic int take_due_result();
     for (int i = 0; i < result_queue.size(); i++) begin
@@ -1160,7 +1253,7 @@ module tb_tracker;
             alloc.request.agent = x.agent;
             alloc.request.req.opcode = x.opcode;
             alloc.request.req.addr = {x.line, 6'h0};
-            alloc.request.req.core_id = x.agent[CoreW-1:0];
+            alloc.request.req.core_id = x.core_id;
             alloc.request.req.cls = x.cls;
             alloc.request.req.txn_id = x.txn_id;
             schedule_result(lookup_for(x), cycle + 5);
@@ -1173,31 +1266,37 @@ module tb_tracker;
       end
     end
 
-    // Stray messages for idle trackers
-    if (!serial_phase && chance(1) && !any_quarantine() && started < SERIAL + PARALLEL) begin
+    // Stray messages for idle trackers, sometimes two in one cycle
+    if (!serial_phase && chance(1) && !any_quarantine() && started < SERIAL + PARALLEL
+        && !alloc_valid) begin
+      int idle_trackers[$];
       for (int t = 0; t < TRACKERS; t++) begin
-        if (free[t] && active[t] == null && !quarantine[t] && !alloc_valid) begin
-          quarantine[t] = 1;
-          if (chance(50)) begin
-            slice_wdat_t beat;
-            beat = '0;
-            beat.wdat.handle = '{snoop: 1'b0, tracker: tracker_id_t'(t)};
-            beat.wdat.slice = slice_id_t'(SliceIndex);
-            beat.agent = agent_id_t'($urandom_range(0, NumCores - 1));
-            wdat_queue.push_back('{due: cycle + 1, wdat: beat});
-            exp_tracker_protocol++;
-            coverage[CovStrayWdat]++;
-          end else begin
-            slice_srsp_t item;
-            item = '0;
-            item.srsp.kind = SrspSnoop;
-            item.srsp.handle = '{snoop: 1'b1, tracker: tracker_id_t'(t)};
-            item.core = core_id_t'($urandom);
-            srsp_queue.push_back('{due: cycle + 1, srsp: item});
-            exp_snoop_protocol++;
-            coverage[CovStraySrsp]++;
-          end
-          break;
+        if (free[t] && active[t] == null && !quarantine[t]) idle_trackers.push_back(t);
+      end
+      if (idle_trackers.size() >= 2 && chance(40)) begin
+        send_stray_pair(idle_trackers[0], idle_trackers[1], chance(50));
+      end else if (idle_trackers.size() >= 1) begin
+        int t;
+        t = idle_trackers[0];
+        quarantine[t] = 1;
+        if (chance(50)) begin
+          slice_wdat_t beat;
+          beat = '0;
+          beat.wdat.handle = '{snoop: 1'b0, tracker: tracker_id_t'(t)};
+          beat.wdat.slice = slice_id_t'(SliceIndex);
+          beat.agent = agent_id_t'($urandom_range(0, NumCores - 1));
+          wdat_queue.push_back('{due: cycle + 1, wdat: beat});
+          exp_tracker_protocol++;
+          coverage[CovStrayWdat]++;
+        end else begin
+          slice_srsp_t item;
+          item = '0;
+          item.srsp.kind = SrspSnoop;
+          item.srsp.handle = '{snoop: 1'b1, tracker: tracker_id_t'(t)};
+          item.core = core_id_t'($urandom);
+          srsp_queue.push_back('{due: cycle + 1, srsp: item});
+          exp_snoop_protocol++;
+          coverage[CovStraySrsp]++;
         end
       end
     end
@@ -1286,8 +1385,13 @@ module tb_tracker;
     if (srsp_valid && srsp.srsp.kind == SrspCompAck && active[srsp.srsp.handle.tracker] != null) begin
       active[srsp.srsp.handle.tracker].ack_sent = 1;
     end
+    if (srsp_valid && wdat_valid && quarantine[srsp.srsp.handle.tracker]
+        && quarantine[wdat.wdat.handle.tracker] && srsp.srsp.handle.tracker != wdat.wdat.handle.tracker) begin
+      if (wdat.wdat.handle.snoop && srsp.srsp.kind == SrspSnoop) coverage[CovSnoopStrayPair]++;
+      if (!wdat.wdat.handle.snoop && srsp.srsp.kind != SrspSnoop) coverage[CovStrayPair]++;
+    end
     if (srsp_valid && quarantine[srsp.srsp.handle.tracker]) quarantine[srsp.srsp.handle.tracker] = 0;
-    if (wdat_valid && !wdat.wdat.handle.snoop && quarantine[wdat.wdat.handle.tracker]) begin
+    if (wdat_valid && quarantine[wdat.wdat.handle.tracker]) begin
       quarantine[wdat.wdat.handle.tracker] = 0;
     end
     if (pass_valid && pass_ready) check_pass();
@@ -1323,10 +1427,35 @@ module tb_tracker;
   // that did not answer
   function automatic int lowest_silent(Txn x);
     for (int c = 0; c < NumCores; c++) begin
-      if (x.exp_snoop_request.cores[c] && x.answer_never[c]) return c;
+      if (x.exp_snoop_request.cores[c] && (x.answer_never[c] || x.data_lost[c])) return c;
     end
     return -1;
   endfunction
+
+  // A protocol record names the illegal request's agent, opcode and line; a
+  // stray message's record has only the agent
+  always @(negedge clk) begin
+    if (rst_n && tracker_error.valid && tracker_error.kind == EvProtocol) begin
+      Txn match;
+      match = null;
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (active[t] != null && active[t].exp_record && !active[t].record_seen
+            && active[t].line == tracker_error.line_addr && active[t].agent == tracker_error.agent
+            && active[t].opcode == tracker_error.opcode) begin
+          match = active[t];
+        end
+      end
+      if (match != null) begin
+        match.record_seen = 1;
+      end else if (tracker_error.line_addr != '0 || tracker_error.opcode != opcode_e'(0)) begin
+        fail($sformatf("protocol record %p names no illegal request", tracker_error));
+      end
+    end
+    if (rst_n && snoop_error.valid && snoop_error.kind == EvProtocol
+        && (snoop_error.line_addr != '0 || snoop_error.opcode != opcode_e'(0))) begin
+      fail($sformatf("snoop protocol record %p carries a line or opcode", snoop_error));
+    end
+  end
 
   always @(negedge clk) begin
     if (rst_n && tracker_error.valid && tracker_error.kind == EvTimeout) begin
@@ -1370,6 +1499,8 @@ module tb_tracker;
     reset_done = 0;
     force_alloc = 0;
     timeout_base = '{default: 0};
+    timeout_lowered = 0;
+    lowered_cycle = 0;
     next_id = 0;
     serial_phase = 1;
     beat_presented = -1;
@@ -1397,6 +1528,7 @@ module tb_tracker;
 
     while (finished + abandoned < SERIAL + PARALLEL) begin
       if (!reset_done && started >= SERIAL + PARALLEL / 2) reset_in_traffic();
+      lower_timeout();
       @(negedge clk);
       cycle++;
       drive();
@@ -1406,6 +1538,20 @@ module tb_tracker;
         fail($sformatf("watchdog: %0d of %0d transactions finished", finished + abandoned,
                        SERIAL + PARALLEL));
         break;
+      end
+    end
+
+    // Stray pairs with every tracker idle, so that each pair meets in one cycle
+    for (int k = 0; k < 4 && TRACKERS >= 2; k++) begin
+      repeat (8) begin
+        @(negedge clk);
+        cycle++;
+        drive();
+        #1;
+        observe();
+      end
+      if (!any_quarantine() && active[0] == null && active[1] == null) begin
+        send_stray_pair(0, 1, k[0]);
       end
     end
 
@@ -1440,6 +1586,34 @@ module tb_tracker;
     end
     $finish;
   end
+
+  // A lower timeout written while agents are silent must end waits that have
+  // already run past it. A wait ending at the old value would hang for a wrap
+  // of the timer, so each such transaction must be gone well before that.
+  task automatic lower_timeout();
+    if (!timeout_lowered && !serial_phase && started >= SERIAL + PARALLEL / 4) begin
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (active[t] != null && active[t].wait_start >= 0
+            && cycle - active[t].wait_start >= LowTimeout + 20) begin
+          lowered_ids.push_back(active[t].id);
+        end
+      end
+      if (lowered_ids.size() > 0) begin
+        timeout_lowered = 1;
+        lowered_cycle = cycle;
+        cfg.timeout = 16'(LowTimeout);
+        coverage[CovTimeoutLowered]++;
+      end
+    end
+    if (timeout_lowered && cycle == lowered_cycle + 800) begin
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (active[t] != null && active[t].id inside {lowered_ids}) begin
+          fail($sformatf("txn %0d still waits %0d cycles after the timeout was lowered",
+                         active[t].id, cycle - lowered_cycle));
+        end
+      end
+    end
+  endtask
 
   // Reset with every tracker busy: all in flight is lost, every valid output
   // drops, every tracker comes back free, and a request is taken in the
