@@ -39,6 +39,9 @@ package smn_pkg;
   localparam int unsigned WdatCredits = 8;
   localparam int unsigned SrspCredits = 8;
 
+  // Requests a slice may still admit from one agent, as told to the router
+  localparam int unsigned AllowanceW = 3;
+
   // AXI4 master per slice
   localparam int unsigned AxiIdW = 6;
   localparam int unsigned AxiAddrW = AddrW;
@@ -113,11 +116,11 @@ package smn_pkg;
   } priv_state_e;
 
   typedef enum logic [2:0] {
-    ErrNone     = 3'd0,
-    ErrData     = 3'd1,  // uncorrectable data or AXI read error
-    ErrTag      = 3'd2,  // miss in a set with an uncorrectable tag way
-    ErrProtocol = 3'd3,  // illegal request, timeout
-    ErrWrite    = 3'd4,  // AXI write error on a clean operation
+    ErrNone        = 3'd0,
+    ErrData        = 3'd1,  // uncorrectable data or AXI read error
+    ErrTag         = 3'd2,  // miss in a set with an uncorrectable tag way
+    ErrProtocol    = 3'd3,  // illegal request, timeout
+    ErrWrite       = 3'd4,  // AXI write error on a clean operation
     ErrUnsupported = 3'd5
   } resp_err_e;
 
@@ -249,11 +252,11 @@ package smn_pkg;
   typedef logic [AxiIdW-1:0] axi_id_t;
 
   typedef struct packed {
-    axi_id_t       id;
-    addr_t         addr;
-    logic [7:0]    len;
-    logic [2:0]    size;
-    logic [1:0]    burst;
+    axi_id_t    id;
+    addr_t      addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
   } axi_ax_t;
 
   typedef struct packed {
@@ -314,16 +317,16 @@ package smn_pkg;
   } victim_mode_e;
 
   typedef struct packed {
-    victim_mode_e                           mode;
-    logic                                   masks_on;
-    logic [NumClasses-1:0][Ways-1:0]        way_mask;
-    logic [NumClasses-1:0][QuotaW-1:0]      quota;
-    logic [LfsrW-1:0]                       lfsr_seed;
-    logic                                   lfsr_load;
-    logic [TrackerIdW-1:0]                  agent_tracker_limit;
-    logic [15:0]                            timeout;
-    logic                                   scrub_enable;
-    logic [15:0]                            scrub_interval;
+    victim_mode_e                      mode;
+    logic                              masks_on;
+    logic [NumClasses-1:0][Ways-1:0]   way_mask;
+    logic [NumClasses-1:0][QuotaW-1:0] quota;
+    logic [LfsrW-1:0]                  lfsr_seed;
+    logic                              lfsr_load;
+    logic [TrackerIdW-1:0]             agent_tracker_limit;
+    logic [15:0]                       timeout;
+    logic                              scrub_enable;
+    logic [15:0]                       scrub_interval;
   } slice_cfg_t;
 
   // Error injection, one shot per arm

@@ -46,6 +46,7 @@ package smn_slice_pkg;
     agent_id_t    agent;
     class_id_t    cls;
     txn_id_t      txn_id;
+    logic         illegal;     // a request field failed the port checks, ErrProtocol
     maint_kind_e  maint_kind;
     way_t         way;
     way_update_t  update;

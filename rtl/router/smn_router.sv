@@ -38,42 +38,44 @@ module smn_router
     input  logic  [ NumCores-1:0] snp_ready_i,
 
     // Slices
-    output logic        [NUM_SLICES-1:0] slice_req_valid_o,
-    output slice_req_t  [NUM_SLICES-1:0] slice_req_o,
-    input  logic        [NUM_SLICES-1:0] slice_req_ready_i,
-    output logic        [NUM_SLICES-1:0] slice_wdat_valid_o,
-    output slice_wdat_t [NUM_SLICES-1:0] slice_wdat_o,
-    input  logic        [NUM_SLICES-1:0] slice_wdat_ready_i,
-    output logic        [NUM_SLICES-1:0] slice_srsp_valid_o,
-    output slice_srsp_t [NUM_SLICES-1:0] slice_srsp_o,
-    input  logic        [NUM_SLICES-1:0] slice_srsp_ready_i,
-    input  agent_vec_t  [NUM_SLICES-1:0] slice_rdat_pending_i,
-    output grant_t      [NUM_SLICES-1:0] slice_rdat_grant_o,
-    input  logic        [NUM_SLICES-1:0] slice_rdat_valid_i,
-    input  slice_rdat_t [NUM_SLICES-1:0] slice_rdat_i,
-    input  agent_vec_t  [NUM_SLICES-1:0] slice_rsp_pending_i,
-    output grant_t      [NUM_SLICES-1:0] slice_rsp_grant_o,
-    input  logic        [NUM_SLICES-1:0] slice_rsp_valid_i,
-    input  slice_rsp_t  [NUM_SLICES-1:0] slice_rsp_i,
-    input  core_vec_t   [NUM_SLICES-1:0] slice_snp_pending_i,
-    output grant_t      [NUM_SLICES-1:0] slice_snp_grant_o,
-    input  logic        [NUM_SLICES-1:0] slice_snp_valid_i,
-    input  slice_snp_t  [NUM_SLICES-1:0] slice_snp_i
+    output logic        [NUM_SLICES-1:0]                                slice_req_valid_o,
+    output slice_req_t  [NUM_SLICES-1:0]                                slice_req_o,
+    input  logic        [NUM_SLICES-1:0]                                slice_req_ready_i,
+    input  logic        [NUM_SLICES-1:0][NumAgents-1:0][AllowanceW-1:0] slice_req_allowance_i,
+    output logic        [NUM_SLICES-1:0]                                slice_wdat_valid_o,
+    output slice_wdat_t [NUM_SLICES-1:0]                                slice_wdat_o,
+    input  logic        [NUM_SLICES-1:0]                                slice_wdat_ready_i,
+    output logic        [NUM_SLICES-1:0]                                slice_srsp_valid_o,
+    output slice_srsp_t [NUM_SLICES-1:0]                                slice_srsp_o,
+    input  logic        [NUM_SLICES-1:0]                                slice_srsp_ready_i,
+    input  agent_vec_t  [NUM_SLICES-1:0]                                slice_rdat_pending_i,
+    output grant_t      [NUM_SLICES-1:0]                                slice_rdat_grant_o,
+    input  logic        [NUM_SLICES-1:0]                                slice_rdat_valid_i,
+    input  slice_rdat_t [NUM_SLICES-1:0]                                slice_rdat_i,
+    input  agent_vec_t  [NUM_SLICES-1:0]                                slice_rsp_pending_i,
+    output grant_t      [NUM_SLICES-1:0]                                slice_rsp_grant_o,
+    input  logic        [NUM_SLICES-1:0]                                slice_rsp_valid_i,
+    input  slice_rsp_t  [NUM_SLICES-1:0]                                slice_rsp_i,
+    input  core_vec_t   [NUM_SLICES-1:0]                                slice_snp_pending_i,
+    output grant_t      [NUM_SLICES-1:0]                                slice_snp_grant_o,
+    input  logic        [NUM_SLICES-1:0]                                slice_snp_valid_i,
+    input  slice_snp_t  [NUM_SLICES-1:0]                                slice_snp_i
 );
 
   // REQ
   smn_router_req #(
       .NUM_SLICES(NUM_SLICES)
   ) u_req (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .init_done_i  (init_done_i),
-      .req_valid_i  (req_valid_i),
-      .req_i        (req_i),
-      .req_credit_o (req_credit_o),
-      .slice_valid_o(slice_req_valid_o),
-      .slice_req_o  (slice_req_o),
-      .slice_ready_i(slice_req_ready_i)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .init_done_i      (init_done_i),
+      .req_valid_i      (req_valid_i),
+      .req_i            (req_i),
+      .req_credit_o     (req_credit_o),
+      .slice_valid_o    (slice_req_valid_o),
+      .slice_req_o      (slice_req_o),
+      .slice_ready_i    (slice_req_ready_i),
+      .slice_allowance_i(slice_req_allowance_i)
   );
 
   // WDAT

@@ -6,7 +6,10 @@
 // to carry 0.9 requests a cycle from every port under uniform traffic, which
 // one plane with a single-pass allocator cannot. A request takes four cycles
 // from the port to the slice: buffer write, port offer, slice grant and
-// crossbar traversal into the slice FIFO.
+// crossbar traversal into the slice FIFO. A slice grants a port only while
+// that port's requests in flight toward it are fewer than the slice's
+// allowance for the agent, so an agent at its tracker limit keeps its
+// requests in its own port buffer and never fills the shared FIFOs.
 
 `include "smn_assert.svh"
 
@@ -29,10 +32,20 @@ module smn_router_req
     output logic [NumAgents-1:0] req_credit_o,
 
     // Slices
-    output logic       [NUM_SLICES-1:0] slice_valid_o,
-    output slice_req_t [NUM_SLICES-1:0] slice_req_o,
-    input  logic       [NUM_SLICES-1:0] slice_ready_i
+    output logic       [NUM_SLICES-1:0]                                slice_valid_o,
+    output slice_req_t [NUM_SLICES-1:0]                                slice_req_o,
+    input  logic       [NUM_SLICES-1:0]                                slice_ready_i,
+    input  logic       [NUM_SLICES-1:0][NumAgents-1:0][AllowanceW-1:0] slice_allowance_i
 );
+
+  function automatic int unsigned flight_total(logic [NumAgents-1:0][AllowanceW-1:0] counts);
+    int unsigned total;
+    total = 0;
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      total += 32'(counts[a]);
+    end
+    return total;
+  endfunction
 
   // Ports
   logic [NumAgents-1:0][Planes-1:0] offer_live;
@@ -40,8 +53,17 @@ module smn_router_req
   logic [NumAgents-1:0][Planes-1:0] port_grant;
   req_t [NumAgents-1:0][Planes-1:0] port_transfer;
   logic [NUM_SLICES-1:0] slice_open;
+  logic [NUM_SLICES-1:0][NumAgents-1:0] room_one_q;
+  logic [NUM_SLICES-1:0][NumAgents-1:0] room_two_q;
 
   for (genvar a = 0; a < NumAgents; a++) begin : g_port
+    logic [NUM_SLICES-1:0] port_room_one, port_room_two;
+
+    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_room
+      assign port_room_one[s] = room_one_q[s][a];
+      assign port_room_two[s] = room_two_q[s][a];
+    end
+
     smn_router_req_port #(
         .NUM_SLICES(NUM_SLICES)
     ) u_port (
@@ -52,6 +74,8 @@ module smn_router_req
         .req_i        (req_i[a]),
         .credit_o     (req_credit_o[a]),
         .slice_open_i (slice_open),
+        .room_one_i   (port_room_one),
+        .room_two_i   (port_room_two),
         .offer_live_o (offer_live[a]),
         .offer_slice_o(offer_slice[a]),
         .grant_i      (port_grant[a]),
@@ -71,7 +95,8 @@ module smn_router_req
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_alloc
     for (genvar p = 0; p < Planes; p++) begin : g_plane
       for (genvar a = 0; a < NumAgents; a++) begin : g_request
-        assign plane_request[s][p][a] = offer_live[a][p] && offer_slice[a][p][s];
+        assign plane_request[s][p][a] = offer_live[a][p] && offer_slice[a][p][s]
+            && room_one_q[s][a];
       end
 
       smn_rr_arb #(
@@ -103,6 +128,67 @@ module smn_router_req
       for (int unsigned p = 0; p < Planes; p++) begin
         for (int unsigned s = 0; s < NUM_SLICES; s++) begin
           port_grant[a][p] |= plane_grant[s][p] && plane_winner[s][p][a];
+        end
+      end
+    end
+  end
+
+  // Requests in flight per slice and agent, from the grant until the slice's
+  // allowance has counted them. The allowance in cycle t counts what the
+  // slice took before t, and we see it a cycle later in room_one_q, so a
+  // request taken by the slice is dropped from our count one cycle after
+  // the pop and the two never overlap or leave a gap.
+  typedef logic [AllowanceW-1:0] allowance_t;
+
+  allowance_t [NUM_SLICES-1:0][NumAgents-1:0] flight_q;
+  allowance_t [NUM_SLICES-1:0][NumAgents-1:0] flight_d;
+  logic [NUM_SLICES-1:0][NumAgents-1:0] granted;
+  logic [NUM_SLICES-1:0][NumAgents-1:0] room_one_d;
+  logic [NUM_SLICES-1:0][NumAgents-1:0] room_two_d;
+  logic [NUM_SLICES-1:0] popped_q;
+  agent_id_t [NUM_SLICES-1:0] popped_agent_q;
+  logic [NUM_SLICES-1:0][NumAgents-1:0] offered;
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_flight
+    for (genvar a = 0; a < NumAgents; a++) begin : g_agent
+      logic leave;
+      logic [AllowanceW:0] base, allowance;
+
+      assign offered[s][a] = (offer_live[a][0] && offer_slice[a][0][s])
+          || (offer_live[a][1] && offer_slice[a][1][s]);
+      assign granted[s][a] = (plane_grant[s][0] && plane_winner[s][0][a])
+          || (plane_grant[s][1] && plane_winner[s][1][a]);
+      assign leave = popped_q[s] && (popped_agent_q[s] == agent_id_t'(a));
+      assign base = {1'b0, flight_q[s][a]} - (AllowanceW + 1)'(leave);
+      assign allowance = {1'b0, slice_allowance_i[s][a]};
+
+      // Both outcomes of the late grant are compared ahead of it
+      assign flight_d[s][a] = allowance_t'(base) + allowance_t'(granted[s][a]);
+      assign room_one_d[s][a] = granted[s][a] ? (base + 1'b1 < allowance) : (base < allowance);
+      assign room_two_d[s][a] = granted[s][a] ? (base + (AllowanceW + 1)'(2) < allowance)
+          : (base + 1'b1 < allowance);
+
+      `SMN_ASSERT(FlightNoUnderflow, leave |-> flight_q[s][a] != '0)
+      `SMN_ASSERT(GrantWithinAllowance,
+                  granted[s][a] |-> flight_q[s][a] < $past(slice_allowance_i[s][a]))
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+      room_one_q <= '0;
+      room_two_q <= '0;
+      popped_q <= '0;
+      popped_agent_q <= '0;
+    end else begin
+      flight_q   <= flight_d;
+      room_one_q <= room_one_d;
+      room_two_q <= room_two_d;
+      popped_q   <= slice_pop;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        if (slice_pop[s]) begin
+          popped_agent_q[s] <= slice_req_o[s].agent;
         end
       end
     end
@@ -166,6 +252,12 @@ module smn_router_req
     assign slice_valid_o[s] = !fifo_empty;
     assign slice_pop[s] = slice_valid_o[s] && slice_ready_i[s];
 
+    // What is counted in flight toward the slice is what it holds and
+    // what is on its way, plus the request it took last cycle
+    `SMN_ASSERT(
+        FlightAccounted, flight_total(flight_q[s]
+        ) == 32'(fifo_count) + 32'(lane_valid_q[s][0]) + 32'(lane_valid_q[s][1]) + 32'(popped_q[s]))
+
     // Room plus what is queued plus what is on its way is the depth
     `SMN_ASSERT(RoomAccounted,
                 (32'(avail_q[s]) + 32'(fifo_count) + 32'(lane_valid_q[s][0]) + 32'(lane_valid_q[s][1]))
@@ -180,5 +272,11 @@ module smn_router_req
   end
 
   `SMN_ASSERT(PortOneGrantPerPlane, $countones(port_grant) == ($countones(plane_grant)))
+  `SMN_ASSERT_KNOWN(AllowanceKnown, slice_allowance_i)
+
+  // The slices cap the allowance above anything we can hold in flight
+  // toward one of them, so the cap never holds a request back
+  `SMN_ASSERT_INIT(AllowanceCapAboveFlight, SliceFifoDepth + 1 < (1 << AllowanceW) - 1)
+  `SMN_COVER(CoverOfferWithoutRoom, |(offered & ~room_one_q))
 
 endmodule

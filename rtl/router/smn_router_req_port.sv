@@ -3,9 +3,10 @@
 // Requests land in a free entry and join a linked list per slice, so the
 // oldest request for every slice is known from the list heads without any
 // search. Each cycle the port offers up to two slices whose lists are not
-// empty, one on each plane of the crossbar. A slice that takes an offer gets
-// the head of the list as it stands in that cycle, and the entry is read out
-// one cycle later, so requests from this port to one slice leave in order.
+// empty and whose allowance for this agent has room, one on each plane of
+// the crossbar. A slice that takes an offer gets the head of the list as it
+// stands in that cycle, and the entry is read out one cycle later, so
+// requests from this port to one slice leave in order.
 
 `include "smn_assert.svh"
 
@@ -30,6 +31,8 @@ module smn_router_req_port
 
     // Offers, registered, one per plane
     input  logic [NUM_SLICES-1:0]                 slice_open_i,
+    input  logic [NUM_SLICES-1:0]                 room_one_i,
+    input  logic [NUM_SLICES-1:0]                 room_two_i,
     output logic [    Planes-1:0]                 offer_live_o,
     output logic [    Planes-1:0][NUM_SLICES-1:0] offer_slice_o,
     input  logic [    Planes-1:0]                 grant_i,
@@ -98,8 +101,11 @@ module smn_router_req_port
   end
 
   // A slice already offered may be offered again only when a second request
-  // for it waits behind the first, because the first may be taken this cycle
-  assign eligible = nonempty_q & (~in_flight | multiple_q) & slice_open_i;
+  // for it waits behind the first, and the allowance has room for both,
+  // because the first may be taken this cycle. The room bits are a cycle
+  // old here; the slice checks them again when it grants.
+  assign eligible = nonempty_q & slice_open_i
+      & ((~in_flight & room_one_i) | (in_flight & multiple_q & room_two_i));
 
   assign upper = eligible & pointer_mask_q;
   assign lower = eligible & ~pointer_mask_q;

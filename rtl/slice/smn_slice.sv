@@ -18,16 +18,17 @@ module smn_slice
     input logic clk_i,
     input logic rst_ni,
 
-    // From the router
-    input  logic        req_valid_i,
-    input  slice_req_t  req_i,
-    output logic        req_ready_o,
-    input  logic        wdat_valid_i,
-    input  slice_wdat_t wdat_i,
-    output logic        wdat_ready_o,
-    input  logic        srsp_valid_i,
-    input  slice_srsp_t srsp_i,
-    output logic        srsp_ready_o,
+    // From the router, and per agent the requests we can take now
+    input  logic                                        req_valid_i,
+    input  slice_req_t                                  req_i,
+    output logic                                        req_ready_o,
+    output logic        [NumAgents-1:0][AllowanceW-1:0] req_allowance_o,
+    input  logic                                        wdat_valid_i,
+    input  slice_wdat_t                                 wdat_i,
+    output logic                                        wdat_ready_o,
+    input  logic                                        srsp_valid_i,
+    input  slice_srsp_t                                 srsp_i,
+    output logic                                        srsp_ready_o,
 
     // To the router: pending per destination, grant, then the message
     output agent_vec_t  rdat_pending_o,
@@ -128,6 +129,9 @@ module smn_slice
   logic [1:0] wb_data_valid;
   wb_data_t [1:0] wb_data;
   logic wb_data_ready;
+  logic wb_claim_valid;
+  wb_id_t wb_claim_id;
+  agent_vec_t rdat_agent_full;
 
   // Inbound split: the request's own data and acknowledgements go to the
   // trackers, snoop answers and snoop data to the snoop engine
@@ -158,12 +162,14 @@ module smn_slice
       .req_valid_i           (req_valid_i),
       .req_i                 (req_i),
       .req_ready_o           (req_ready_o),
+      .req_allowance_o       (req_allowance_o),
       .pass_request_valid_i  (pass_request_valid),
       .pass_request_i        (pass_request),
       .pass_request_ready_o  (pass_request_ready),
       .maint_valid_i         (maint_valid_i),
       .maint_i               (maint_i),
       .maint_ready_o         (maint_ready_o),
+      .rdat_full_i           (rdat_agent_full),
       .hit_read_ready_i      (data_read_ready[0]),
       .tracker_free_i        (tracker_free),
       .tracker_retire_valid_i(retire_valid),
@@ -332,6 +338,9 @@ module smn_slice
       .wb_data_valid_o      (wb_data_valid[0]),
       .wb_data_o            (wb_data[0]),
       .wb_data_ready_i      (wb_data_ready),
+      .wb_claim_valid_o     (wb_claim_valid),
+      .wb_claim_id_o        (wb_claim_id),
+      .rdat_agent_full_o    (rdat_agent_full),
       .inject_i             (inject_i),
       .error_event_o        (unit_events[3])
   );
@@ -351,6 +360,8 @@ module smn_slice
       .wb_commit_valid_i    (wb_commit_valid),
       .wb_commit_id_i       (wb_commit_id),
       .wb_drop_i            (wb_commit_drop),
+      .wb_claim_valid_i     (wb_claim_valid),
+      .wb_claim_id_i        (wb_claim_id),
       .wb_done_valid_o      (wb_done_valid),
       .wb_done_o            (wb_done),
       .wb_release_valid_o   (wb_release_valid),

@@ -8,7 +8,10 @@
 // requests: the old batch before later arrivals, then round robin over agents
 // and classes, then age, and never a request ahead of an older one for the
 // same line. New requests and maintenance take the lowest free tracker here,
-// and two trackers are kept back for maintenance.
+// and two trackers are kept back for maintenance. Per agent we also tell the
+// router how many more requests we can take (its tracker limit less what it
+// holds and has buffered here), so requests of an agent at its limit wait in
+// that agent's own port buffer and never fill ours.
 
 `include "smn_assert.svh"
 
@@ -30,9 +33,10 @@ module smn_slice_arb
     /* verilator lint_on UNUSEDSIGNAL */
 
     // New requests from the router
-    input  logic       req_valid_i,
-    input  slice_req_t req_i,
-    output logic       req_ready_o,
+    input  logic                                       req_valid_i,
+    input  slice_req_t                                 req_i,
+    output logic                                       req_ready_o,
+    output logic       [NumAgents-1:0][AllowanceW-1:0] req_allowance_o,
 
     // Completion passes and woken retries from the trackers
     input  logic  pass_request_valid_i,
@@ -46,6 +50,9 @@ module smn_slice_arb
 
     // Room for a hit's array read four cycles on; completion passes never read
     input logic hit_read_ready_i,
+
+    // Agents at their response-line cap in the data array admit nothing new
+    input agent_vec_t rdat_full_i,
 
     // Trackers
     input  logic           [TRACKERS-1:0] tracker_free_i,
@@ -380,6 +387,8 @@ module smn_slice_arb
       pass_d.kind = PassLookup;
       pass_d.tracker = free_index;
       pass_d.opcode = picked.req.opcode;
+      pass_d.illegal = (32'(picked.agent) < NumCores) &&
+          (picked.req.core_id != picked.agent[CoreW-1:0]);
       pass_d.line_addr = line_of(picked.req.addr);
       pass_d.set = set_of(picked.req.addr);
       pass_d.agent = picked.agent;
@@ -523,6 +532,59 @@ module smn_slice_arb
   assign alloc_o = alloc_q;
 
   // ---------------------------------------------------------------------
+  // Allowance toward the router
+  // ---------------------------------------------------------------------
+
+  // An agent's requests here are those accepted and not yet retired: busy,
+  // just picked or buffered. The allowance in cycle t counts every request
+  // accepted before t, which the router relies on to stay exact. It is
+  // capped at AllowanceMax, which is more than the router ever holds in
+  // flight toward one slice, so the cap never holds a request back.
+  localparam int unsigned HeldNeed = unsigned'($clog2(TRACKERS + Entries + 1));
+  localparam int unsigned HeldW = (HeldNeed > TrackerIdW) ? HeldNeed : TrackerIdW;
+  localparam int unsigned AllowanceMax = (1 << AllowanceW) - 1;
+
+  typedef logic [HeldW-1:0] held_t;
+  typedef logic [AllowanceW-1:0] allowance_t;
+
+  held_t      [NumAgents-1:0] held_q;
+  held_t      [NumAgents-1:0] held_d;
+  allowance_t [NumAgents-1:0] allowance_q;
+  allowance_t [NumAgents-1:0] allowance_d;
+  agent_vec_t                 accept_onehot;
+  agent_vec_t                 retire_onehot;
+
+  assign accept_onehot = accept ? agent_onehot(req_i.agent) : '0;
+  assign retire_onehot = tracker_retire_valid_i ? agent_onehot(tracker_retire_agent_i) : '0;
+
+  always_comb begin
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      logic [HeldW:0] room;
+      held_d[a] = held_q[a] + held_t'(accept_onehot[a]) - held_t'(retire_onehot[a]);
+      room = {1'b0, HeldW'(cfg_i.agent_tracker_limit)} - {1'b0, held_d[a]};
+      if (room[HeldW] || rdat_full_i[a]) begin
+        allowance_d[a] = '0;
+      end else if (room > (HeldW + 1)'(AllowanceMax)) begin
+        allowance_d[a] = allowance_t'(AllowanceMax);
+      end else begin
+        allowance_d[a] = allowance_t'(room);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      allowance_q <= '0;
+    end else begin
+      held_q <= held_d;
+      allowance_q <= allowance_d;
+    end
+  end
+
+  assign req_allowance_o = allowance_q;
+
+  // ---------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------
 
@@ -566,6 +628,8 @@ module smn_slice_arb
 
   // A request passes the buffer only when it is empty
   `SMN_ASSERT(BypassOnlyEmpty, take_new && !(|pick) |-> buffer_empty && accept)
+
+  `SMN_ASSERT_KNOWN(AllowanceKnown, req_allowance_o)
 
   `SMN_COVER(CoverBypass, take_new && buffer_empty)
   `SMN_COVER(CoverBufferFull, &valid_q)
@@ -622,6 +686,29 @@ module smn_slice_arb
   `SMN_ASSERT(EntryCopiesAgree, copies_ok)
   `SMN_ASSERT(BusyWithinTrackers, busy_ok)
   `SMN_ASSERT(RetireOfBusyAgent, retire_ok)
+
+  // The held count is the busy, picked and buffered requests of the agent
+  logic held_ok;
+  agent_vec_t allowance_spent;
+
+  always_comb begin
+    held_ok = 1'b1;
+    allowance_spent = '0;
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      int unsigned queued;
+      queued = 0;
+      for (int unsigned i = 0; i < Entries; i++) begin
+        queued += 32'(valid_q[i] && entry_agent_q[i][a]);
+      end
+      if (32'(held_q[a]) != 32'(busy_q[a]) + 32'(picked_agent_q[a]) + queued) begin
+        held_ok = 1'b0;
+      end
+      allowance_spent[a] = (allowance_q[a] == '0) && (held_q[a] != '0);
+    end
+  end
+
+  `SMN_ASSERT(HeldMatchesBusyAndBuffered, held_ok)
+  `SMN_COVER(CoverAllowanceSpent, |allowance_spent)
 `endif
 
 endmodule

@@ -3,115 +3,116 @@
 module smn_llc_top
   import smn_pkg::*;
 #(
-  parameter int unsigned NUM_SLICES = 16,
-  parameter int unsigned SETS = 2048,
-  parameter int unsigned TRACKERS = 48
+    parameter int unsigned NUM_SLICES = 16,
+    parameter int unsigned SETS = 2048,
+    parameter int unsigned TRACKERS = 48
 ) (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Agent ports, cores 0 to 15 and the I/O agent at 16
-  input  logic        [NumAgents-1:0]            req_valid_i,
-  input  req_t        [NumAgents-1:0]            req_i,
-  output logic        [NumAgents-1:0]            req_credit_o,
-  input  logic        [NumAgents-1:0]            wdat_valid_i,
-  input  wdat_t       [NumAgents-1:0]            wdat_i,
-  output logic        [NumAgents-1:0]            wdat_credit_o,
-  input  logic        [NumCores-1:0]             srsp_valid_i,
-  input  srsp_t       [NumCores-1:0]             srsp_i,
-  output logic        [NumCores-1:0]             srsp_credit_o,
-  output logic        [NumAgents-1:0]            rdat_valid_o,
-  output rdat_t       [NumAgents-1:0]            rdat_o,
-  input  logic        [NumAgents-1:0]            rdat_ready_i,
-  output logic        [NumAgents-1:0]            rsp_valid_o,
-  output rsp_t        [NumAgents-1:0]            rsp_o,
-  input  logic        [NumAgents-1:0]            rsp_ready_i,
-  output logic        [NumCores-1:0]             snp_valid_o,
-  output snp_t        [NumCores-1:0]             snp_o,
-  input  logic        [NumCores-1:0]             snp_ready_i,
+    // Agent ports, cores 0 to 15 and the I/O agent at 16
+    input  logic  [NumAgents-1:0] req_valid_i,
+    input  req_t  [NumAgents-1:0] req_i,
+    output logic  [NumAgents-1:0] req_credit_o,
+    input  logic  [NumAgents-1:0] wdat_valid_i,
+    input  wdat_t [NumAgents-1:0] wdat_i,
+    output logic  [NumAgents-1:0] wdat_credit_o,
+    input  logic  [ NumCores-1:0] srsp_valid_i,
+    input  srsp_t [ NumCores-1:0] srsp_i,
+    output logic  [ NumCores-1:0] srsp_credit_o,
+    output logic  [NumAgents-1:0] rdat_valid_o,
+    output rdat_t [NumAgents-1:0] rdat_o,
+    input  logic  [NumAgents-1:0] rdat_ready_i,
+    output logic  [NumAgents-1:0] rsp_valid_o,
+    output rsp_t  [NumAgents-1:0] rsp_o,
+    input  logic  [NumAgents-1:0] rsp_ready_i,
+    output logic  [ NumCores-1:0] snp_valid_o,
+    output snp_t  [ NumCores-1:0] snp_o,
+    input  logic  [ NumCores-1:0] snp_ready_i,
 
-  // AXI4 masters, one per slice
-  output logic        [NUM_SLICES-1:0]           m_axi_awvalid_o,
-  input  logic        [NUM_SLICES-1:0]           m_axi_awready_i,
-  output logic        [NUM_SLICES-1:0][AxiIdW-1:0]   m_axi_awid_o,
-  output logic        [NUM_SLICES-1:0][AxiAddrW-1:0] m_axi_awaddr_o,
-  output logic        [NUM_SLICES-1:0][7:0]      m_axi_awlen_o,
-  output logic        [NUM_SLICES-1:0][2:0]      m_axi_awsize_o,
-  output logic        [NUM_SLICES-1:0][1:0]      m_axi_awburst_o,
-  output logic        [NUM_SLICES-1:0]           m_axi_wvalid_o,
-  input  logic        [NUM_SLICES-1:0]           m_axi_wready_i,
-  output logic        [NUM_SLICES-1:0][AxiDataW-1:0] m_axi_wdata_o,
-  output logic        [NUM_SLICES-1:0][AxiStrbW-1:0] m_axi_wstrb_o,
-  output logic        [NUM_SLICES-1:0]           m_axi_wlast_o,
-  input  logic        [NUM_SLICES-1:0]           m_axi_bvalid_i,
-  output logic        [NUM_SLICES-1:0]           m_axi_bready_o,
-  input  logic        [NUM_SLICES-1:0][AxiIdW-1:0]   m_axi_bid_i,
-  input  logic        [NUM_SLICES-1:0][1:0]      m_axi_bresp_i,
-  output logic        [NUM_SLICES-1:0]           m_axi_arvalid_o,
-  input  logic        [NUM_SLICES-1:0]           m_axi_arready_i,
-  output logic        [NUM_SLICES-1:0][AxiIdW-1:0]   m_axi_arid_o,
-  output logic        [NUM_SLICES-1:0][AxiAddrW-1:0] m_axi_araddr_o,
-  output logic        [NUM_SLICES-1:0][7:0]      m_axi_arlen_o,
-  output logic        [NUM_SLICES-1:0][2:0]      m_axi_arsize_o,
-  output logic        [NUM_SLICES-1:0][1:0]      m_axi_arburst_o,
-  input  logic        [NUM_SLICES-1:0]           m_axi_rvalid_i,
-  output logic        [NUM_SLICES-1:0]           m_axi_rready_o,
-  input  logic        [NUM_SLICES-1:0][AxiIdW-1:0]   m_axi_rid_i,
-  input  logic        [NUM_SLICES-1:0][AxiDataW-1:0] m_axi_rdata_i,
-  input  logic        [NUM_SLICES-1:0][1:0]      m_axi_rresp_i,
-  input  logic        [NUM_SLICES-1:0]           m_axi_rlast_i,
+    // AXI4 masters, one per slice
+    output logic [NUM_SLICES-1:0]               m_axi_awvalid_o,
+    input  logic [NUM_SLICES-1:0]               m_axi_awready_i,
+    output logic [NUM_SLICES-1:0][  AxiIdW-1:0] m_axi_awid_o,
+    output logic [NUM_SLICES-1:0][AxiAddrW-1:0] m_axi_awaddr_o,
+    output logic [NUM_SLICES-1:0][         7:0] m_axi_awlen_o,
+    output logic [NUM_SLICES-1:0][         2:0] m_axi_awsize_o,
+    output logic [NUM_SLICES-1:0][         1:0] m_axi_awburst_o,
+    output logic [NUM_SLICES-1:0]               m_axi_wvalid_o,
+    input  logic [NUM_SLICES-1:0]               m_axi_wready_i,
+    output logic [NUM_SLICES-1:0][AxiDataW-1:0] m_axi_wdata_o,
+    output logic [NUM_SLICES-1:0][AxiStrbW-1:0] m_axi_wstrb_o,
+    output logic [NUM_SLICES-1:0]               m_axi_wlast_o,
+    input  logic [NUM_SLICES-1:0]               m_axi_bvalid_i,
+    output logic [NUM_SLICES-1:0]               m_axi_bready_o,
+    input  logic [NUM_SLICES-1:0][  AxiIdW-1:0] m_axi_bid_i,
+    input  logic [NUM_SLICES-1:0][         1:0] m_axi_bresp_i,
+    output logic [NUM_SLICES-1:0]               m_axi_arvalid_o,
+    input  logic [NUM_SLICES-1:0]               m_axi_arready_i,
+    output logic [NUM_SLICES-1:0][  AxiIdW-1:0] m_axi_arid_o,
+    output logic [NUM_SLICES-1:0][AxiAddrW-1:0] m_axi_araddr_o,
+    output logic [NUM_SLICES-1:0][         7:0] m_axi_arlen_o,
+    output logic [NUM_SLICES-1:0][         2:0] m_axi_arsize_o,
+    output logic [NUM_SLICES-1:0][         1:0] m_axi_arburst_o,
+    input  logic [NUM_SLICES-1:0]               m_axi_rvalid_i,
+    output logic [NUM_SLICES-1:0]               m_axi_rready_o,
+    input  logic [NUM_SLICES-1:0][  AxiIdW-1:0] m_axi_rid_i,
+    input  logic [NUM_SLICES-1:0][AxiDataW-1:0] m_axi_rdata_i,
+    input  logic [NUM_SLICES-1:0][         1:0] m_axi_rresp_i,
+    input  logic [NUM_SLICES-1:0]               m_axi_rlast_i,
 
-  // APB4 configuration
-  input  logic                                   psel_i,
-  input  logic                                   penable_i,
-  input  logic                                   pwrite_i,
-  input  logic        [ApbAddrW-1:0]             paddr_i,
-  input  logic        [ApbDataW-1:0]             pwdata_i,
-  input  logic        [ApbDataW/8-1:0]           pstrb_i,
-  input  logic        [2:0]                      pprot_i,
-  output logic        [ApbDataW-1:0]             prdata_o,
-  output logic                                   pready_o,
-  output logic                                   pslverr_o,
+    // APB4 configuration
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [  ApbAddrW-1:0] paddr_i,
+    input  logic [  ApbDataW-1:0] pwdata_i,
+    input  logic [ApbDataW/8-1:0] pstrb_i,
+    input  logic [           2:0] pprot_i,
+    output logic [  ApbDataW-1:0] prdata_o,
+    output logic                  pready_o,
+    output logic                  pslverr_o,
 
-  // Interrupts
-  output logic        [NumCores-1:0]             irq_core_o,
-  output logic                                   irq_error_o
+    // Interrupts
+    output logic [NumCores-1:0] irq_core_o,
+    output logic                irq_error_o
 );
 
   // Router and slice side of the six networks
-  logic          [NUM_SLICES-1:0] slice_req_valid;
-  slice_req_t    [NUM_SLICES-1:0] slice_req;
-  logic          [NUM_SLICES-1:0] slice_req_ready;
-  logic          [NUM_SLICES-1:0] slice_wdat_valid;
-  slice_wdat_t   [NUM_SLICES-1:0] slice_wdat;
-  logic          [NUM_SLICES-1:0] slice_wdat_ready;
-  logic          [NUM_SLICES-1:0] slice_srsp_valid;
-  slice_srsp_t   [NUM_SLICES-1:0] slice_srsp;
-  logic          [NUM_SLICES-1:0] slice_srsp_ready;
-  agent_vec_t    [NUM_SLICES-1:0] slice_rdat_pending;
-  grant_t        [NUM_SLICES-1:0] slice_rdat_grant;
-  logic          [NUM_SLICES-1:0] slice_rdat_valid;
-  slice_rdat_t   [NUM_SLICES-1:0] slice_rdat;
-  agent_vec_t    [NUM_SLICES-1:0] slice_rsp_pending;
-  grant_t        [NUM_SLICES-1:0] slice_rsp_grant;
-  logic          [NUM_SLICES-1:0] slice_rsp_valid;
-  slice_rsp_t    [NUM_SLICES-1:0] slice_rsp;
-  core_vec_t     [NUM_SLICES-1:0] slice_snp_pending;
-  grant_t        [NUM_SLICES-1:0] slice_snp_grant;
-  logic          [NUM_SLICES-1:0] slice_snp_valid;
-  slice_snp_t    [NUM_SLICES-1:0] slice_snp;
+  logic          [NUM_SLICES-1:0]                                slice_req_valid;
+  slice_req_t    [NUM_SLICES-1:0]                                slice_req;
+  logic          [NUM_SLICES-1:0]                                slice_req_ready;
+  logic          [NUM_SLICES-1:0][NumAgents-1:0][AllowanceW-1:0] slice_req_allowance;
+  logic          [NUM_SLICES-1:0]                                slice_wdat_valid;
+  slice_wdat_t   [NUM_SLICES-1:0]                                slice_wdat;
+  logic          [NUM_SLICES-1:0]                                slice_wdat_ready;
+  logic          [NUM_SLICES-1:0]                                slice_srsp_valid;
+  slice_srsp_t   [NUM_SLICES-1:0]                                slice_srsp;
+  logic          [NUM_SLICES-1:0]                                slice_srsp_ready;
+  agent_vec_t    [NUM_SLICES-1:0]                                slice_rdat_pending;
+  grant_t        [NUM_SLICES-1:0]                                slice_rdat_grant;
+  logic          [NUM_SLICES-1:0]                                slice_rdat_valid;
+  slice_rdat_t   [NUM_SLICES-1:0]                                slice_rdat;
+  agent_vec_t    [NUM_SLICES-1:0]                                slice_rsp_pending;
+  grant_t        [NUM_SLICES-1:0]                                slice_rsp_grant;
+  logic          [NUM_SLICES-1:0]                                slice_rsp_valid;
+  slice_rsp_t    [NUM_SLICES-1:0]                                slice_rsp;
+  core_vec_t     [NUM_SLICES-1:0]                                slice_snp_pending;
+  grant_t        [NUM_SLICES-1:0]                                slice_snp_grant;
+  logic          [NUM_SLICES-1:0]                                slice_snp_valid;
+  slice_snp_t    [NUM_SLICES-1:0]                                slice_snp;
 
   // Monitor side
-  slice_cfg_t    [NUM_SLICES-1:0] slice_cfg;
-  slice_inject_t [NUM_SLICES-1:0] slice_inject;
-  logic          [NUM_SLICES-1:0] slice_maint_valid;
-  maint_req_t    [NUM_SLICES-1:0] slice_maint;
-  logic          [NUM_SLICES-1:0] slice_maint_ready;
-  maint_done_t   [NUM_SLICES-1:0] slice_maint_done;
-  victim_event_t [NUM_SLICES-1:0] slice_victim_event;
-  error_event_t  [NUM_SLICES-1:0] slice_error_event;
-  logic          [NUM_SLICES-1:0] slice_init_done;
-  logic                           init_done_all;
+  slice_cfg_t    [NUM_SLICES-1:0]                                slice_cfg;
+  slice_inject_t [NUM_SLICES-1:0]                                slice_inject;
+  logic          [NUM_SLICES-1:0]                                slice_maint_valid;
+  maint_req_t    [NUM_SLICES-1:0]                                slice_maint;
+  logic          [NUM_SLICES-1:0]                                slice_maint_ready;
+  maint_done_t   [NUM_SLICES-1:0]                                slice_maint_done;
+  victim_event_t [NUM_SLICES-1:0]                                slice_victim_event;
+  error_event_t  [NUM_SLICES-1:0]                                slice_error_event;
+  logic          [NUM_SLICES-1:0]                                slice_init_done;
+  logic                                                          init_done_all;
 
   // No port takes a transfer until every slice has initialized its tags
   assign init_done_all = &slice_init_done;
@@ -119,48 +120,49 @@ module smn_llc_top
   smn_router #(
       .NUM_SLICES(NUM_SLICES)
   ) u_router (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .init_done_i         (init_done_all),
-      .req_valid_i         (req_valid_i),
-      .req_i               (req_i),
-      .req_credit_o        (req_credit_o),
-      .wdat_valid_i        (wdat_valid_i),
-      .wdat_i              (wdat_i),
-      .wdat_credit_o       (wdat_credit_o),
-      .srsp_valid_i        (srsp_valid_i),
-      .srsp_i              (srsp_i),
-      .srsp_credit_o       (srsp_credit_o),
-      .rdat_valid_o        (rdat_valid_o),
-      .rdat_o              (rdat_o),
-      .rdat_ready_i        (rdat_ready_i),
-      .rsp_valid_o         (rsp_valid_o),
-      .rsp_o               (rsp_o),
-      .rsp_ready_i         (rsp_ready_i),
-      .snp_valid_o         (snp_valid_o),
-      .snp_o               (snp_o),
-      .snp_ready_i         (snp_ready_i),
-      .slice_req_valid_o   (slice_req_valid),
-      .slice_req_o         (slice_req),
-      .slice_req_ready_i   (slice_req_ready),
-      .slice_wdat_valid_o  (slice_wdat_valid),
-      .slice_wdat_o        (slice_wdat),
-      .slice_wdat_ready_i  (slice_wdat_ready),
-      .slice_srsp_valid_o  (slice_srsp_valid),
-      .slice_srsp_o        (slice_srsp),
-      .slice_srsp_ready_i  (slice_srsp_ready),
-      .slice_rdat_pending_i(slice_rdat_pending),
-      .slice_rdat_grant_o  (slice_rdat_grant),
-      .slice_rdat_valid_i  (slice_rdat_valid),
-      .slice_rdat_i        (slice_rdat),
-      .slice_rsp_pending_i (slice_rsp_pending),
-      .slice_rsp_grant_o   (slice_rsp_grant),
-      .slice_rsp_valid_i   (slice_rsp_valid),
-      .slice_rsp_i         (slice_rsp),
-      .slice_snp_pending_i (slice_snp_pending),
-      .slice_snp_grant_o   (slice_snp_grant),
-      .slice_snp_valid_i   (slice_snp_valid),
-      .slice_snp_i         (slice_snp)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .init_done_i          (init_done_all),
+      .req_valid_i          (req_valid_i),
+      .req_i                (req_i),
+      .req_credit_o         (req_credit_o),
+      .wdat_valid_i         (wdat_valid_i),
+      .wdat_i               (wdat_i),
+      .wdat_credit_o        (wdat_credit_o),
+      .srsp_valid_i         (srsp_valid_i),
+      .srsp_i               (srsp_i),
+      .srsp_credit_o        (srsp_credit_o),
+      .rdat_valid_o         (rdat_valid_o),
+      .rdat_o               (rdat_o),
+      .rdat_ready_i         (rdat_ready_i),
+      .rsp_valid_o          (rsp_valid_o),
+      .rsp_o                (rsp_o),
+      .rsp_ready_i          (rsp_ready_i),
+      .snp_valid_o          (snp_valid_o),
+      .snp_o                (snp_o),
+      .snp_ready_i          (snp_ready_i),
+      .slice_req_valid_o    (slice_req_valid),
+      .slice_req_o          (slice_req),
+      .slice_req_ready_i    (slice_req_ready),
+      .slice_req_allowance_i(slice_req_allowance),
+      .slice_wdat_valid_o   (slice_wdat_valid),
+      .slice_wdat_o         (slice_wdat),
+      .slice_wdat_ready_i   (slice_wdat_ready),
+      .slice_srsp_valid_o   (slice_srsp_valid),
+      .slice_srsp_o         (slice_srsp),
+      .slice_srsp_ready_i   (slice_srsp_ready),
+      .slice_rdat_pending_i (slice_rdat_pending),
+      .slice_rdat_grant_o   (slice_rdat_grant),
+      .slice_rdat_valid_i   (slice_rdat_valid),
+      .slice_rdat_i         (slice_rdat),
+      .slice_rsp_pending_i  (slice_rsp_pending),
+      .slice_rsp_grant_o    (slice_rsp_grant),
+      .slice_rsp_valid_i    (slice_rsp_valid),
+      .slice_rsp_i          (slice_rsp),
+      .slice_snp_pending_i  (slice_snp_pending),
+      .slice_snp_grant_o    (slice_snp_grant),
+      .slice_snp_valid_i    (slice_snp_valid),
+      .slice_snp_i          (slice_snp)
   );
 
   // Slices, each with its own AXI4 master
@@ -181,6 +183,7 @@ module smn_llc_top
         .req_valid_i    (slice_req_valid[s]),
         .req_i          (slice_req[s]),
         .req_ready_o    (slice_req_ready[s]),
+        .req_allowance_o(slice_req_allowance[s]),
         .wdat_valid_i   (slice_wdat_valid[s]),
         .wdat_i         (slice_wdat[s]),
         .wdat_ready_o   (slice_wdat_ready[s]),

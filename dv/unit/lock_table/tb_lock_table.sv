@@ -67,6 +67,93 @@ module tb_lock_table;
   );
 
   // ---------------------------------------------------------------------
+  // Writeback buffer, used by the tests that take their entries from it as
+  // the tag pipe does: the entry offered in T5's cycle, releases on a drop
+  // or on B
+  // ---------------------------------------------------------------------
+
+  logic                 buffer_mode;
+  logic                 buffer_free;
+  wb_id_t               buffer_alloc_id;
+  logic                 buffer_alloc_valid;
+  wb_alloc_t            buffer_alloc;
+  logic           [1:0] buffer_data_valid;
+  wb_data_t       [1:0] buffer_data;
+  logic                 buffer_data_ready;
+  logic                 buffer_commit_valid;
+  wb_id_t               buffer_commit_id;
+  logic                 buffer_drop;
+  logic                 buffer_done_valid;
+  wb_done_t             buffer_done;
+  logic                 buffer_release_valid;
+  wb_id_t               buffer_release_id;
+  logic                 buffer_linebuf_valid;
+  linebuf_write_t       buffer_linebuf;
+  logic                 buffer_read_ready;
+  logic                 buffer_read_done_valid;
+  mem_read_done_t       buffer_read_done;
+  logic                 axi_awvalid;
+  logic                 axi_awready;
+  axi_ax_t              axi_aw;
+  logic                 axi_wvalid;
+  logic                 axi_wready;
+  axi_w_t               axi_w;
+  logic                 axi_bvalid;
+  logic                 axi_bready;
+  axi_b_t               axi_b;
+  logic                 axi_arvalid;
+  axi_ax_t              axi_ar;
+  logic                 axi_rready;
+  error_event_t         buffer_error;
+
+  smn_wb_axi #(
+      .TRACKERS(TRACKERS)
+  ) buffer (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .free_o               (buffer_free),
+      .alloc_id_o           (buffer_alloc_id),
+      .alloc_valid_i        (buffer_alloc_valid),
+      .alloc_i              (buffer_alloc),
+      .wb_data_valid_i      (buffer_data_valid),
+      .wb_data_i            (buffer_data),
+      .wb_data_ready_o      (buffer_data_ready),
+      .wb_claim_valid_i     (1'b0),
+      .wb_claim_id_i        ('0),
+      .wb_commit_valid_i    (buffer_commit_valid),
+      .wb_commit_id_i       (buffer_commit_id),
+      .wb_drop_i            (buffer_drop),
+      .wb_done_valid_o      (buffer_done_valid),
+      .wb_done_o            (buffer_done),
+      .wb_release_valid_o   (buffer_release_valid),
+      .wb_release_id_o      (buffer_release_id),
+      .mem_read_valid_i     (1'b0),
+      .mem_read_i           ('0),
+      .mem_read_ready_o     (buffer_read_ready),
+      .linebuf_write_valid_o(buffer_linebuf_valid),
+      .linebuf_write_o      (buffer_linebuf),
+      .linebuf_write_ready_i(1'b1),
+      .mem_read_done_valid_o(buffer_read_done_valid),
+      .mem_read_done_o      (buffer_read_done),
+      .m_axi_awvalid_o      (axi_awvalid),
+      .m_axi_awready_i      (axi_awready),
+      .m_axi_aw_o           (axi_aw),
+      .m_axi_wvalid_o       (axi_wvalid),
+      .m_axi_wready_i       (axi_wready),
+      .m_axi_w_o            (axi_w),
+      .m_axi_bvalid_i       (axi_bvalid),
+      .m_axi_bready_o       (axi_bready),
+      .m_axi_b_i            (axi_b),
+      .m_axi_arvalid_o      (axi_arvalid),
+      .m_axi_arready_i      (1'b1),
+      .m_axi_ar_o           (axi_ar),
+      .m_axi_rvalid_i       (1'b0),
+      .m_axi_rready_o       (axi_rready),
+      .m_axi_r_i            ('0),
+      .error_event_o        (buffer_error)
+  );
+
+  // ---------------------------------------------------------------------
   // Bookkeeping
   // ---------------------------------------------------------------------
 
@@ -327,7 +414,13 @@ module tb_lock_table;
         m_push(r.park_line, KeyB + t, 0);
       end
     end
+    // An entry may be taken again from the cycle after its release reached
+    // the table, when that release is applied
     if (wblv) begin
+      if (m_wb_valid[wblid]) begin
+        fail($sformatf("writeback entry %0d taken before its release reached the table", wblid));
+        m_leave(m_wb_line[wblid], KeyWb + int'(wblid), 0, '0);
+      end
       m_wb_valid[wblid] = 1;
       m_wb_line[wblid]  = wblline;
       if (m_b_valid[t] && m_b_line[t] == wblline) begin
@@ -386,6 +479,11 @@ module tb_lock_table;
     logic keep_way;
   } release_req_t;
 
+  typedef struct {
+    int   id;
+    logic drop;
+  } commit_req_t;
+
   pass_rec_t                   stage           [ 1:Stages];
   tr_state_e                   tr_state        [ TRACKERS];
   line_addr_t                  tr_line         [ TRACKERS];
@@ -410,6 +508,13 @@ module tb_lock_table;
   logic                        c_dirty         [  NumSets] [NumWays];
   logic                        wb_busy         [WbEntries];
   int                          wb_timer        [WbEntries];
+  commit_req_t                 commit_queue    [        $];
+  wb_data_t                    beat_queue      [        $];
+  int                          aw_order        [        $];
+  int                          b_queue         [        $];
+  logic                        written         [WbEntries];
+  int                          b_delay         [WbEntries];
+  int                          taken_entry     [ TRACKERS];
   int                          force_victim    [ TRACKERS];
   int                          force_park      [ TRACKERS];
   logic                        random_mode;
@@ -448,6 +553,7 @@ module tb_lock_table;
       tr_wake_cycle[t] = -1;
       force_victim[t] = -1;
       force_park[t] = -1;
+      taken_entry[t] = -1;
     end
     for (int s = 0; s < NumSets; s++) begin
       for (int w = 0; w < NumWays; w++) begin
@@ -458,10 +564,16 @@ module tb_lock_table;
     for (int w = 0; w < WbEntries; w++) begin
       wb_busy[w]  = 0;
       wb_timer[w] = -1;
+      written[w]  = 0;
+      b_delay[w]  = -1;
     end
     pending.delete();
     release_queue.delete();
     wb_release_queue.delete();
+    commit_queue.delete();
+    beat_queue.delete();
+    aw_order.delete();
+    b_queue.delete();
     wake_order.delete();
     expect_valid  = 0;
     expect_answer = 0;
@@ -478,6 +590,17 @@ module tb_lock_table;
     release_data = '0;
     wb_release_valid = 0;
     wb_release_id = '0;
+    buffer_alloc_valid = 0;
+    buffer_alloc = '0;
+    buffer_data_valid = '0;
+    buffer_data = '0;
+    buffer_commit_valid = 0;
+    buffer_commit_id = '0;
+    buffer_drop = 0;
+    axi_awready = 1;
+    axi_wready = 1;
+    axi_bvalid = 0;
+    axi_b = '0;
   endfunction
 
   function automatic int free_wb();
@@ -492,6 +615,13 @@ module tb_lock_table;
       end
     end
     return pick;
+  endfunction
+
+  // Both beats of an entry's line, on the snoop data port
+  function automatic void fill_entry(int w);
+    for (int beat = 0; beat < 2; beat++) begin
+      beat_queue.push_back('{wb_id: wb_id_t'(w), beat: 1'(beat), data: beat_t'({w, beat})});
+    end
   endfunction
 
   // Tag-pipe stand-in: the outcome at T4 from the T3 answer and the cache
@@ -562,7 +692,11 @@ module tb_lock_table;
       p.way_slot = choice;
       p.victim_valid = 1;
       p.victim_line = c_line[p.set_slot][choice];
-      if (c_dirty[p.set_slot][choice]) begin
+      if (c_dirty[p.set_slot][choice] && buffer_mode) begin
+        // The entry offered in T5's cycle is taken then
+        p.victim_wb = 1;
+        p.wb_id = -1;
+      end else if (c_dirty[p.set_slot][choice]) begin
         p.wb_id = free_wb();
         if (p.wb_id < 0) begin
           p.outcome = OutcomeReplay;
@@ -687,10 +821,71 @@ module tb_lock_table;
     for (int w = 0; w < WbEntries; w++) begin
       if (wb_busy[w] && wb_timer[w] > 0) begin
         wb_timer[w]--;
-        if (wb_timer[w] == 0) begin
+        if (wb_timer[w] == 0 && !buffer_mode) begin
           wb_release_queue.push_back(w);
+        end else if (wb_timer[w] == 0 && $urandom_range(3) == 0) begin
+          commit_queue.push_back('{id: w, drop: 1'b1});
+        end else if (wb_timer[w] == 0) begin
+          fill_entry(w);
+          commit_queue.push_back('{id: w, drop: 1'b0});
         end
       end
+      if (b_delay[w] > 0) begin
+        b_delay[w]--;
+        if (b_delay[w] == 0) begin
+          b_queue.push_back(w);
+        end
+      end
+    end
+  endfunction
+
+  // Writeback buffer inputs of this cycle; its release goes to the table
+  function automatic void drive_buffer();
+    commit_req_t commit;
+    if (commit_queue.size() != 0) begin
+      commit = commit_queue.pop_front();
+      buffer_commit_valid = 1;
+      buffer_commit_id = wb_id_t'(commit.id);
+      buffer_drop = commit.drop;
+    end
+    if (beat_queue.size() != 0) begin
+      buffer_data_valid[1] = 1;
+      buffer_data[1] = beat_queue.pop_front();
+    end
+    if (b_queue.size() != 0) begin
+      axi_bvalid = 1;
+      axi_b.id   = axi_id_t'(b_queue[0]);
+    end
+    if (random_mode) begin
+      axi_awready = $urandom_range(3) != 0;
+      axi_wready  = $urandom_range(3) != 0;
+    end
+    wb_release_valid = buffer_release_valid;
+    wb_release_id = buffer_release_id;
+    if (buffer_release_valid) begin
+      wb_busy[buffer_release_id] = 0;
+    end
+  endfunction
+
+  // Memory side: writes complete in AW order, B only after the last W
+  function automatic void buffer_handshakes();
+    int w;
+    if (axi_awvalid && axi_awready) begin
+      aw_order.push_back(int'(axi_aw.id));
+    end
+    if (axi_wvalid && axi_wready && axi_w.last) begin
+      if (aw_order.size() == 0) begin
+        fail("last W beat without an AW");
+      end else begin
+        w = aw_order.pop_front();
+        written[w] = 1;
+        if (random_mode) b_delay[w] = int'($urandom_range(30, 1));
+      end
+    end
+    if (axi_bvalid && axi_bready) begin
+      w = b_queue.pop_front();
+      if (!written[w]) fail($sformatf("B for entry %0d before its write", w));
+      written[w] = 0;
     end
   endfunction
 
@@ -777,6 +972,27 @@ module tb_lock_table;
       query.set = set_t'(SetNumber[stage[2].set_slot]);
       query.tracker = tracker_id_t'(stage[2].tracker);
     end
+    if (buffer_mode && stage[5].valid && stage[5].kind != PassComplete &&
+        stage[5].outcome == OutcomeDone && stage[5].victim_wb) begin
+      if (buffer_free) begin
+        stage[5].wb_id = int'(buffer_alloc_id);
+        buffer_alloc_valid = 1;
+        buffer_alloc.wb_id = buffer_alloc_id;
+        buffer_alloc.line_addr = stage[5].victim_line;
+        buffer_alloc.tracker = tracker_id_t'(stage[5].tracker);
+        wb_busy[stage[5].wb_id] = 1;
+        wb_timer[stage[5].wb_id] = -1;
+        taken_entry[stage[5].tracker] = stage[5].wb_id;
+      end else begin
+        stage[5].outcome = OutcomeReplay;
+        stage[5].allocate = 0;
+        stage[5].victim_valid = 0;
+        stage[5].victim_wb = 0;
+      end
+    end
+    if (buffer_mode) begin
+      drive_buffer();
+    end
     if (stage[5].valid) begin
       result = result_of(stage[5]);
       if (stage[5].kind != PassComplete && stage[5].outcome == OutcomeDone &&
@@ -799,6 +1015,9 @@ module tb_lock_table;
     end
 
     #1;
+    if (buffer_mode) begin
+      buffer_handshakes();
+    end
     expected_replay = m_step(
         query_valid,
         query,
@@ -830,6 +1049,8 @@ module tb_lock_table;
       else if (replay) seen[{stage[5].outcome.name(), " replayed"}]++;
       else seen[stage[5].outcome.name()]++;
       if (wb_lock_valid) seen["writeback lock"]++;
+      if (wb_lock_valid && dut.wb_release_q && dut.wb_release_id_q == wb_lock_id)
+        seen["entry taken as its release is applied"]++;
     end
     if (release_valid) seen[release_data.keep_way?"release keeping way" : "release"]++;
     if (trace) begin
@@ -930,6 +1151,7 @@ module tb_lock_table;
 
   task automatic begin_test();
     test_errors = 0;
+    buffer_mode = 0;
     reset_all();
   endtask
 
@@ -1282,16 +1504,122 @@ module tb_lock_table;
     end_test("flush_way_parks");
   endtask
 
+  // The buffer hands an entry back on a drop or on B, and a miss needing an
+  // entry has its T5 from the cycle of the drop or B to five cycles later.
+  // Whichever entry it gets, its victim must stay locked until that entry's
+  // own B, and the waiter on the old entry's line must keep its place.
+  task automatic test_buffer_reuse(logic by_b, int offset);
+    line_addr_t fill_old, fill_new, victim_old, victim_new;
+    int entry_old, entry_new;
+    longint  event_cycle;
+    holder_t holder;
+    begin_test();
+    buffer_mode = 1;
+    fill_old = line_of(1, 5);
+    fill_new = line_of(1, 6);
+    victim_old = line_of(1, 1);
+    victim_new = line_of(1, 2);
+    put_line(1, 0, victim_old, 1);
+    put_line(1, 1, victim_new, 1);
+    put_line(1, 2, line_of(1, 3), 0);
+    put_line(1, 3, line_of(1, 4), 0);
+
+    // First eviction and a waiter on its line
+    force_victim[1] = 0;
+    issue(1, 1, fill_old);
+    settle();
+    expect_state(1, TrActive, "first miss");
+    entry_old = taken_entry[1];
+    if (entry_old < 0) fail("first miss took no writeback entry");
+    issue(12, 1, victim_old);
+    settle();
+    expect_state(12, TrParked, "waiter on the first victim");
+
+    // For B, the line is written and the miss leaves before the response
+    if (by_b) begin
+      fill_entry(entry_old);
+      commit_queue.push_back('{id: entry_old, drop: 1'b0});
+      give_up(1, 1);
+      settle();
+      if (!written[entry_old]) fail("first victim not written");
+      expect_state(12, TrParked, "waiter before B");
+    end
+
+    // Drop or B of the first entry against the second miss's T5
+    force_victim[3] = 1;
+    event_cycle = -1;
+    for (int i = -4; i <= 2; i++) begin
+      if (i == offset - 4) issue(3, 1, fill_new);
+      if (i == 0) begin
+        if (by_b) b_queue.push_back(entry_old);
+        else commit_queue.push_back('{id: entry_old, drop: 1'b1});
+        event_cycle = longint'(cycle_count);
+      end
+      cycle();
+    end
+    settle();
+    expect_state(3, TrActive, "second miss");
+    entry_new = taken_entry[3];
+    if (entry_new < 0) fail("second miss took no writeback entry");
+    if (by_b) begin
+      if (tr_wakes[12] != 1) fail("waiter on the first victim not woken by B");
+      else if (tr_wake_cycle[12] <= event_cycle) fail("waiter woken before B");
+    end else begin
+      expect_state(12, TrParked, "waiter behind the first miss after the drop");
+    end
+
+    // The second victim is held by the miss and then by its entry until B
+    force_victim[13] = 3;
+    issue(13, 1, victim_new);
+    run_to_stage(13, 3);
+    holder = '{wb: 1'b1, id: tracker_id_t'(entry_new)};
+    if (!answer.line_locked || answer.tail != holder) begin
+      fail($sformatf("second victim not held by entry %0d: %p", entry_new, answer));
+    end
+    settle();
+    expect_state(13, TrParked, "waiter on the second victim");
+    give_up(3, 1);
+    settle();
+    expect_state(13, TrParked, "waiter on the second victim before B");
+    fill_entry(entry_new);
+    commit_queue.push_back('{id: entry_new, drop: 1'b0});
+    settle();
+    if (!written[entry_new]) fail("second victim not written");
+    expect_state(13, TrParked, "waiter on the written second victim");
+    b_queue.push_back(entry_new);
+    settle();
+    if (tr_wakes[13] != 1) fail("waiter on the second victim not woken by B");
+    expect_state(13, TrActive, "waiter on the second victim done");
+
+    // Drain
+    force_victim[12] = 2;
+    if (!by_b) begin
+      give_up(1, 1);
+      settle();
+    end
+    if (tr_wakes[12] != 1) fail("waiter on the first victim not woken once");
+    expect_state(12, TrActive, "waiter on the first victim done");
+    give_up(12, 1);
+    give_up(13, 1);
+    settle();
+    if (dut.a_valid_q != '0 || dut.b_valid_q != '0 || dut.wb_valid_q != '0 ||
+        dut.parked_q != '0 || m_chain.size() != 0) begin
+      fail("locks left at the end");
+    end
+    end_test($sformatf("buffer_%s_then_t5_at_plus%0d", by_b ? "b" : "drop", offset));
+  endtask
+
   // ---------------------------------------------------------------------
   // Random traffic
   // ---------------------------------------------------------------------
 
-  task automatic test_random(int cycles, int resets);
+  task automatic test_random(int cycles, int resets, logic with_buffer);
     int   drained;
     logic busy;
     begin_test();
     seen.delete();
     random_mode = 1;
+    buffer_mode = with_buffer;
     for (int part = 0; part <= resets; part++) begin
       random_trackers = $urandom_range(TRACKERS, 6);
       run(cycles / (resets + 1));
@@ -1314,6 +1642,7 @@ module tb_lock_table;
       for (int w = 0; w < WbEntries; w++) begin
         if (wb_busy[w]) busy = 1;
       end
+      if (commit_queue.size() != 0 || beat_queue.size() != 0 || b_queue.size() != 0) busy = 1;
       for (int k = 1; k <= Stages; k++) begin
         if (stage[k].valid) busy = 1;
       end
@@ -1335,7 +1664,7 @@ module tb_lock_table;
     end
     random_mode = 0;
     foreach (seen[what]) $display("  %s: %0d", what, seen[what]);
-    end_test("random");
+    end_test(with_buffer ? "random_with_buffer" : "random");
   endtask
 
   // ---------------------------------------------------------------------
@@ -1350,6 +1679,7 @@ module tb_lock_table;
     tests_failed = 0;
     cycle_count = 0;
     random_mode = 0;
+    buffer_mode = 0;
     random_trackers = TRACKERS;
     rst_n = 0;
     drive_idle();
@@ -1369,9 +1699,14 @@ module tb_lock_table;
       test_park_way(0);
       test_wb_reuse();
       test_flush_way();
+      for (int offset = 0; offset <= 5; offset++) begin
+        test_buffer_reuse(0, offset);
+        test_buffer_reuse(1, offset);
+      end
     end
     if (which == "all" || which == "random") begin
-      test_random(cycles, 1);
+      test_random(cycles, 1, 0);
+      test_random(cycles, 1, 1);
     end
 
     $display("lock table: %0d passed, %0d failed", tests_passed, tests_failed);

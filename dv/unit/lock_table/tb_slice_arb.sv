@@ -1,5 +1,5 @@
-// Slice arbiter testbench: pick order, bank and set rules, tracker limits and
-// the pass rate on uniform random traffic
+// Slice arbiter testbench: pick order, bank and set rules, tracker limits, the
+// allowance shown to the router and the pass rate on uniform random traffic
 
 `timescale 1ns / 1ps
 
@@ -14,31 +14,34 @@ module tb_slice_arb #(
   localparam int unsigned SliceBits = $clog2(NUM_SLICES);
   localparam int unsigned SetBits = $clog2(SETS);
   localparam int unsigned MaintPatience = 8;
+  localparam int unsigned AllowanceW = 3;
+  localparam int unsigned AllowanceMax = (1 << AllowanceW) - 1;
 
   // ---------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------
 
-  logic                          clk;
-  logic                          rst_n;
-  logic                          init_done;
-  slice_cfg_t                    cfg;
-  logic                          req_valid;
-  slice_req_t                    req;
-  logic                          req_ready;
-  logic                          pr_valid;
-  pass_t                         pr;
-  logic                          pr_ready;
-  logic                          maint_valid;
-  maint_req_t                    maint;
-  logic                          maint_ready;
-  logic           [TRACKERS-1:0] free;
-  logic                          retire_valid;
-  agent_id_t                     retire_agent;
-  logic                          alloc_valid;
-  tracker_alloc_t                alloc;
-  logic                          pass_valid;
-  pass_t                         pass;
+  logic                                           clk;
+  logic                                           rst_n;
+  logic                                           init_done;
+  slice_cfg_t                                     cfg;
+  logic                                           req_valid;
+  slice_req_t                                     req;
+  logic                                           req_ready;
+  logic           [NumAgents-1:0][AllowanceW-1:0] allowance;
+  logic                                           pr_valid;
+  pass_t                                          pr;
+  logic                                           pr_ready;
+  logic                                           maint_valid;
+  maint_req_t                                     maint;
+  logic                                           maint_ready;
+  logic           [ TRACKERS-1:0]                 free;
+  logic                                           retire_valid;
+  agent_id_t                                      retire_agent;
+  logic                                           alloc_valid;
+  tracker_alloc_t                                 alloc;
+  logic                                           pass_valid;
+  pass_t                                          pass;
 
   initial begin
     clk = 1'b0;
@@ -57,12 +60,14 @@ module tb_slice_arb #(
       .req_valid_i           (req_valid),
       .req_i                 (req),
       .req_ready_o           (req_ready),
+      .req_allowance_o       (allowance),
       .pass_request_valid_i  (pr_valid),
       .pass_request_i        (pr),
       .pass_request_ready_o  (pr_ready),
       .maint_valid_i         (maint_valid),
       .maint_i               (maint),
       .maint_ready_o         (maint_ready),
+      .rdat_full_i           ('0),
       .hit_read_ready_i      (1'b1),
       .tracker_free_i        (free),
       .tracker_retire_valid_i(retire_valid),
@@ -115,6 +120,7 @@ module tb_slice_arb #(
   int          tr_timer       [ TRACKERS];
   int          retire_queue   [        $];
   int          busy_agent     [NumAgents];
+  int          held_agent     [NumAgents];
   int          hold_min;
   int          hold_max;
   logic        hold_forever;
@@ -152,6 +158,7 @@ module tb_slice_arb #(
     end
     for (int a = 0; a < NumAgents; a++) begin
       busy_agent[a] = 0;
+      held_agent[a] = 0;
       next_txn[a]   = '0;
     end
     for (int k = 0; k < 5; k++) seen_valid[k] = 0;
@@ -298,6 +305,34 @@ module tb_slice_arb #(
     waiting_since.delete(found);
   endtask
 
+  // The allowance after a clock edge is the limit less every request taken
+  // and not yet retired, counting those taken in the cycle before the edge,
+  // from 0 up to what the port can show
+  function automatic int expected_allowance(int limit, int agent);
+    int left;
+    left = limit - held_agent[agent];
+    if (left < 0) left = 0;
+    if (left > int'(AllowanceMax)) left = AllowanceMax;
+    return left;
+  endfunction
+
+  task automatic check_allowance(int limit_was);
+    for (int a = 0; a < NumAgents; a++) begin
+      if (int'(allowance[a]) != expected_allowance(limit_was, a)) begin
+        fail($sformatf(
+             "agent %0d allowance %0d, expected %0d (%0d held, limit %0d)",
+             a,
+             allowance[a],
+             expected_allowance(
+                 limit_was, a
+             ),
+             held_agent[a],
+             limit_was
+             ));
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------
   // One clock cycle
   // ---------------------------------------------------------------------
@@ -325,6 +360,7 @@ module tb_slice_arb #(
         retire_valid = 1;
         retire_agent = tr_agent[t];
         busy_agent[tr_agent[t]]--;
+        held_agent[tr_agent[t]]--;
       end
     end
     // A tracker taken shows busy from the cycle after alloc_valid_o
@@ -388,6 +424,7 @@ module tb_slice_arb #(
       waiting.push_back(req);
       waiting_since.push_back(cycle_count);
       have_req = 0;
+      held_agent[req.agent]++;
     end
     if (maint_was_taken && cycle_count - maint_since > maint_max_wait) begin
       maint_max_wait = cycle_count - maint_since;
@@ -400,6 +437,7 @@ module tb_slice_arb #(
     if (maint_was_taken) maint_valid = 0;
     check_outputs(pr_was_valid, pr_was, pr_was_taken, maint_was_taken, maint_was, free_before,
                   limit_was);
+    check_allowance(limit_was);
     if (alloc_valid && pass_valid && !tr_busy[alloc.tracker]) begin
       tr_busy[alloc.tracker]  = 1;
       tr_new[alloc.tracker]   = 1;
@@ -605,6 +643,55 @@ module tb_slice_arb #(
     end_test("agent_limit");
   endtask
 
+  // The allowance counts buffered requests as well as busy trackers, is
+  // capped, and stays at zero when the limit drops below what is held
+  task automatic test_allowance();
+    slice_req_t r[5];
+    begin_test();
+    cfg.agent_tracker_limit = 6'd5;
+    run(2);
+    if (allowance[7] != 5 || allowance[8] != 5) fail("allowance not at the limit when idle");
+    hold_trackers(2);
+    for (int k = 0; k < 3; k++) begin
+      r[k] = make_req(7, addr_in_set(600 + k, k), 0);
+      send(r[k]);
+    end
+    run(1);
+    if (issued_new != 0) fail("request issued with only two trackers free");
+    if (allowance[7] != 2)
+      fail($sformatf("allowance %0d with three buffered, 2 expected", allowance[7]));
+    if (allowance[8] != 5) fail("another agent's allowance changed");
+    hold_forever = 1;
+    release_trackers();
+    // The stand-in retires one tracker a cycle
+    run(TRACKERS + 4);
+    if (issued_new != 3) fail($sformatf("%0d of 3 requests issued", issued_new));
+    if (allowance[7] != 2) fail("allowance changed when buffered requests took trackers");
+
+    // Limit below what is held, then above the cap
+    cfg.agent_tracker_limit = 6'd2;
+    run(2);
+    if (allowance[7] != 0)
+      fail($sformatf("allowance %0d over the limit, 0 expected", allowance[7]));
+    cfg.agent_tracker_limit = 6'd20;
+    run(2);
+    if (allowance[7] != AllowanceMax || allowance[8] != AllowanceMax) fail("allowance not capped");
+
+    // A retirement gives one back
+    cfg.agent_tracker_limit = 6'd5;
+    run(1);
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (tr_busy[t] && !tr_maint[t] && tr_agent[t] == 7) begin
+        tr_timer[t] = 1;
+        break;
+      end
+    end
+    run(3);
+    if (allowance[7] != 3)
+      fail($sformatf("allowance %0d after a retirement, 3 expected", allowance[7]));
+    end_test("allowance");
+  endtask
+
   // With two trackers free a request waits and maintenance still goes
   task automatic test_reserve();
     slice_req_t r;
@@ -717,6 +804,7 @@ module tb_slice_arb #(
       test_class_round_robin();
       test_same_line();
       test_agent_limit();
+      test_allowance();
       test_reserve();
       test_priority();
     end

@@ -22,6 +22,8 @@ tests=(
   "latency_16    16 6 latency       100"
   "saturate_req  16 7 saturate_req  10000"
   "saturate_rdat 16 8 saturate_rdat 10000"
+  "stall_4        4 9 stall         4000"
+  "stall_16      16 10 stall        4000"
 )
 
 run_one() {
@@ -43,7 +45,7 @@ failed=0
 for line in "${tests[@]}"; do
   read -r name slices seed test cycles <<< "$line"
   rc=$(cat "$work/$name.rc" 2> /dev/null || echo 1)
-  grep -E "saturation|latency,|Delivered" "$work/$name.log" | sed "s/^/  $name: /"
+  grep -E "saturation|latency,|Delivered|Stall at" "$work/$name.log" | sed "s/^/  $name: /"
   if [ "$rc" = "0" ] && grep -q "^TEST $test PASS" "$work/$name.log"; then
     echo "PASS $name"
     passed=$((passed + 1))

@@ -1,4 +1,5 @@
-// Router testbench: agent and slice models, ordering and credit checks, throughput
+// Router testbench: agent and slice models, ordering, credit and allowance checks,
+// throughput
 
 module tb_router;
   import smn_pkg::*;
@@ -9,6 +10,11 @@ module tb_router;
   localparam int unsigned RespLines = 32;
   localparam int unsigned SnoopSlots = 16;
   localparam int unsigned RspSlots = 16;
+
+  // Slice request side: input buffer and allowance width as the slice has them
+  localparam int unsigned SliceEntries = 8;
+  localparam int unsigned AllowanceW = 3;
+  localparam int unsigned AllowanceMax = (1 << AllowanceW) - 1;
 
   // ---------------------------------------------------------------------
   // Clock, reset and test settings
@@ -34,6 +40,18 @@ module tb_router;
   bit saturate_req, saturate_rdat;
   bit atomic_lines;
 
+  // Slice tracker model: limit per agent, tracker lifetime, issue rate
+  int unsigned tracker_limit;
+  int unsigned hold_min, hold_max;
+  int unsigned issue_rate;
+
+  // One agent may be stalled: it sends only to the focus slice, whenever it
+  // holds a credit, and its trackers there never retire. Other agents aim
+  // focus_percent of their requests at the focus slice.
+  int stalled_agent;
+  int unsigned focus_slice;
+  int unsigned focus_percent;
+
   task automatic fail(string message);
     errors++;
     $display("ERROR cycle %0d: %s", cycle, message);
@@ -51,92 +69,94 @@ module tb_router;
   // DUT
   // ---------------------------------------------------------------------
 
-  logic        [ NumAgents-1:0] req_valid;
-  req_t        [ NumAgents-1:0] req;
-  logic        [ NumAgents-1:0] req_credit;
-  logic        [ NumAgents-1:0] wdat_valid;
-  wdat_t       [ NumAgents-1:0] wdat;
-  logic        [ NumAgents-1:0] wdat_credit;
-  logic        [  NumCores-1:0] srsp_valid;
-  srsp_t       [  NumCores-1:0] srsp;
-  logic        [  NumCores-1:0] srsp_credit;
-  logic        [ NumAgents-1:0] rdat_valid;
-  rdat_t       [ NumAgents-1:0] rdat;
-  logic        [ NumAgents-1:0] rdat_ready;
-  logic        [ NumAgents-1:0] rsp_valid;
-  rsp_t        [ NumAgents-1:0] rsp;
-  logic        [ NumAgents-1:0] rsp_ready;
-  logic        [  NumCores-1:0] snp_valid;
-  snp_t        [  NumCores-1:0] snp;
-  logic        [  NumCores-1:0] snp_ready;
+  logic        [ NumAgents-1:0]                                req_valid;
+  req_t        [ NumAgents-1:0]                                req;
+  logic        [ NumAgents-1:0]                                req_credit;
+  logic        [ NumAgents-1:0]                                wdat_valid;
+  wdat_t       [ NumAgents-1:0]                                wdat;
+  logic        [ NumAgents-1:0]                                wdat_credit;
+  logic        [  NumCores-1:0]                                srsp_valid;
+  srsp_t       [  NumCores-1:0]                                srsp;
+  logic        [  NumCores-1:0]                                srsp_credit;
+  logic        [ NumAgents-1:0]                                rdat_valid;
+  rdat_t       [ NumAgents-1:0]                                rdat;
+  logic        [ NumAgents-1:0]                                rdat_ready;
+  logic        [ NumAgents-1:0]                                rsp_valid;
+  rsp_t        [ NumAgents-1:0]                                rsp;
+  logic        [ NumAgents-1:0]                                rsp_ready;
+  logic        [  NumCores-1:0]                                snp_valid;
+  snp_t        [  NumCores-1:0]                                snp;
+  logic        [  NumCores-1:0]                                snp_ready;
 
-  logic        [NUM_SLICES-1:0] slice_req_valid;
-  slice_req_t  [NUM_SLICES-1:0] slice_req;
-  logic        [NUM_SLICES-1:0] slice_req_ready;
-  logic        [NUM_SLICES-1:0] slice_wdat_valid;
-  slice_wdat_t [NUM_SLICES-1:0] slice_wdat;
-  logic        [NUM_SLICES-1:0] slice_wdat_ready;
-  logic        [NUM_SLICES-1:0] slice_srsp_valid;
-  slice_srsp_t [NUM_SLICES-1:0] slice_srsp;
-  logic        [NUM_SLICES-1:0] slice_srsp_ready;
-  agent_vec_t  [NUM_SLICES-1:0] slice_rdat_pending;
-  grant_t      [NUM_SLICES-1:0] slice_rdat_grant;
-  logic        [NUM_SLICES-1:0] slice_rdat_valid;
-  slice_rdat_t [NUM_SLICES-1:0] slice_rdat;
-  agent_vec_t  [NUM_SLICES-1:0] slice_rsp_pending;
-  grant_t      [NUM_SLICES-1:0] slice_rsp_grant;
-  logic        [NUM_SLICES-1:0] slice_rsp_valid;
-  slice_rsp_t  [NUM_SLICES-1:0] slice_rsp;
-  core_vec_t   [NUM_SLICES-1:0] slice_snp_pending;
-  grant_t      [NUM_SLICES-1:0] slice_snp_grant;
-  logic        [NUM_SLICES-1:0] slice_snp_valid;
-  slice_snp_t  [NUM_SLICES-1:0] slice_snp;
+  logic        [NUM_SLICES-1:0]                                slice_req_valid;
+  slice_req_t  [NUM_SLICES-1:0]                                slice_req;
+  logic        [NUM_SLICES-1:0]                                slice_req_ready;
+  logic        [NUM_SLICES-1:0][NumAgents-1:0][AllowanceW-1:0] slice_req_allowance;
+  logic        [NUM_SLICES-1:0]                                slice_wdat_valid;
+  slice_wdat_t [NUM_SLICES-1:0]                                slice_wdat;
+  logic        [NUM_SLICES-1:0]                                slice_wdat_ready;
+  logic        [NUM_SLICES-1:0]                                slice_srsp_valid;
+  slice_srsp_t [NUM_SLICES-1:0]                                slice_srsp;
+  logic        [NUM_SLICES-1:0]                                slice_srsp_ready;
+  agent_vec_t  [NUM_SLICES-1:0]                                slice_rdat_pending;
+  grant_t      [NUM_SLICES-1:0]                                slice_rdat_grant;
+  logic        [NUM_SLICES-1:0]                                slice_rdat_valid;
+  slice_rdat_t [NUM_SLICES-1:0]                                slice_rdat;
+  agent_vec_t  [NUM_SLICES-1:0]                                slice_rsp_pending;
+  grant_t      [NUM_SLICES-1:0]                                slice_rsp_grant;
+  logic        [NUM_SLICES-1:0]                                slice_rsp_valid;
+  slice_rsp_t  [NUM_SLICES-1:0]                                slice_rsp;
+  core_vec_t   [NUM_SLICES-1:0]                                slice_snp_pending;
+  grant_t      [NUM_SLICES-1:0]                                slice_snp_grant;
+  logic        [NUM_SLICES-1:0]                                slice_snp_valid;
+  slice_snp_t  [NUM_SLICES-1:0]                                slice_snp;
 
   smn_router #(
       .NUM_SLICES(NUM_SLICES)
   ) dut (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .init_done_i         (init_done),
-      .req_valid_i         (req_valid),
-      .req_i               (req),
-      .req_credit_o        (req_credit),
-      .wdat_valid_i        (wdat_valid),
-      .wdat_i              (wdat),
-      .wdat_credit_o       (wdat_credit),
-      .srsp_valid_i        (srsp_valid),
-      .srsp_i              (srsp),
-      .srsp_credit_o       (srsp_credit),
-      .rdat_valid_o        (rdat_valid),
-      .rdat_o              (rdat),
-      .rdat_ready_i        (rdat_ready),
-      .rsp_valid_o         (rsp_valid),
-      .rsp_o               (rsp),
-      .rsp_ready_i         (rsp_ready),
-      .snp_valid_o         (snp_valid),
-      .snp_o               (snp),
-      .snp_ready_i         (snp_ready),
-      .slice_req_valid_o   (slice_req_valid),
-      .slice_req_o         (slice_req),
-      .slice_req_ready_i   (slice_req_ready),
-      .slice_wdat_valid_o  (slice_wdat_valid),
-      .slice_wdat_o        (slice_wdat),
-      .slice_wdat_ready_i  (slice_wdat_ready),
-      .slice_srsp_valid_o  (slice_srsp_valid),
-      .slice_srsp_o        (slice_srsp),
-      .slice_srsp_ready_i  (slice_srsp_ready),
-      .slice_rdat_pending_i(slice_rdat_pending),
-      .slice_rdat_grant_o  (slice_rdat_grant),
-      .slice_rdat_valid_i  (slice_rdat_valid),
-      .slice_rdat_i        (slice_rdat),
-      .slice_rsp_pending_i (slice_rsp_pending),
-      .slice_rsp_grant_o   (slice_rsp_grant),
-      .slice_rsp_valid_i   (slice_rsp_valid),
-      .slice_rsp_i         (slice_rsp),
-      .slice_snp_pending_i (slice_snp_pending),
-      .slice_snp_grant_o   (slice_snp_grant),
-      .slice_snp_valid_i   (slice_snp_valid),
-      .slice_snp_i         (slice_snp)
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .init_done_i          (init_done),
+      .req_valid_i          (req_valid),
+      .req_i                (req),
+      .req_credit_o         (req_credit),
+      .wdat_valid_i         (wdat_valid),
+      .wdat_i               (wdat),
+      .wdat_credit_o        (wdat_credit),
+      .srsp_valid_i         (srsp_valid),
+      .srsp_i               (srsp),
+      .srsp_credit_o        (srsp_credit),
+      .rdat_valid_o         (rdat_valid),
+      .rdat_o               (rdat),
+      .rdat_ready_i         (rdat_ready),
+      .rsp_valid_o          (rsp_valid),
+      .rsp_o                (rsp),
+      .rsp_ready_i          (rsp_ready),
+      .snp_valid_o          (snp_valid),
+      .snp_o                (snp),
+      .snp_ready_i          (snp_ready),
+      .slice_req_valid_o    (slice_req_valid),
+      .slice_req_o          (slice_req),
+      .slice_req_ready_i    (slice_req_ready),
+      .slice_req_allowance_i(slice_req_allowance),
+      .slice_wdat_valid_o   (slice_wdat_valid),
+      .slice_wdat_o         (slice_wdat),
+      .slice_wdat_ready_i   (slice_wdat_ready),
+      .slice_srsp_valid_o   (slice_srsp_valid),
+      .slice_srsp_o         (slice_srsp),
+      .slice_srsp_ready_i   (slice_srsp_ready),
+      .slice_rdat_pending_i (slice_rdat_pending),
+      .slice_rdat_grant_o   (slice_rdat_grant),
+      .slice_rdat_valid_i   (slice_rdat_valid),
+      .slice_rdat_i         (slice_rdat),
+      .slice_rsp_pending_i  (slice_rsp_pending),
+      .slice_rsp_grant_o    (slice_rsp_grant),
+      .slice_rsp_valid_i    (slice_rsp_valid),
+      .slice_rsp_i          (slice_rsp),
+      .slice_snp_pending_i  (slice_snp_pending),
+      .slice_snp_grant_o    (slice_snp_grant),
+      .slice_snp_valid_i    (slice_snp_valid),
+      .slice_snp_i          (slice_snp)
   );
 
   // ---------------------------------------------------------------------
@@ -160,6 +180,7 @@ module tb_router;
 
   // In order per source and destination
   req_t exp_req[NumAgents][NUM_SLICES][$];
+  int unsigned exp_req_sent[NumAgents][NUM_SLICES][$];
   wdat_t exp_wdat[NumAgents][NUM_SLICES][$];
   srsp_t exp_srsp[NumCores][NUM_SLICES][$];
   rdat_t exp_rdat[NUM_SLICES][NumAgents][$];
@@ -196,6 +217,14 @@ module tb_router;
     r.atomic_size = atomic_size_e'($urandom_range(1, 0));
     r.stash_target = core_id_t'($urandom());
     return r;
+  endfunction
+
+  // Moves an address to the given slice by flipping bits of its lowest hash group
+  function automatic logic [45:0] steer(logic [45:0] addr, int unsigned slice);
+    int unsigned now;
+    now = expected_slice(addr);
+    addr[6+:4] ^= 4'(now ^ slice);
+    return addr;
   endfunction
 
   always @(posedge clk) begin
@@ -238,14 +267,19 @@ module tb_router;
       // New transfers
       for (int a = 0; a < NumAgents; a++) begin
         bit may_send;
+        bit stalled;
         may_send = traffic_on && (a < NumCores || io_traffic);
+        stalled  = (a == stalled_agent);
 
         req_valid[a] <= 1'b0;
-        if (held_req[a] > 0 && (inject_req[a] || (may_send && (saturate_req || chance(
+        if (held_req[a] > 0 && (inject_req[a] || (may_send && (saturate_req || stalled || chance(
                 req_rate
             ))))) begin
           req_t r;
           r = inject_req[a] ? inject_value[a] : random_req(a);
+          if (!inject_req[a] && (stalled || (focus_percent != 0 && chance(focus_percent)))) begin
+            r.addr = steer(r.addr, focus_slice);
+          end
           inject_req[a] = 0;
           serial++;
           req[a] <= r;
@@ -253,6 +287,7 @@ module tb_router;
           held_req[a]--;
           sent_req[a]++;
           exp_req[a][expected_slice(r.addr)].push_back(r);
+          exp_req_sent[a][expected_slice(r.addr)].push_back(cycle);
         end
 
         wdat_valid[a] <= 1'b0;
@@ -288,12 +323,46 @@ module tb_router;
   end
 
   // ---------------------------------------------------------------------
-  // Slices: inbound arrivals
+  // Slices: request buffer and trackers
   // ---------------------------------------------------------------------
+
+  // Like the slice arbiter, each slice takes requests into a buffer while it
+  // has room and issues one a cycle at most, the oldest whose agent holds
+  // fewer trackers than the limit. The allowance it shows in a cycle is the
+  // limit less the agent's busy trackers and buffered requests, counting
+  // every request taken before that cycle. A request that arrives with no
+  // allowance left is an error, because it could sit in the buffer and keep
+  // other agents out.
+  int unsigned slice_buffer[NUM_SLICES][$];
+  int busy[NUM_SLICES][NumAgents];
+  int unsigned retire_agent[NUM_SLICES][$];
+  longint retire_due[NUM_SLICES][$];
+  int unsigned stall_waits, stall_worst_wait;
+  int unsigned stall_peak_trackers;
+
+  function automatic int buffered(int unsigned s, int unsigned a);
+    int count;
+    count = 0;
+    for (int i = 0; i < slice_buffer[s].size(); i++) begin
+      if (slice_buffer[s][i] == a) count++;
+    end
+    return count;
+  endfunction
+
+  // A fixed hold draws no random number, so the saturation tests see the
+  // same traffic whatever the tracker model does
+  function automatic int unsigned hold_time();
+    return (hold_min == hold_max) ? hold_min : $urandom_range(hold_max, hold_min);
+  endfunction
+
+  function automatic bit stalled_at(int unsigned s, int unsigned a);
+    return (int'(a) == stalled_agent) && (s == focus_slice);
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      slice_req_ready  <= '0;
+      slice_req_ready <= '0;
+      slice_req_allowance <= '0;
       slice_wdat_ready <= '0;
       slice_srsp_ready <= '0;
     end else begin
@@ -315,8 +384,60 @@ module tb_router;
                  exp_req[a][s][0]
                  ));
           end else begin
+            int unsigned waited;
             void'(exp_req[a][s].pop_front());
+            waited = cycle - exp_req_sent[a][s].pop_front();
+            if (stalled_agent >= 0 && s == focus_slice && a != stalled_agent) begin
+              stall_waits++;
+              if (waited > stall_worst_wait) stall_worst_wait = waited;
+            end
+            if (busy[s][a] + buffered(s, a) >= int'(tracker_limit)) begin
+              fail($sformatf(
+                   "slice %0d got a request of agent %0d with no allowance (%0d busy, %0d buffered, limit %0d)",
+                   s,
+                   a,
+                   busy[s][a],
+                   buffered(
+                       s, a
+                   ),
+                   tracker_limit
+                   ));
+            end
+            slice_buffer[s].push_back(a);
           end
+        end
+
+        // Retirements, then one issue from the buffer
+        for (int i = retire_due[s].size() - 1; i >= 0; i--) begin
+          if (retire_due[s][i] >= 0 && retire_due[s][i] <= longint'(cycle)) begin
+            busy[s][retire_agent[s][i]]--;
+            retire_due[s].delete(i);
+            retire_agent[s].delete(i);
+          end
+        end
+        if (issue_rate >= 100 || chance(issue_rate)) begin
+          for (int i = 0; i < slice_buffer[s].size(); i++) begin
+            int unsigned a;
+            a = slice_buffer[s][i];
+            if (busy[s][a] < int'(tracker_limit)) begin
+              busy[s][a]++;
+              retire_agent[s].push_back(a);
+              retire_due[s].push_back(stalled_at(s, a) ? -1 : longint'(cycle + hold_time()));
+              slice_buffer[s].delete(i);
+              break;
+            end
+          end
+        end
+        if (stalled_agent >= 0 && s == focus_slice && busy[s][stalled_agent] > int'(stall_peak_trackers)) begin
+          stall_peak_trackers = busy[s][stalled_agent];
+        end
+
+        for (int a = 0; a < NumAgents; a++) begin
+          int left;
+          left = int'(tracker_limit) - busy[s][a] - buffered(s, a);
+          if (left < 0) left = 0;
+          if (left > int'(AllowanceMax)) left = AllowanceMax;
+          slice_req_allowance[s][a] <= AllowanceW'(left);
         end
 
         if (slice_wdat_valid[s] && slice_wdat_ready[s]) begin
@@ -345,7 +466,7 @@ module tb_router;
           end
         end
 
-        slice_req_ready[s]  <= chance(slice_ready_rate);
+        slice_req_ready[s]  <= (slice_buffer[s].size() < SliceEntries) && chance(slice_ready_rate);
         slice_wdat_ready[s] <= chance(slice_ready_rate);
         slice_srsp_ready[s] <= chance(slice_ready_rate);
       end
@@ -611,6 +732,8 @@ module tb_router;
     for (int a = 0; a < NumAgents; a++) begin
       for (int s = 0; s < NUM_SLICES; s++) begin
         exp_req[a][s].delete();
+        exp_req_sent[a][s].delete();
+        busy[s][a] = 0;
         exp_wdat[a][s].delete();
         exp_rdat[s][a].delete();
         exp_rsp[s][a].delete();
@@ -627,6 +750,9 @@ module tb_router;
       rdat_lines[s] = 0;
       rsp_count[s]  = 0;
       snp_count[s]  = 0;
+      slice_buffer[s].delete();
+      retire_agent[s].delete();
+      retire_due[s].delete();
     end
   endtask
 
@@ -649,6 +775,7 @@ module tb_router;
     traffic_on = 0;
     agent_ready_rate = 100;
     slice_ready_rate = 100;
+    issue_rate = 100;
     for (int unsigned k = 0; k < limit; k++) begin
       left = 0;
       @(posedge clk);
@@ -697,15 +824,108 @@ module tb_router;
     atomic_lines = 1;
     saturate_req = 0;
     saturate_rdat = 0;
+    tracker_limit = $urandom_range(8, 1);
+    hold_min = 1;
+    hold_max = 40;
+    issue_rate = 80;
+    stalled_agent = -1;
+    focus_slice = 0;
+    focus_percent = 0;
+  endtask
+
+  // Lets the stalled agent's trackers retire
+  task automatic release_stall();
+    if (stalled_agent >= 0) begin
+      for (int i = 0; i < retire_due[focus_slice].size(); i++) begin
+        if (retire_due[focus_slice][i] < 0) begin
+          retire_due[focus_slice][i] = longint'(cycle + hold_time());
+        end
+      end
+    end
+    stalled_agent = -1;
   endtask
 
   task automatic test_random();
     set_random_traffic();
     start(40);
     traffic_on = 1;
-    wait_cycles(traffic_cycles);
+    wait_cycles(traffic_cycles / 2);
+    // A higher limit takes effect at once; a lower one would let requests
+    // already in flight arrive past it, as intended, so it is not tried here
+    tracker_limit += $urandom_range(8, 0);
+    wait_cycles(traffic_cycles / 2);
     drain(4000);
     check_credits_returned();
+  endtask
+
+  // One agent sends only to the focus slice and never lets its trackers
+  // there retire. It must end up holding exactly the limit, its further
+  // requests must wait in its own port, and every other agent's requests to
+  // that slice must still go through.
+  task automatic test_stall();
+    int unsigned others_before;
+    int unsigned others_left;
+    set_random_traffic();
+    tracker_limit = $urandom_range(6, 2);
+    hold_min = 1;
+    hold_max = 12;
+    // About 0.4 requests a cycle toward the focus slice from the others
+    req_rate = (NUM_SLICES >= 16) ? 15 : 8;
+    focus_slice = $urandom_range(NUM_SLICES - 1, 0);
+    focus_percent = 10;
+    stalled_agent = 5;
+    slice_ready_rate = 90;
+    issue_rate = 90;
+    stall_waits = 0;
+    stall_worst_wait = 0;
+    stall_peak_trackers = 0;
+    start(20);
+    traffic_on = 1;
+    wait_cycles(traffic_cycles);
+
+    // Everyone else stops; their requests to the focus slice must all arrive
+    traffic_on = 0;
+    for (int unsigned k = 0; k < 400; k++) begin
+      others_left = 0;
+      for (int a = 0; a < NumAgents; a++) begin
+        if (a != stalled_agent) others_left += exp_req[a][focus_slice].size();
+      end
+      if (others_left == 0) break;
+      @(posedge clk);
+    end
+    $display("Stall at slice %0d, limit %0d: %0d other requests, longest wait %0d cycles",
+             focus_slice, tracker_limit, stall_waits, stall_worst_wait);
+    if (others_left != 0) begin
+      fail($sformatf("%0d requests of other agents held up behind the stalled agent", others_left));
+    end
+    if (stall_waits < traffic_cycles / 20) begin
+      fail($sformatf("only %0d requests of other agents reached the stalled slice", stall_waits));
+    end
+    if (stall_worst_wait > 200) begin
+      fail($sformatf("a request beside the stalled agent waited %0d cycles", stall_worst_wait));
+    end
+    if (busy[focus_slice][stalled_agent] != int'(tracker_limit) ||
+        stall_peak_trackers != tracker_limit) begin
+      fail($sformatf(
+           "stalled agent holds %0d trackers (peak %0d), limit %0d",
+           busy[focus_slice][stalled_agent],
+           stall_peak_trackers,
+           tracker_limit
+           ));
+    end
+    if (buffered(focus_slice, stalled_agent) != 0) begin
+      fail("stalled agent has requests in the slice's buffer");
+    end
+    if (exp_req[stalled_agent][focus_slice].size() == 0) begin
+      fail("stalled agent has no request waiting in its port");
+    end
+    others_before = got_req[focus_slice];
+
+    // Released, it finishes too
+    release_stall();
+    drain(4000);
+    check_credits_returned();
+    if (got_req[focus_slice] == others_before) fail("stalled agent never resumed");
   endtask
 
   // Reset in the middle of traffic, then the same checks on the traffic after it
@@ -729,6 +949,8 @@ module tb_router;
     set_random_traffic();
     agent_ready_rate = 100;
     slice_ready_rate = 100;
+    tracker_limit = 16;
+    issue_rate = 100;
     start(10);
     wait_cycles(2 * ReqCredits);
 
@@ -791,6 +1013,10 @@ module tb_router;
     saturate_req = 1;
     agent_ready_rate = 100;
     slice_ready_rate = 100;
+    tracker_limit = 16;
+    hold_min = 12;
+    hold_max = 12;
+    issue_rate = 100;
     start(10);
     traffic_on = 1;
     wait_cycles(500);
@@ -870,6 +1096,11 @@ module tb_router;
     errors = 0;
     serial = 0;
     traffic_on = 0;
+    stalled_agent = -1;
+    tracker_limit = 16;
+    issue_rate = 100;
+    hold_min = 1;
+    hold_max = 20;
     req_valid = '0;
     wdat_valid = '0;
     srsp_valid = '0;
@@ -885,6 +1116,7 @@ module tb_router;
       "random": test_random();
       "reset": test_reset();
       "latency": test_latency();
+      "stall": test_stall();
       "saturate_req": test_saturate_req();
       "saturate_rdat": test_saturate_rdat();
       default: fail($sformatf("unknown test %s", test_name));
