@@ -1,0 +1,327 @@
+Protocol models
+===============
+
+Two Murphi models, checked with rumur, cover the parts of the slice where
+coherence and ordering are decided. The message model holds one slice, two
+cores and the I/O agent on one set and checks the coherence protocol between
+them. The pipeline model runs the slice pipeline cycle by cycle with its
+tracker table, line locks and waiter chains, and checks that no request is
+lost or overtaken. Both are small, so every state is visited. ``make model``
+runs them outside CI, and ``model/README.rst`` gives the commands and the
+measured run times.
+
+Message model
+-------------
+
+``model/smn_messages.m`` has two cores, the I/O agent and one slice. Each
+core keeps a private line in I, S, E or M, at most one request outstanding per
+line, and a writeback that waits for DBIDResp or Comp. Cores send ReadShared,
+ReadUnique, CleanUnique, EvictClean and WriteBackDirty, and may store to a
+line they hold in E or M. The I/O agent sends ReadOnce and WriteStash, and a
+WriteStash names either core as its target. The cores follow the eight
+protocol rules of the specification and answer every snoop with one SRSP,
+from the answers the specification allows (a core in E or M may keep S or
+give the line up on SnpShared).
+
+The slice has one directory entry per way (Invalid, Clean or Dirty, exact
+core-valid bits and an owner flag), a tracker for each locked line, an
+eviction record for each victim being back-invalidated, a writeback buffer
+entry that holds a victim's line until memory has it, and memory. A request
+for a locked line waits in its REQ slot, and any waiting request may go next
+once the line is free. That covers every order of the real waiter chains,
+which the pipeline model runs as they are built.
+
+We track data with one bit per copy that is true while the copy holds the
+latest write. A store, and the moment a WriteStash writes its line, clear the
+bit in every other copy: memory, the LLC, the private caches, the writeback
+buffer and every message on its way. A copy with a clear bit that is handed
+to a reader, or that is all that is left of the line at quiescence, is a lost
+write.
+
+Channels
+~~~~~~~~
+
+Each channel holds at most one message per agent and line, and the model
+asserts this on every send. It follows from one request per line per agent,
+one snoop per line at a time from the slice, and the line lock held until
+CompAck. With at most one message in each slot there is nothing to order, so
+every channel is a set of unordered slots, one per agent and line, and any
+message may arrive before any other. The model therefore also shows that the
+protocol needs no ordering within or between channels.
+
+Three hops are taken in one step, to keep the run short:
+
+- RSP is taken by the agent in the step that sends it. While its RSP is on
+  the way an agent can do nothing more with the line, so a delay there would
+  only narrow what the agents may do.
+- CompAck is taken by the slice in the step in which the core takes its RDAT
+  or its Comp. The line is locked in between, so nothing else can happen to
+  it there. RDAT itself is a slot of its own, because a snoop that passes it
+  is the race the lock prevents.
+- An SRSP that says data follows is taken together with its WDAT. The
+  tracker needs both before it moves on, so the order in which they arrive
+  changes nothing.
+
+What it leaves out
+~~~~~~~~~~~~~~~~~~
+
+The set has one way and two lines. A version with two ways and three lines
+passed 12 million states in nine minutes without finishing. With one way
+every miss evicts the other line, so back-invalidation meets every request
+type, but the model never chooses between ways and never sees a hit in one
+way while the other way fills. The model also leaves out
+CleanShared, CleanInvalid, atomics, errors, timeouts, classes and way masks,
+data beats, the router and more than one slice. Cores send no ReadOnce, since
+the slice serves it exactly as it serves the I/O agent's.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - At most one core in E or M, and then no other core valid
+     - invariant ``single owner``
+   * - Every private copy, and every RDAT on its way to a core, holds the
+       latest write
+     - invariant ``private copies hold the latest data``
+   * - ReadOnce returns the latest write
+     - assertion as the RDAT leaves
+   * - A valid private copy has its core-valid bit set, or is a victim copy
+       whose SnpInvalidate is still unanswered
+     - invariant ``inclusion``
+   * - An owner is the only core with its bit set
+     - invariant ``an owner is the only valid core``
+   * - Core-valid bits and owner are exact, and the latest write is in the
+       line's owner, the LLC or memory, at quiescence
+     - assertions in the rule ``agents resume``
+   * - Every message is expected by the state that takes it
+     - ``error`` and ``assert`` in every receive rule
+   * - No deadlock
+     - the ``agents stop`` rule and rumur's deadlock check
+
+Quiescence means no message in flight, no tracker, eviction or writeback
+busy and no request outstanding. For the deadlock check the agents may stop
+at any point. From then on they send no requests and make no stores, and the
+slice must reach quiescence. rumur reports a deadlock in any state from which
+nothing but repeating the same state is left. No rule after the stop can
+repeat a state, so every path after the stop ends at quiescence, where the
+rule ``agents resume`` lets the agents start again.
+
+Pipeline model
+--------------
+
+``model/smn_pipeline.m`` runs stage A and T1 to T5 one cycle per clock rule.
+Stage A issues one pass a cycle: a completion pass first, then a woken or
+replayed request, then the oldest new request, and only to a set that no
+pass holds in T1 to T5 and whose bank the pass in T5 does not write in that
+cycle. T1 reads the set. The model takes the T2 lock lookup, the T3 compare
+and the T4 victim choice together as the pass enters T2 and carries the
+result to T5, which is safe because no other pass can change that set in
+between. In T5 the pass parks behind the newest holder of its line, parks
+behind the line of the way the victim order picks, takes its lock and is
+served, allocates a way, or replays.
+
+It has two agents, three trackers, one writeback buffer entry, a one-entry
+slice input buffer, and two sets over two banks with one way each. Lines 0
+and 1 share set 0 and line 2 is alone in set 1. An agent has at most one
+request per line until the slice responds, and may send the next one for that
+line before the tracker retires. Reads allocate on a miss and wait for
+CompAck. EvictClean is served in one pass. Every tracker has a requested-line
+lock and a victim-line lock, each with its own successor link, and the
+writeback entry has one link too. Memory data, a victim's departure (clean, or
+dirty into the writeback entry), CompAck and the B response come after any
+delay, and on CompAck a tracker either retires at once or first makes a
+completion pass.
+
+What it leaves out
+~~~~~~~~~~~~~~~~~~
+
+With one way per set the victim order has one candidate, so choosing among
+unlocked ways is left to the victim selector's own tests. A version with two
+ways in set 0 passed 4 million states in five minutes without finishing, and
+one with a two-entry input buffer passed 10 million. The model also leaves
+out maintenance passes, the per-agent tracker limit and the two trackers kept
+for maintenance, timeouts, the data array bank queues and the messages
+themselves. For a miss with a victim, memory data is taken to return as the
+victim leaves, since between the two the tracker holds only its line, as it
+does after the fill. Without the two-entry buffer the rule that stage A never
+lets a request pass an older one for its line is not exercised.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - Every parked request is linked from a live holder of the line it
+       waits on, so it will be woken
+     - invariant ``every parked request has a live predecessor``
+   * - A line has at most one active holder
+     - invariant ``at most one active holder per line``
+   * - The holders of a line form one chain, every link leading to a request
+       parked on that line
+     - invariant ``holders of one line form one chain``
+   * - A request is served only after every earlier request for its line
+       from its agent has retired
+     - assertion when a pass is served
+   * - The set hazard and the bank rule hold
+     - invariants ``no two passes to one set`` and ``no T1 read meets a T5
+       write on its bank``
+   * - No deadlock
+     - the ``agents stop`` rule and rumur's deadlock check, as above
+   * - The design review's R1 and R5 cases happen
+     - five ``cover`` properties, each of which must be reached
+
+With two banks and one set per bank the set hazard already keeps a T1 read
+away from a T5 write on its bank, so the bank invariant holds by itself in
+this size. In the run listed in ``model/README.rst`` the cover properties
+held in these numbers of states: a request parked on its own line replaying
+after a release (918,784), a miss waiting for a way replaying after a release
+(66,816), a miss with waiters on both of its lines (480), a request waiting
+behind a writeback entry (353,288) and a miss waiting for a way (82,788).
+
+Results
+-------
+
+Both models pass, and every cover property of the pipeline model is
+reached. ``model/README.rst`` has their state counts and run times.
+
+Four protocol rules and three lock rules have a constant in the models. We
+ran each model once with each of its constants false and put every constant
+back to true. Every run failed, and each counterexample is a test case in
+``dv/tests/cases``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - What the model found
+     - Test case
+   * - The slice keeps the line locked until CompAck
+     - One core's ReadShared X fills the only way and its RDAT is on the
+       way. The other core's read of Y evicts X, and SnpInvalidate X
+       reaches the first core before the RDAT. That core would install X
+       after the LLC dropped it.
+     - ``model_fill_overtaken_by_back_invalidation.yaml``
+   * - DBIDResp only to the current owner
+     - Core 1's WriteBackDirty X waits while core 0's ReadUnique X takes
+       core 1's dirty data. The late writeback then gets DBIDResp, and its
+       write clears core 0's bit and ownership while core 0 holds X in E.
+       Had core 0 written X by then, its write would be lost as well.
+     - ``model_writeback_crossing_snoop.yaml``
+   * - CleanUnique without a core-valid bit is served as ReadUnique
+     - Core 1's CleanUnique X waits while core 0's ReadUnique X invalidates
+       core 1. Served as an upgrade, it would give core 1 E with no data.
+     - ``model_clean_unique_after_invalidation.yaml``
+   * - A core declines SnpStash while it has a request outstanding
+     - Core 1's ReadShared X waits behind a WriteStash X aimed at core 1.
+       Core 1 accepts the stash and then its ReadShared finds it already
+       valid.
+     - ``model_stash_with_read_outstanding.yaml``
+   * - A release replays the passes in T2 to T5
+     - A miss on line 1 finds the only way of set 0 held by the fill of
+       line 0 and decides in T2 to wait behind it. The fill's CompAck
+       retires it while the miss is in T5, and the miss links behind a
+       tracker that is gone.
+     - ``model_release_during_lookup.yaml``
+   * - Separate successor links for the requested and the victim line
+     - A miss on line 1 waits for the way held by line 0's fill and holds
+       line 1. A read of line 0 then parks behind it, and the single link
+       now stands for two lines.
+     - ``model_miss_with_two_waiters.yaml``
+   * - The writeback entry keeps the victim's successor link
+     - A read of line 0 parks behind the miss that evicts line 0. The dirty
+       victim moves to the writeback entry without the link, and the read
+       is never woken.
+     - ``model_read_behind_writeback.yaml``
+
+The replay counterexample is worth a note. The design review found the race
+for a request parked behind its own line, and the shortest case the model
+found is a miss parked behind the line of the way it wants. The release
+compare must therefore cover the line a pass waits on for a way as well as
+its requested line.
+
+Decisions for the specification
+-------------------------------
+
+Writing the models forced the choices below. The specification must state
+each one, and the RTL must follow them.
+
+Message protocol:
+
+1. A WriteBackDirty that finds its line locked waits for the lock like any
+   request. When a snoop and a crossing WriteBackDirty meet, the snoop is
+   resolved first if its tracker holds the line. The core answers it with
+   the dirty data and final state I, and its WriteBackDirty then gets Comp
+   only. If the WriteBackDirty holds the line first, its data is written and
+   the core's bit cleared, so no snoop for that line goes to the core.
+2. A core whose WriteBackDirty waits answers SnpInvalidate and SnpShared
+   alike, with its data and final state I. The answer clears the core's bit,
+   so the slice sends it no second snoop for that line before the Comp.
+3. A core whose EvictClean waits answers any snoop with final state I and no
+   data.
+4. SnpShared goes only to the owner. A core in M answers it with its data
+   and final state S or I, and the LLC line becomes Dirty. A core in E
+   answers with final state S or I and no data. The line then has no owner.
+5. ReadShared always grants S, even when no other core holds the line.
+6. ReadOnce to an owned line sends SnpShared to the owner. A ReadOnce miss
+   allocates a way like a read and leaves the line Clean with no core-valid
+   bit.
+7. EvictClean and WriteBackDirty that miss in the LLC get Comp and allocate
+   nothing. A WriteBackDirty from a core that is valid but not the owner
+   gets a plain Comp. The model shows that no core keeping the rules sends
+   one.
+8. A WriteStash takes a way on a miss like a read, sends DBIDResp at once and
+   invalidates every private copy, the target's included. The I/O data is
+   written to the line only when every invalidation has been answered, and
+   dirty data snooped for that line is dropped, because the stash overwrites
+   the whole line. Only then does the slice send Comp to the I/O agent and
+   SnpStash to the target.
+9. An accepted stash grants E with the line's data, and the target becomes
+   the owner of a line that stays Dirty in the LLC. The line stays locked
+   until CompAck.
+10. A victim's back-invalidation must end in state I. Dirty data from it, or
+    the LLC's own Dirty copy when the owner answers without data, goes to
+    the writeback buffer entry, which holds the line until the B response.
+11. The slice takes an SRSP and its WDAT in either order and acts on the
+    snoop only when it has both.
+12. CompAck, WDAT or SRSP with no tracker waiting for it is a protocol
+    error.
+13. The model's cores send ReadShared and ReadUnique only from I and
+    CleanUnique only from S, and the model's slice treats anything else as
+    an error. The specification must say what the slice does with
+    ReadShared from a core whose bit is set, with ReadUnique from a core in
+    S, and with CleanUnique from the owner. None of these is checked.
+
+Pipeline and locks:
+
+14. A release is compared with the passes in T2 to T5 of the cycle in which
+    it happens, T2 included, so a T2 lookup may read the lock table from
+    before the release.
+15. The compare is by line address. Any release of a line, and any handover
+    of it, makes every pass in T2 to T5 that would park on that line replay,
+    whether it waits on the line as its own or for the line's way.
+16. A miss that cannot take a way first takes the lock of its own line, then
+    parks behind the line of the way the victim order picks. Later requests
+    for its own line queue behind it.
+17. A miss woken from a way's chain holds that line's lock and takes that
+    way on its replay. It holds the line as its victim from then on, with
+    the same successor link.
+18. When a dirty victim moves to the writeback buffer, the tracker hands its
+    victim lock to the writeback entry together with the successor link, in
+    one cycle, and the handover counts as a release for the compare. A
+    tracker whose victim is dirty waits for a free writeback entry while it
+    holds its victim lock.
+19. A parked request keeps its tracker. When woken it enters stage A as a
+    retry, ahead of new requests and behind completion passes. A replayed
+    pass enters the same way.
+20. Stage A judges the set hazard against the passes in T1 to T4, which are
+    in T2 to T5 when the new pass is in T1, and the bank rule against the
+    pass in T4. The pass leaving T5 blocks nothing.
+21. An EvictClean that holds its line when served, because it was woken,
+    releases the line in its own T5.
