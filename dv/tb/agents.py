@@ -77,6 +77,7 @@ class Agent:
         self.ready_probability = 1.0
         self.completed = 0
         self.on_complete = None
+        self.listeners = []
 
     # reset
     def reset(self):
@@ -94,6 +95,11 @@ class Agent:
         self.rdat_open = None
         self.first_req_credit = None
         self.delayed_srsp = []
+
+    def notify(self, channel, fields):
+        """Tell the test's listeners about a message, before the agent acts on it."""
+        for listener in list(self.listeners):
+            listener(self, channel, fields)
 
     # requests
     def outstanding(self):
@@ -517,21 +523,27 @@ class PortDriver:
         agent = 0
         while fire:
             if fire & 1:
-                agents[agent].on_rdat(RDAT.unpack(self._read(self.rdat_payload[agent])))
+                fields = RDAT.unpack(self._read(self.rdat_payload[agent]))
+                agents[agent].notify("rdat", fields)
+                agents[agent].on_rdat(fields)
             fire >>= 1
             agent += 1
         fire = self._known(self.dut.rsp_valid, "rsp_valid") & self.rsp_ready
         agent = 0
         while fire:
             if fire & 1:
-                agents[agent].on_rsp(RSP.unpack(self._read(self.rsp_payload[agent])))
+                fields = RSP.unpack(self._read(self.rsp_payload[agent]))
+                agents[agent].notify("rsp", fields)
+                agents[agent].on_rsp(fields)
             fire >>= 1
             agent += 1
         fire = self._known(self.dut.snp_valid, "snp_valid") & self.snp_ready
         agent = 0
         while fire:
             if fire & 1:
-                agents[agent].on_snp(SNP.unpack(self._read(self.snp_payload[agent])))
+                fields = SNP.unpack(self._read(self.snp_payload[agent]))
+                agents[agent].notify("snp", fields)
+                agents[agent].on_snp(fields)
             fire >>= 1
             agent += 1
 
@@ -573,6 +585,7 @@ class PortDriver:
                 if isinstance(word, tuple):
                     word, beats = word
                     agent.wdat_queue.extend(beats)
+                agent.notify("srsp", SRSP.unpack(word))
                 self._write(self.srsp_payload[agent.index], word)
                 srsp_valid |= 1 << agent.index
         self._write(self.dut.req_valid, req_valid)
