@@ -12,29 +12,32 @@ BUILDS        := FULL REDUCED
 
 include tools/flow.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test test-units model mutants clean
+.PHONY: all ci lint elab test model mutants clean
 
 all: lint elab test
 
-lint: lint-verilator lint-slang
+# What CI runs: the checks side by side, then the tests, then the mutants of
+# the units whose own tests pass
+ci:
+	$(MAKE) -j4 lint elab
+	$(MAKE) test
+	$(MAKE) mutants
 
-lint-verilator:
-	@set -e; for b in $(BUILDS); do \
-	  echo "verilator lint, $$b build"; \
-	  verilator --lint-only -Wall --timing rtl/lint/waivers.vlt -f $(FILELIST) -f $(MACROS) --top-module $(TOP) $(BUILD_$$b); \
-	done
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
-lint-slang:
-	@set -e; for b in $(BUILDS); do \
-	  echo "slang lint, $$b build"; \
-	  slang -Werror -f $(FILELIST) -f $(MACROS) --top $(TOP) $(BUILD_$$b) -q; \
-	done
+lint-verilator-%:
+	@echo "verilator lint, $* build"
+	verilator --lint-only -Wall --timing rtl/lint/waivers.vlt -f $(FILELIST) -f $(MACROS) --top-module $(TOP) $(BUILD_$*)
 
-elab:
-	@set -e; for b in $(BUILDS); do \
-	  echo "elaboration check, $$b build"; \
-	  $(ELAB_CHECK) $(BUILD_$$b) $(addprefix --ours ,$(shell cat $(MACROS))) -f $(FILELIST); \
-	done
+lint-slang-%:
+	@echo "slang lint, $* build"
+	slang -Werror -f $(FILELIST) -f $(MACROS) --top $(TOP) $(BUILD_$*) -q
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@echo "elaboration check, $* build"
+	$(ELAB_CHECK) $(BUILD_$*) $(addprefix --ours ,$(shell cat $(MACROS))) -f $(FILELIST)
 
 test:
 	SMN_SIM_CACHE=$(abspath $(BUILD))/simcache python3 dv/run.py --build $(BUILD)/dv --units all

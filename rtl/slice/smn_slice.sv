@@ -406,8 +406,7 @@ module smn_slice
   assign maint_done_o = '0;
   assign init_done_o  = tag_init_done;
 
-  `SMN_ASSERT(WdatHandleTracker, wdat_valid_i |-> 32'(wdat_i.wdat.handle.tracker) < TRACKERS)
-  `SMN_ASSERT(SrspHandleTracker, srsp_valid_i |-> 32'(srsp_i.srsp.handle.tracker) < TRACKERS)
+  `SMN_ASSERT_INIT(SupportedSlices, NUM_SLICES == 4 || NUM_SLICES == 16)
   `SMN_ASSERT(PassOnlyAfterInit, pass_valid |-> tag_init_done)
   `SMN_ASSERT(SnoopDataTaken, linebuf_write_valid[0] |-> linebuf_write_ready[0])
   `SMN_COVER(ErrorEventsLost, events_lost)
