@@ -37,5 +37,11 @@ run "tracker_48_$seed" "PASS tb_tracker" \
 run "tracker_5_$seed" "PASS tb_tracker" \
   dv/unit/tracker/tb_tracker.sv --top tb_tracker --seed "$seed" -GTRACKERS=5 -GPARALLEL=1500
 
+# Snoop engine alone: fairness per core and the snoop timeout
+for trackers in 8 48 5; do
+  run "snoop_${trackers}_$seed" "PASS tb_snoop" \
+    dv/unit/tracker/tb_snoop.sv --top tb_snoop --seed "$seed" -GTRACKERS=$trackers
+done
+
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
