@@ -726,7 +726,9 @@ Snoop answers
 A core answers a snoop from its state for the line and its outstanding
 request, if any. SnpInvalidate goes only to cores whose core-valid bit is
 set, SnpShared only to the owner, and SnpStash only to a core whose bit is
-clear, so the combinations marked "not sent" never occur.
+clear, so the combinations marked "not sent" never occur. A slice sends its
+snoops for one core in round robin over its trackers, so a snoop waits behind
+at most ``TRACKERS - 1`` other snoops from that slice to that core.
 
 .. list-table::
    :header-rows: 1
