@@ -12,7 +12,7 @@ BUILDS        := FULL REDUCED
 
 include tools/flow.mk
 
-.PHONY: all ci lint elab test model mutants clean
+.PHONY: all ci lint elab test coverage model mutants clean
 
 all: lint elab test
 
@@ -41,6 +41,9 @@ elab-%:
 
 test:
 	SMN_SIM_CACHE=$(abspath $(BUILD))/simcache python3 dv/run.py --build $(BUILD)/dv --units all
+
+coverage:
+	python3 dv/coverage/run_coverage.py --build $(BUILD)
 
 mutants:
 	python3 dv/mutants/run.py $(MUTANTS)

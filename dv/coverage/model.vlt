@@ -1,0 +1,3 @@
+`verilator_config
+// cocotb reaches the harness signals only
+public_flat_rw -module "smn_tb_top" -var "*"

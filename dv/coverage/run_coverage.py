@@ -1,0 +1,467 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the top-level tests on one Verilator model of the reduced build."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import functools
+import hashlib
+import importlib.util
+import os
+import re
+import subprocess
+import sys
+import time
+from collections import defaultdict
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parent.parent
+THRESHOLD = 90.0
+GROUPS = ("directed", "random", "perf")
+
+# Verilator marks each arm of an if, case or ?: with one of these
+ARM_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+
+def load_runner():
+    spec = importlib.util.spec_from_file_location("dv_run", ROOT / "dv" / "run.py")
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+runner = load_runner()
+
+
+def cocotb_config(option):
+    return subprocess.run(["cocotb-config", option], check=True, capture_output=True,
+                          text=True).stdout.strip()
+
+
+@functools.lru_cache(maxsize=None)
+def relative(path):
+    try:
+        return str(Path(path).resolve().relative_to(ROOT))
+    except ValueError:
+        return str(path)
+
+
+# model build
+def source_digest(command, files):
+    digest = hashlib.sha256("\n".join(command).encode())
+    version = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
+    digest.update(version.encode())
+    includes = []
+    for line in files.read_text().splitlines():
+        if line.startswith("+incdir+"):
+            includes += sorted(Path(line[len("+incdir+"):]).glob("*.svh"))
+        elif not line.startswith(("-", "+")):
+            includes.append(Path(line))
+    for path in includes + [HERE / "model.vlt", HERE / "smn_cov_start.sv"]:
+        digest.update(str(path).encode())
+        digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def build_model(build, jobs):
+    """Compile the model once; reuse it while the sources and options are unchanged."""
+    model = build / "model"
+    model.mkdir(parents=True, exist_ok=True)
+    files = runner.file_list(model)
+    libraries = cocotb_config("--lib-dir")
+    main = Path(cocotb_config("--share")) / "lib" / "verilator" / "verilator.cpp"
+    parameters = [f"-G{key}={value}" for key, value in runner.REDUCED.items()]
+    command = [
+        "verilator", "--cc", "--exe", "--Mdir", str(model / "obj"),
+        "--top-module", runner.TOPLEVEL, "--prefix", "Vtop", "-o", "Vtop",
+        "--vpi", "-LDFLAGS", f"-Wl,-rpath,{libraries} -L{libraries} -lcocotbvpi_verilator",
+        "--timescale", "1ns/1ps", "--timing", "--assert",
+        "--coverage-line", "--coverage-user",
+        "--x-assign", "unique", "--x-initial", "unique",
+        "-Wno-fatal", "--verilate-jobs", str(jobs),
+        # Split long functions: the coverage set-up of 192 trackers is otherwise
+        # one huge function per file, which takes the C++ compiler over ten
+        # minutes each.
+        "--output-split-cfuncs", "500",
+        *parameters, str(HERE / "model.vlt"), "-f", str(files), str(HERE / "smn_cov_start.sv"),
+        str(main),
+    ]
+    binary = model / "obj" / "Vtop"
+    stamp = model / "stamp"
+    digest = source_digest(command, files)
+    if binary.exists() and stamp.exists() and stamp.read_text() == digest:
+        print(f"model is up to date: {binary}", flush=True)
+        return binary, parameters
+    stamp.unlink(missing_ok=True)
+
+    # -O1 throughout, because most of the C++ is start-up code that runs once
+    make = ["make", "-C", str(model / "obj"), "-f", "Vtop.mk", f"-j{jobs}",
+            "OPT_FAST=-O1", "OPT_SLOW=-O1", "OPT_GLOBAL=-O1"]
+    for name, step in (("verilate", command), ("compile", make)):
+        start = time.monotonic()
+        with open(model / f"{name}.log", "w") as log:
+            result = subprocess.run(step, cwd=model, stdout=log, stderr=subprocess.STDOUT)
+        print(f"{name}: {time.monotonic() - start:.0f} s, exit {result.returncode}", flush=True)
+        if result.returncode != 0:
+            raise SystemExit(f"model build failed, see {model / (name + '.log')}")
+    warnings = [line for line in (model / "verilate.log").read_text().splitlines()
+                if line.startswith("%Warning")]
+    for line in warnings:
+        print(line[:200])
+    stamp.write_text(digest)
+    return binary, parameters
+
+
+# tests
+def plan(selection):
+    """Tests of the selection that run at the reduced build, and those that cannot."""
+    runs, skipped = [], []
+    for module, test, parameters, timeout in runner.plan(selection):
+        if test is None:
+            continue
+        name = f"{module}.{test}"
+        if parameters != runner.REDUCED:
+            skipped.append((name, f"needs {parameters}"))
+        else:
+            runs.append((module, test, parameters, timeout))
+    return runs, skipped
+
+
+def run_tests(runs, binary, parameters, build, jobs, timeout):
+    os.environ["SMN_COCOTB_SIM"] = str(HERE / "model_sim.sh")
+    os.environ["SMN_COVERAGE_MODEL"] = str(binary)
+    os.environ["SMN_COVERAGE_PARAMETERS"] = " ".join(parameters)
+    tests = build / "tests"
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        futures = {pool.submit(runner.run_cocotb, module, test, values, tests, limit or timeout):
+                   f"{module}.{test}" for module, test, values, limit in runs}
+        for future in concurrent.futures.as_completed(futures):
+            name = futures[future]
+            try:
+                results[name] = future.result()
+            except Exception as error:  # a runner fault counts as a failure
+                results[name] = ("fail", f"runner error: {error}", 0.0)
+            status, detail, elapsed = results[name]
+            print(f"{status.upper():4} {name} ({elapsed:.0f} s){': ' + detail if detail else ''}",
+                  flush=True)
+    return results
+
+
+# coverage data
+def read_points(path):
+    """Coverage points of a Verilator data file, each as a dict of its keys and a count."""
+    points = []
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    for line in path.read_text(errors="replace").splitlines():
+        match = pattern.match(line)
+        if not match:
+            continue
+        fields = {}
+        for item in match.group(1).split("\x01"):
+            if "\x02" in item:
+                key, _, value = item.partition("\x02")
+                fields[key] = value
+        points.append((fields, int(match.group(2))))
+    return points
+
+
+def read_lines(path):
+    """Line counts per file from an lcov info file."""
+    lines = defaultdict(dict)
+    current = None
+    for raw in path.read_text().splitlines():
+        if raw.startswith("SF:"):
+            current = relative(raw[3:])
+        elif raw.startswith("DA:") and current is not None:
+            number, count = raw[3:].split(",")[:2]
+            line = int(number)
+            lines[current][line] = max(lines[current].get(line, 0), int(count))
+        elif raw == "end_of_record":
+            current = None
+    return lines
+
+
+def read_exclusions():
+    """Exclusions as (path pattern, selector, reason).
+
+    The selector is empty for a whole file, FIRST-LAST for lines, function:NAME for
+    the body of a function and ifndef:MACRO for the code inside `ifndef MACRO.
+    """
+    rules = []
+    for number, raw in enumerate((HERE / "exclusions.txt").read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        target, _, reason = line.partition(" ")
+        if not reason.strip():
+            raise SystemExit(f"exclusions.txt line {number} gives no reason")
+        pattern, _, selector = target.partition("@") if "@" in target else target.partition(":")
+        rules.append((pattern, selector, reason.strip()))
+    return rules
+
+
+def selected_lines(path, selector):
+    """Line numbers of a file that a selector names."""
+    source = (ROOT / path).read_text().splitlines()
+    kind, _, name = selector.partition(":")
+    chosen = set()
+    if kind == "function":
+        start = re.compile(rf"\bfunction\b.*\b{re.escape(name)}\s*\(")
+        inside = False
+        for number, text in enumerate(source, 1):
+            inside = inside or bool(start.search(text))
+            if inside:
+                chosen.add(number)
+                if re.search(r"\bendfunction\b", text):
+                    inside = False
+    elif kind == "ifndef":
+        depth = 0
+        for number, text in enumerate(source, 1):
+            stripped = text.strip()
+            if depth == 0 and stripped.startswith(f"`ifndef {name}"):
+                depth = 1
+            elif depth and stripped.startswith(("`ifdef", "`ifndef")):
+                depth += 1
+            elif depth and stripped.startswith("`endif"):
+                depth -= 1
+            if depth:
+                chosen.add(number)
+    else:
+        first, _, last = selector.partition("-")
+        chosen = set(range(int(first), int(last or first) + 1))
+    return chosen
+
+
+class Exclusions:
+    def __init__(self, rules):
+        self.rules = rules
+        self.cache = {}
+        self.used = set()
+
+    def whole(self, path):
+        for index, (pattern, selector, _) in enumerate(self.rules):
+            if not selector and fnmatch.fnmatch(path, pattern):
+                self.used.add(index)
+                return True
+        return False
+
+    def line(self, path, number):
+        for index, (pattern, selector, _) in enumerate(self.rules):
+            if not selector or not fnmatch.fnmatch(path, pattern):
+                continue
+            key = (path, selector)
+            if key not in self.cache:
+                self.cache[key] = selected_lines(path, selector)
+            if number in self.cache[key]:
+                self.used.add(index)
+                return True
+        return False
+
+    def unused(self):
+        return [rule for index, rule in enumerate(self.rules) if index not in self.used]
+
+
+def units():
+    """Unit of each RTL file: the stem of the file list that names it."""
+    owner = {}
+    for raw in (ROOT / "rtl" / "smn_llc.f").read_text().splitlines():
+        line = raw.split("//")[0].strip()
+        if line.startswith("-f "):
+            listing = ROOT / line[3:].strip()
+            for entry in listing.read_text().splitlines():
+                entry = entry.split("//")[0].strip()
+                if entry and not entry.startswith(("-", "+")):
+                    owner[entry] = listing.stem
+        elif line and not line.startswith(("-", "+")):
+            owner[line] = Path(line).parent.name
+    return owner
+
+
+def collect(merged, infos, exclusions):
+    """Lines, branch arms and cover properties per file after the exclusions."""
+    lines = defaultdict(dict)
+    for info in infos:
+        for path, numbers in read_lines(info).items():
+            if exclusions.whole(path):
+                continue
+            for number, count in numbers.items():
+                if not exclusions.line(path, number):
+                    lines[path][number] = max(lines[path].get(number, 0), count)
+
+    arms = defaultdict(lambda: defaultdict(int))
+    covers = defaultdict(int)
+    for fields, count in read_points(merged):
+        path = relative(fields.get("f", ""))
+        line = int(fields.get("l", 0))
+        if exclusions.whole(path):
+            continue
+        if fields.get("t") == "user":
+            name = fields.get("o") or fields.get("h", "").split(".")[-1]
+            covers[(path, line, name)] += count
+        elif fields.get("o") in ARM_KINDS and not exclusions.line(path, line):
+            # instances of one module share a source arm: hit in any instance is hit
+            key = (line, int(fields.get("n", 0)), fields["o"])
+            arms[path][key] += count
+    return lines, arms, covers
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def write_info(path, lines, arms):
+    """lcov info with Verilator's line counts and one BRDA record per arm."""
+    with open(path, "w") as out:
+        out.write("TN:coverage\n")
+        for source in sorted(set(lines) | set(arms)):
+            out.write(f"SF:{source}\n")
+            numbers = lines.get(source, {})
+            branches = sorted(arms.get(source, {}).items())
+            blocks = {}
+            for (line, column, kind), count in branches:
+                block = blocks.setdefault(line, len(blocks))
+                out.write(f"BRDA:{line},{block},{kind}@{column},{count}\n")
+            out.write(f"BRF:{len(branches)}\n")
+            out.write(f"BRH:{sum(1 for _, count in branches if count)}\n")
+            for line in sorted(numbers):
+                out.write(f"DA:{line},{numbers[line]}\n")
+            out.write(f"LF:{len(numbers)}\n")
+            out.write(f"LH:{sum(1 for count in numbers.values() if count)}\n")
+            out.write("end_of_record\n")
+
+
+def summarize(lines, arms, covers, out):
+    owner = units()
+    rows = []
+    for source in sorted(set(lines) | set(arms)):
+        numbers = lines.get(source, {})
+        branches = arms.get(source, {})
+        rows.append((owner.get(source, "other"), source,
+                     sum(1 for count in numbers.values() if count), len(numbers),
+                     sum(1 for count in branches.values() if count), len(branches)))
+
+    def line_of(label, line_hit, line_total, arm_hit, arm_total):
+        return (f"{label:44} {line_hit:6}/{line_total:<6} {percent(line_hit, line_total):6.1f}%"
+                f" {arm_hit:6}/{arm_total:<6} {percent(arm_hit, arm_total):6.1f}%")
+
+    header = f"{'':44} {'Lines':>21} {'Branches':>22}"
+    print(header, file=out)
+    print("Files", file=out)
+    for unit, source, *figures in rows:
+        print(line_of(source, *figures), file=out)
+
+    print("\nUnits", file=out)
+    for unit in sorted({row[0] for row in rows}):
+        sums = [sum(row[index] for row in rows if row[0] == unit) for index in range(2, 6)]
+        print(line_of(unit, *sums), file=out)
+
+    print("\nLeast covered files (by the lower of the two figures)", file=out)
+    ranked = sorted(rows, key=lambda row: min(percent(row[2], row[3]), percent(row[4], row[5])))
+    for unit, source, *figures in ranked[:8]:
+        print(line_of(source, *figures), file=out)
+
+    totals = [sum(row[index] for row in rows) for index in range(2, 6)]
+    print("", file=out)
+    print(line_of("Total", *totals), file=out)
+
+    hit = sorted(key for key, count in covers.items() if count)
+    missed = sorted(key for key, count in covers.items() if not count)
+    print(f"\nCover properties: {len(hit)} of {len(covers)} hit", file=out)
+    for source, line, name in missed:
+        print(f"  not hit: {name} ({source}:{line})", file=out)
+    return totals
+
+
+def merge(build, passed):
+    data = [build / "tests" / name / "coverage.dat" for name in sorted(passed)]
+    data = [path for path in data if path.exists()]
+    if not data:
+        raise SystemExit("no coverage data: no test passed")
+    merged = build / "merged.dat"
+    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data)], check=True)
+
+    # Line counts come from the line and branch points only, because the info
+    # writer would also count the line of every cover property.
+    infos = []
+    for kind in ("line", "branch"):
+        info = build / f"verilator_{kind}.info"
+        subprocess.run(["verilator_coverage", "--filter-type", kind, "--write-info", str(info),
+                        str(merged)], check=True)
+        infos.append(info)
+    return merged, infos, len(data)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("tests", nargs="*", default=list(GROUPS),
+                        help="groups, modules or module.test, as for dv/run.py")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    parser.add_argument("--build", default=os.environ.get("SMN_BUILD", str(ROOT / "build")),
+                        help="build folder; the coverage run goes into its coverage/ folder")
+    parser.add_argument("--report-only", action="store_true",
+                        help="merge the data of the last run again, for new exclusions")
+    args = parser.parse_args()
+
+    build = Path(args.build).resolve() / "coverage"
+    build.mkdir(parents=True, exist_ok=True)
+    exclusions = Exclusions(read_exclusions())
+    issues = runner.known_issues()
+    runs, skipped = plan(args.tests)
+    start = time.monotonic()
+
+    record = build / "passed.txt"
+    if args.report_only:
+        if not record.exists():
+            raise SystemExit("no earlier run to report on")
+        passed = record.read_text().split()
+        results = {name: ("pass", "", 0.0) for name in passed}
+    else:
+        binary, parameters = build_model(build, args.jobs)
+        results = run_tests(runs, binary, parameters, build, args.jobs, args.timeout)
+        passed = sorted(name for name, result in results.items() if result[0] == "pass")
+        record.write_text("".join(f"{name}\n" for name in passed))
+
+    failed = 0
+    for name in sorted(results):
+        status, detail, _ = results[name]
+        listed = issues.get(name) or issues.get(name.split(".")[-1])
+        if status == "pass":
+            if listed is not None and not args.report_only:
+                print(f"listed as a known issue but passes here: {name}")
+            continue
+        if listed is not None:
+            print(f"known failure: {name}: {listed}")
+        else:
+            failed += 1
+            print(f"FAILED: {name}: {detail}")
+    for name, reason in skipped:
+        print(f"not run on the coverage model: {name} ({reason})")
+
+    merged, infos, count = merge(build, passed)
+    lines, arms, covers = collect(merged, infos, exclusions)
+    for pattern, selector, _ in exclusions.unused():
+        print(f"exclusion matches nothing: {pattern}{'@' + selector if selector else ''}")
+    write_info(build / "coverage.info", lines, arms)
+    with open(build / "summary.txt", "w") as out:
+        print(f"Coverage of {count} passing tests; failing tests are not merged.\n", file=out)
+        line_hit, line_total, arm_hit, arm_total = summarize(lines, arms, covers, out)
+    print((build / "summary.txt").read_text())
+
+    line_figure = percent(line_hit, line_total)
+    branch_figure = percent(arm_hit, arm_total)
+    print(f"{len(passed)} passed, {failed} failed, {len(results) - len(passed) - failed} known "
+          f"failures, {time.monotonic() - start:.0f} s")
+    print(f"lines {line_figure:.1f}%, branches {branch_figure:.1f}% (at least {THRESHOLD:.0f}% "
+          f"each)")
+    print(f"lcov data in {build / 'coverage.info'}")
+    short = line_figure < THRESHOLD or branch_figure < THRESHOLD
+    if short:
+        print("coverage is below the threshold")
+    return 1 if short or failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
