@@ -133,6 +133,7 @@
 #define SMN_REG_ERR_ADDR_HI        0x060Cu
 #define SMN_REG_TAG_CORR_COUNT     0x0610u
 #define SMN_REG_DATA_CORR_COUNT    0x0614u
+#define SMN_REG_ERR_DROP_COUNT     0x0618u
 #define SMN_REG_ERR_INJECT         0x0620u
 
 #define SMN_ERR_STATUS_VALID_SHIFT    0u

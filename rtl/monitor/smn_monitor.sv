@@ -1,12 +1,12 @@
 // Monitor: APB4 registers, slice configuration, error log and interrupts
 //
 // The APB slave decodes the address in the setup phase and registers the
-// read data and the error answer, so the access phase always completes at
-// once. Configuration registers reach the slices through a delay line sized
-// so that a write is seen by victim selection exactly ConfigDelay cycles
-// after its access phase. The counters, windows, thresholds, swap register
-// and flush engine are not built yet. Their registers read as zero and
-// ignore writes, except RegWindowSeq, which is read-only and refuses them.
+// read data, the error answer and the decoded write, so the access phase
+// always completes at once and every write lands from flops. Configuration
+// registers reach the slices through a delay line sized so that a write is
+// seen by victim selection exactly ConfigDelay cycles after its access phase.
+// Victim events feed the count pipeline, and error events the error log. The
+// flush engine is not built yet, and its registers read as zero.
 
 `include "smn_assert.svh"
 
@@ -86,6 +86,7 @@ module smn_monitor
   logic [3:0] inject_slice_q;
   inject_kind_e inject_kind_q;
   logic irq_enable_error_q;
+  logic [NumCores-1:0] irq_enable_core_q;
   logic init_done_all_q;
 
   // Error log
@@ -98,7 +99,16 @@ module smn_monitor
   agent_id_t error_agent;
   opcode_e error_opcode;
   line_addr_t error_line;
-  logic [31:0] tag_corr_count, data_corr_count;
+  logic [31:0] tag_corr_count, data_corr_count, drop_count;
+
+  // Counts
+  logic [NumClasses-1:0][31:0] rand_thresh, xcore_thresh, rand_count, xcore_count;
+  logic [4:0] swap_select;
+  logic [31:0] swap_data, window_length, window_seq;
+  logic [3:0] io_irq_core;
+  logic [NumAgents-1:0][31:0] caused_count, received_count;
+  logic [NumCores-1:0] irq_status;
+  logic [NumClasses-1:0] rand_alarm, xcore_alarm;
 
   // Decode
   typedef enum logic [3:0] {
@@ -113,19 +123,29 @@ module smn_monitor
     TargetErrStatus,
     TargetTagCount,
     TargetDataCount,
+    TargetDropCount,
     TargetInject,
-    TargetIrqEnable
+    TargetIrqEnable,
+    TargetCounts
   } target_e;
 
   logic mapped, read_only, bad_value;
   target_e target;
+  count_reg_e count_reg;
+  logic [4:0] element;
   logic [ApbDataW-1:0] read_value;
+  logic [13:0] caused_offset, received_offset;
+
+  assign caused_offset   = word - RegCausedCount[15:2];
+  assign received_offset = word - RegReceivedCount[15:2];
 
   always_comb begin
     mapped = 1'b0;
     read_only = 1'b0;
     bad_value = 1'b0;
     target = TargetNone;
+    count_reg = CountRegNone;
+    element = 5'(index);
     read_value = '0;
 
     if (paddr_i[1:0] == 2'b00) begin
@@ -161,19 +181,62 @@ module smn_monitor
         target = TargetQuota;
         bad_value = (pwdata_i[QuotaW-1:0] > QuotaW'(Ways));
         read_value[QuotaW-1:0] = quota_q[index];
-      end else if (block == RegRandThresh[15:6] || block == RegXcoreThresh[15:6]
-          || block == RegRandCount[15:6] || block == RegXcoreCount[15:6]) begin
+      end else if (block == RegRandThresh[15:6]) begin
         mapped = 1'b1;
-      end else if (paddr_i == RegSwapSelect || paddr_i == RegSwapData
-          || paddr_i == RegWindowLength || paddr_i == RegIoIrqCore) begin
+        target = TargetCounts;
+        count_reg = CountRegRandThresh;
+        read_value = rand_thresh[index];
+      end else if (block == RegXcoreThresh[15:6]) begin
         mapped = 1'b1;
+        target = TargetCounts;
+        count_reg = CountRegXcoreThresh;
+        read_value = xcore_thresh[index];
+      end else if (block == RegRandCount[15:6]) begin
+        mapped = 1'b1;
+        target = TargetCounts;
+        count_reg = CountRegRandCount;
+        read_value = rand_count[index];
+      end else if (block == RegXcoreCount[15:6]) begin
+        mapped = 1'b1;
+        target = TargetCounts;
+        count_reg = CountRegXcoreCount;
+        read_value = xcore_count[index];
+      end else if (paddr_i == RegSwapSelect) begin
+        mapped = 1'b1;
+        target = TargetCounts;
+        count_reg = CountRegSwapSelect;
+        read_value = {27'b0, swap_select};
+      end else if (paddr_i == RegSwapData) begin
+        mapped = 1'b1;
+        target = TargetCounts;
+        count_reg = CountRegSwapData;
+        read_value = swap_data;
+      end else if (paddr_i == RegWindowLength) begin
+        mapped = 1'b1;
+        target = TargetCounts;
+        count_reg = CountRegWindowLength;
+        read_value = window_length;
       end else if (paddr_i == RegWindowSeq) begin
         mapped = 1'b1;
         read_only = 1'b1;
-      end else if ((word >= RegCausedCount[15:2] && word <= RegCausedCount[15:2] + 14'(IoAgent))
-          || (word >= RegReceivedCount[15:2]
-              && word <= RegReceivedCount[15:2] + 14'(IoAgent))) begin
+        read_value = window_seq;
+      end else if (paddr_i == RegIoIrqCore) begin
         mapped = 1'b1;
+        target = TargetCounts;
+        count_reg = CountRegIoIrqCore;
+        read_value = {28'b0, io_irq_core};
+      end else if (caused_offset < 14'(NumAgents)) begin
+        mapped = 1'b1;
+        target = TargetCounts;
+        count_reg = CountRegCaused;
+        element = caused_offset[4:0];
+        read_value = caused_count[caused_offset[4:0]];
+      end else if (received_offset < 14'(NumAgents)) begin
+        mapped = 1'b1;
+        target = TargetCounts;
+        count_reg = CountRegReceived;
+        element = received_offset[4:0];
+        read_value = received_count[received_offset[4:0]];
       end else if (paddr_i == RegTrackerLimit) begin
         mapped = 1'b1;
         target = TargetTrackerLimit;
@@ -216,6 +279,10 @@ module smn_monitor
         mapped = 1'b1;
         target = TargetDataCount;
         read_value = data_corr_count;
+      end else if (paddr_i == RegErrDropCount) begin
+        mapped = 1'b1;
+        target = TargetDropCount;
+        read_value = drop_count;
       end else if (paddr_i == RegErrInject) begin
         mapped = 1'b1;
         target = TargetInject;
@@ -223,33 +290,57 @@ module smn_monitor
         read_value = {26'b0, inject_kind_q, inject_slice_q};
       end else if (paddr_i == RegIrqStatus) begin
         mapped = 1'b1;
-        read_value = {15'b0, error_valid, 16'b0};
+        target = TargetCounts;
+        count_reg = CountRegIrqStatus;
+        read_value = {15'b0, error_valid, irq_status};
       end else if (paddr_i == RegIrqEnable) begin
         mapped = 1'b1;
         target = TargetIrqEnable;
-        read_value = {15'b0, irq_enable_error_q, 16'b0};
-      end else if (paddr_i == RegRandAlarm || paddr_i == RegXcoreAlarm) begin
+        read_value = {15'b0, irq_enable_error_q, irq_enable_core_q};
+      end else if (paddr_i == RegRandAlarm) begin
         mapped = 1'b1;
+        target = TargetCounts;
+        count_reg = CountRegRandAlarm;
+        read_value = {16'b0, rand_alarm};
+      end else if (paddr_i == RegXcoreAlarm) begin
+        mapped = 1'b1;
+        target = TargetCounts;
+        count_reg = CountRegXcoreAlarm;
+        read_value = {16'b0, xcore_alarm};
       end
     end
   end
 
-  // Setup phase: registered answer for the access phase
-  logic [ApbDataW-1:0] rdata_q;
-  logic slverr_q;
+  // Setup phase: registered answer and write for the access phase
+  logic [ApbDataW-1:0] rdata_q, wdata_q;
+  logic slverr_q, write_ok_q;
+  target_e target_q;
+  count_reg_e count_reg_q;
+  logic [4:0] element_q;
   logic refuse;
 
   assign refuse = !mapped || (pwrite_i && (read_only || bad_value));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rdata_q  <= '0;
+      rdata_q <= '0;
       slverr_q <= 1'b0;
+      write_ok_q <= 1'b0;
+      wdata_q <= '0;
+      target_q <= TargetNone;
+      count_reg_q <= CountRegNone;
+      element_q <= '0;
     end else if (setup) begin
-      rdata_q  <= (pwrite_i || refuse) ? '0 : read_value;
+      rdata_q <= (pwrite_i || refuse) ? '0 : read_value;
       slverr_q <= refuse;
+      write_ok_q <= pwrite_i && !refuse;
+      wdata_q <= pwdata_i;
+      target_q <= target;
+      count_reg_q <= count_reg;
+      element_q <= element;
     end else begin
-      slverr_q <= 1'b0;
+      slverr_q   <= 1'b0;
+      write_ok_q <= 1'b0;
     end
   end
 
@@ -259,7 +350,11 @@ module smn_monitor
 
   // Access phase: the write lands at the end of it
   logic write;
-  assign write = access && pwrite_i && !slverr_q;
+  logic [3:0] write_index;
+  logic [SliceIdxW-1:0] write_slice;
+  assign write = access && write_ok_q;
+  assign write_index = element_q[3:0];
+  assign write_slice = element_q[SliceIdxW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -276,33 +371,37 @@ module smn_monitor
       inject_slice_q <= '0;
       inject_kind_q <= InjectNone;
       irq_enable_error_q <= 1'b0;
+      irq_enable_core_q <= '0;
       init_done_all_q <= 1'b0;
     end else begin
       seed_load_q <= '0;
       init_done_all_q <= &init_done_i;
       if (write) begin
-        case (target)
+        case (target_q)
           TargetSliceMode: begin
-            secure_q[slice_index]   <= pwdata_i[SliceModeSecureBit];
-            masks_on_q[slice_index] <= pwdata_i[SliceModeMasksBit];
+            secure_q[write_slice]   <= wdata_q[SliceModeSecureBit];
+            masks_on_q[write_slice] <= wdata_q[SliceModeMasksBit];
           end
           TargetSeed: begin
-            seed_q[slice_index] <= pwdata_i[LfsrW-1:0];
-            seed_load_q[slice_index] <= 1'b1;
+            seed_q[write_slice] <= wdata_q[LfsrW-1:0];
+            seed_load_q[write_slice] <= 1'b1;
           end
-          TargetWayMask: way_mask_q[index] <= pwdata_i[Ways-1:0];
-          TargetQuota: quota_q[index] <= pwdata_i[QuotaW-1:0];
-          TargetTrackerLimit: tracker_limit_q <= pwdata_i[TrackerIdW-1:0];
-          TargetTimeout: timeout_q <= pwdata_i[15:0];
+          TargetWayMask: way_mask_q[write_index] <= wdata_q[Ways-1:0];
+          TargetQuota: quota_q[write_index] <= wdata_q[QuotaW-1:0];
+          TargetTrackerLimit: tracker_limit_q <= wdata_q[TrackerIdW-1:0];
+          TargetTimeout: timeout_q <= wdata_q[15:0];
           TargetScrub: begin
-            scrub_enable_q   <= pwdata_i[0];
-            scrub_interval_q <= pwdata_i[31:16];
+            scrub_enable_q   <= wdata_q[0];
+            scrub_interval_q <= wdata_q[31:16];
           end
           TargetInject: begin
-            inject_slice_q <= pwdata_i[3:0];
-            inject_kind_q  <= inject_kind_e'(pwdata_i[5:4]);
+            inject_slice_q <= wdata_q[3:0];
+            inject_kind_q  <= inject_kind_e'(wdata_q[5:4]);
           end
-          TargetIrqEnable: irq_enable_error_q <= pwdata_i[16];
+          TargetIrqEnable: begin
+            irq_enable_core_q  <= wdata_q[NumCores-1:0];
+            irq_enable_error_q <= wdata_q[16];
+          end
           default: ;
         endcase
       end
@@ -404,16 +503,16 @@ module smn_monitor
 
   // Error injection: one pulse to the named slice per accepted write
   logic inject_write;
-  assign inject_write = write && (target == TargetInject);
+  assign inject_write = write && (target_q == TargetInject);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inject_o <= '0;
     end else begin
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        inject_o[s].kind <= inject_kind_e'(pwdata_i[5:4]);
-        inject_o[s].arm <= inject_write && (pwdata_i[3:0] == 4'(s))
-            && (inject_kind_e'(pwdata_i[5:4]) != InjectNone);
+        inject_o[s].kind <= inject_kind_e'(wdata_q[5:4]);
+        inject_o[s].arm <= inject_write && (wdata_q[3:0] == 4'(s))
+            && (inject_kind_e'(wdata_q[5:4]) != InjectNone);
       end
     end
   end
@@ -432,10 +531,11 @@ module smn_monitor
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .error_event_i     (error_event_i),
-      .clear_i           (write && (target == TargetErrStatus) && pwdata_i[0]),
-      .tag_count_write_i (write && (target == TargetTagCount)),
-      .data_count_write_i(write && (target == TargetDataCount)),
-      .count_value_i     (pwdata_i),
+      .clear_i           (write && (target_q == TargetErrStatus) && wdata_q[0]),
+      .tag_count_write_i (write && (target_q == TargetTagCount)),
+      .data_count_write_i(write && (target_q == TargetDataCount)),
+      .drop_count_write_i(write && (target_q == TargetDropCount)),
+      .count_value_i     (wdata_q),
       .valid_o           (error_valid),
       .overflow_o        (error_overflow),
       .kind_o            (error_kind),
@@ -447,16 +547,48 @@ module smn_monitor
       .opcode_o          (error_opcode),
       .line_addr_o       (error_line),
       .tag_count_o       (tag_corr_count),
-      .data_count_o      (data_corr_count)
+      .data_count_o      (data_corr_count),
+      .drop_count_o      (drop_count)
   );
 
   assign irq_error_o = error_valid && irq_enable_error_q;
-  assign irq_core_o  = '0;
+
+  // ---------------------------------------------------------------------
+  // Victim event counts and core interrupts
+  // ---------------------------------------------------------------------
+
+  smn_monitor_counts #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_counts (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .victim_event_i  (victim_event_i),
+      .write_i         (write && (target_q == TargetCounts)),
+      .write_reg_i     (count_reg_q),
+      .write_index_i   (element_q),
+      .write_data_i    (wdata_q),
+      .rand_thresh_o   (rand_thresh),
+      .xcore_thresh_o  (xcore_thresh),
+      .rand_count_o    (rand_count),
+      .xcore_count_o   (xcore_count),
+      .swap_select_o   (swap_select),
+      .swap_data_o     (swap_data),
+      .window_length_o (window_length),
+      .window_seq_o    (window_seq),
+      .io_irq_core_o   (io_irq_core),
+      .caused_count_o  (caused_count),
+      .received_count_o(received_count),
+      .irq_status_o    (irq_status),
+      .rand_alarm_o    (rand_alarm),
+      .xcore_alarm_o   (xcore_alarm)
+  );
+
+  assign irq_core_o = irq_status & irq_enable_core_q;
 
   // Inputs of features that are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{pstrb_i, pprot_i, maint_ready_i, maint_done_i, victim_event_i, SETS[0]};
+  assign unused = ^{pstrb_i, pprot_i, maint_ready_i, maint_done_i, SETS[0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------

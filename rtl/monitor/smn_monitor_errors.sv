@@ -3,8 +3,9 @@
 // Slice error events are registered on entry. The log keeps the first
 // uncorrectable, memory, protocol or timeout error with the fields its kind
 // defines, and further errors only set the overflow flag until software
-// clears the log. Corrected tag and data errors are counted over all slices
-// in two stages, a population count and then a saturating add.
+// clears the log. Corrected tag and data errors, and the events the slices
+// had to drop, are counted over all slices in two stages, a sum over the
+// slices and then a saturating add.
 
 `include "smn_assert.svh"
 
@@ -13,7 +14,8 @@ module smn_monitor_errors
 #(
     parameter int unsigned NUM_SLICES = 16,
     localparam int unsigned SliceIdxW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1,
-    localparam int unsigned IncW = $clog2(NUM_SLICES + 1)
+    localparam int unsigned IncW = $clog2(NUM_SLICES + 1),
+    localparam int unsigned DropIncW = IncW + 4
 ) (
     input logic                          clk_i,
     input logic                          rst_ni,
@@ -23,6 +25,7 @@ module smn_monitor_errors
     input logic        clear_i,
     input logic        tag_count_write_i,
     input logic        data_count_write_i,
+    input logic        drop_count_write_i,
     input logic [31:0] count_value_i,
 
     // Log and counts
@@ -37,7 +40,8 @@ module smn_monitor_errors
     output opcode_e            opcode_o,
     output line_addr_t         line_addr_o,
     output logic        [31:0] tag_count_o,
-    output logic        [31:0] data_count_o
+    output logic        [31:0] data_count_o,
+    output logic        [31:0] drop_count_o
 );
 
   // Input registers
@@ -177,33 +181,54 @@ module smn_monitor_errors
     end
   end
 
-  function automatic logic [31:0] saturating_add(logic [31:0] count, logic [IncW-1:0] inc);
+  function automatic logic [31:0] saturating_add(logic [31:0] count, logic [DropIncW-1:0] inc);
     logic [32:0] sum;
     sum = {1'b0, count} + 33'(inc);
     return sum[32] ? '1 : sum[31:0];
   endfunction
+
+  // Dropped events
+  logic [DropIncW-1:0] drop_inc, drop_inc_q;
+  logic [31:0] drop_count_q;
+
+  always_comb begin
+    drop_inc = '0;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      drop_inc += DropIncW'(event_q[s].dropped);
+    end
+  end
 
   // A write replaces the count, and the increment due in that cycle is lost
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_inc_q <= '0;
       data_inc_q <= '0;
+      drop_inc_q <= '0;
       tag_count_q <= '0;
       data_count_q <= '0;
+      drop_count_q <= '0;
     end else begin
       tag_inc_q <= tag_inc;
       data_inc_q <= data_inc;
-      tag_count_q <= tag_count_write_i ? count_value_i : saturating_add(tag_count_q, tag_inc_q);
-      data_count_q <= data_count_write_i ? count_value_i : saturating_add(data_count_q, data_inc_q);
+      drop_inc_q <= drop_inc;
+      tag_count_q <= tag_count_write_i ? count_value_i : saturating_add(
+          tag_count_q, DropIncW'(tag_inc_q)
+      );
+      data_count_q <= data_count_write_i ? count_value_i : saturating_add(
+          data_count_q, DropIncW'(data_inc_q)
+      );
+      drop_count_q <= drop_count_write_i ? count_value_i : saturating_add(drop_count_q, drop_inc_q);
     end
   end
 
   assign tag_count_o  = tag_count_q;
   assign data_count_o = data_count_q;
+  assign drop_count_o = drop_count_q;
 
   // Checks
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_check
     `SMN_ASSERT_KNOWN(EventValidKnown, error_event_i[s].valid)
+    `SMN_ASSERT_KNOWN(DroppedKnown, error_event_i[s].dropped)
     `SMN_ASSERT_VALID_KNOWN(EventKnown, error_event_i[s].valid, error_event_i[s])
     `SMN_ASSERT(EventKindDefined,
                 error_event_i[s].valid |-> error_event_i[s].kind inside

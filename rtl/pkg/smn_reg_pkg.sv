@@ -55,6 +55,7 @@ package smn_reg_pkg;
   localparam reg_addr_t RegErrAddrHi     = 16'h060C;
   localparam reg_addr_t RegTagCorrCount  = 16'h0610;
   localparam reg_addr_t RegDataCorrCount = 16'h0614;
+  localparam reg_addr_t RegErrDropCount  = 16'h0618;
   localparam reg_addr_t RegErrInject     = 16'h0620;
 
   // Interrupts
@@ -74,6 +75,24 @@ package smn_reg_pkg;
   localparam logic [TrackerIdW-1:0] TrackerLimitReset = 6'd16;
   localparam logic [15:0] TimeoutReset = 16'd4096;
   localparam logic [31:0] WindowLengthReset = 32'hFFFF_FFFF;
+
+  // Count, window and interrupt registers as the count pipeline sees them
+  typedef enum logic [3:0] {
+    CountRegNone,
+    CountRegRandThresh,
+    CountRegXcoreThresh,
+    CountRegRandCount,
+    CountRegXcoreCount,
+    CountRegSwapSelect,
+    CountRegSwapData,
+    CountRegWindowLength,
+    CountRegIoIrqCore,
+    CountRegCaused,
+    CountRegReceived,
+    CountRegIrqStatus,
+    CountRegRandAlarm,
+    CountRegXcoreAlarm
+  } count_reg_e;
 
   // Cycles from the end of an APB write to the first pass whose victim
   // choice sees it

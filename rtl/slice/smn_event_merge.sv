@@ -1,7 +1,8 @@
 // Merges the error events of the slice's units into one stream, one a cycle.
-// Each source gets a short queue and the queues drain round robin. A source
-// whose queue is full loses the new event, which is rare enough that we count
-// it in lost_o rather than stall units that have no way to hold back.
+// Each source gets a short queue and the queues drain round robin. Units have
+// no way to hold an event back, so a source whose queue is full drops the new
+// event, and the number dropped goes out in the dropped field of the next
+// cycle together with the drops the units report themselves.
 
 `include "smn_assert.svh"
 
@@ -19,15 +20,24 @@ module smn_event_merge
 );
 
   localparam int unsigned SourceW = (SOURCES > 1) ? $clog2(SOURCES) : 1;
+  localparam int unsigned DroppedW = $bits(event_o.dropped);
+  localparam int unsigned TotalW = DroppedW + SourceW + 1;
 
-  error_event_t [SOURCES-1:0] head;
-  logic [SOURCES-1:0] empty, full, pop, push;
+  error_event_t [SOURCES-1:0] queued, head;
+  logic [SOURCES-1:0] empty, full, pop, push, refused;
   logic [SOURCES-1:0] grant;
   logic [SourceW-1:0] unused_grant_index;
   logic unused_grant_valid;
 
+  // A full queue still takes an event in the cycle its head leaves
   for (genvar source = 0; source < SOURCES; source++) begin : gen_queue
-    assign push[source] = event_i[source].valid && !full[source];
+    assign push[source] = event_i[source].valid && (!full[source] || pop[source]);
+    assign refused[source] = event_i[source].valid && !push[source];
+
+    always_comb begin
+      queued[source] = event_i[source];
+      queued[source].dropped = '0;
+    end
 
     smn_fifo #(
         .T    (error_event_t),
@@ -36,7 +46,7 @@ module smn_event_merge
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .push_i (push[source]),
-        .data_i (event_i[source]),
+        .data_i (queued[source]),
         .full_o (full[source]),
         .pop_i  (pop[source]),
         .data_o (head[source]),
@@ -59,15 +69,25 @@ module smn_event_merge
 
   assign pop = grant;
 
-  // One-hot select of the granted head
-  error_event_t granted_event;
+  // Drops of this cycle, ours and the ones the units report
+  logic [TotalW-1:0] dropped_total;
   always_comb begin
-    granted_event = '0;
+    dropped_total = '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      dropped_total += TotalW'(refused[source]) + TotalW'(event_i[source].dropped);
+    end
+  end
+
+  // One-hot select of the granted head
+  error_event_t next_event;
+  always_comb begin
+    next_event = '0;
     for (int source = 0; source < SOURCES; source++) begin
       if (grant[source]) begin
-        granted_event = head[source];
+        next_event = head[source];
       end
     end
+    next_event.dropped = DroppedW'(dropped_total);
   end
 
   // Registered output
@@ -76,19 +96,17 @@ module smn_event_merge
       event_o <= '0;
       lost_o  <= 1'b0;
     end else begin
-      event_o <= granted_event;
-      lost_o  <= |(full & valid_vector(event_i));
+      event_o <= next_event;
+      lost_o  <= |refused;
     end
   end
 
-  function automatic logic [SOURCES-1:0] valid_vector(error_event_t [SOURCES-1:0] events);
-    logic [SOURCES-1:0] valid;
-    for (int source = 0; source < SOURCES; source++) begin
-      valid[source] = events[source].valid;
-    end
-    return valid;
-  endfunction
+  for (genvar source = 0; source < SOURCES; source++) begin : gen_check
+    `SMN_ASSERT_KNOWN(DroppedKnown, event_i[source].dropped)
+  end
 
+  // The field must carry every drop of one cycle
+  `SMN_ASSERT(DroppedFits, dropped_total < TotalW'(2 ** DroppedW))
   `SMN_ASSERT(MergeOutputValidKnown, !$isunknown(event_o.valid))
   `SMN_COVER(MergeLost, lost_o)
 

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Monitor testbench at the reduced and full sizes: dv/unit/monitor/run.sh [seed]
+# Monitor testbench at the reduced and full sizes, and the slice's error event
+# merge: dv/unit/monitor/run.sh [seed]
 set -uo pipefail
 cd "$(dirname "$0")/../../.."
 
@@ -32,6 +33,12 @@ for build in "${builds[@]}"; do
     echo $? >"$out/$name.rc"
   ) &
 done
+(
+  timeout 300 tools/sim.sh -Irtl/common rtl/pkg/smn_pkg.sv rtl/common/smn_fifo.sv \
+    rtl/common/smn_rr_arb.sv rtl/slice/smn_event_merge.sv dv/unit/monitor/tb_event_merge.sv \
+    --top tb_event_merge --seed "$seed" >"$out/merge.log" 2>&1
+  echo $? >"$out/merge.rc"
+) &
 wait
 
 passed=0
@@ -55,6 +62,23 @@ for build in "${builds[@]}"; do
     failed=$((failed + 1))
   fi
 done
+
+log="$out/merge.log"
+rc=$(cat "$out/merge.rc" 2>/dev/null || echo 1)
+while read -r _ test result _; do
+  if [ "$result" = "PASS" ]; then
+    echo "merge $test: passed"
+    passed=$((passed + 1))
+  else
+    echo "merge $test: FAILED, see $log"
+    failed=$((failed + 1))
+  fi
+done < <(grep -E "^TEST [a-z_]+ (PASS|FAIL)" "$log")
+if [ "$rc" != "0" ] || ! grep -q "^tb_event_merge PASSED" "$log"; then
+  echo "merge: run did not finish cleanly (exit $rc), see $log"
+  grep -E "ERROR|assertion|rror:" "$log" | head -5 | sed "s/^/  /"
+  failed=$((failed + 1))
+fi
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

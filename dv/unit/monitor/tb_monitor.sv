@@ -1,4 +1,4 @@
-// Monitor testbench: register map, configuration timing, error log and injection
+// Monitor testbench: register map, configuration timing, counts, error log and injection
 
 module tb_monitor;
   import smn_pkg::*;
@@ -24,8 +24,11 @@ module tb_monitor;
   localparam int unsigned SliceSampleStages = 1;
   localparam int unsigned CfgLag = SpecConfigDelay - SliceSampleStages;
 
-  // The error log and the counts have no stated latency, so reads of them
-  // wait this long after the last event
+  // Victim event counts run two cycles behind the slices
+  localparam int unsigned CountLag = 2;
+
+  // The error log and the corrected counts have no stated latency, so reads
+  // of them wait this long after the last event
   localparam int unsigned SettlePeriods = 8;
 
   localparam int unsigned History = 16;
@@ -94,7 +97,8 @@ module tb_monitor;
   slice_inject_t [NUM_SLICES-1:0] inject;
   logic [NUM_SLICES-1:0] maint_valid;
   maint_req_t [NUM_SLICES-1:0] maint;
-  victim_event_t [NUM_SLICES-1:0] victim_event;
+  victim_event_t [NUM_SLICES-1:0] selector_event;
+  victim_event_t [NUM_SLICES-1:0] victim_event = '0;
   error_event_t [NUM_SLICES-1:0] error_event = '0;
   logic [NumCores-1:0] irq_core;
   logic irq_error;
@@ -186,7 +190,7 @@ module tb_monitor;
         .way_o       (victim_way[s]),
         .rrpv_o      (rrpv_out),
         .commit_i    (1'b0),
-        .event_o     (victim_event[s])
+        .event_o     (selector_event[s])
     );
   end
 
@@ -212,6 +216,46 @@ module tb_monitor;
   always @(negedge clk) begin
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
       probe_now[s] <= probe_random ? random_probe() : probe_directed[s];
+    end
+  end
+
+  // Victim events. Classes 0 to 3 only, so several slices often meet in one
+  // count.
+  function automatic victim_event_t victim(int unsigned agent, int unsigned cls, victim_tier_e tier,
+                                           core_vec_t holders);
+    victim_event_t value;
+    core_vec_t own;
+    own = (agent < NumCores) ? core_vec_t'(1) << agent : '0;
+    value.valid = 1'b1;
+    value.tier = tier;
+    value.agent = agent_id_t'(agent);
+    value.cls = class_id_t'(cls);
+    value.victim_core_valid = holders;
+    value.cross_core = (holders & ~own) != '0;
+    return value;
+  endfunction
+
+  function automatic victim_event_t random_victim();
+    int unsigned agent;
+    core_vec_t   holders;
+    agent = $urandom_range(NumAgents - 1, 0);
+    randcase
+      1: holders = '0;
+      1: holders = (agent < NumCores) ? core_vec_t'(1) << agent : '0;
+      1: holders = core_vec_t'(1) << $urandom_range(NumCores - 1, 0);
+      1: holders = core_vec_t'($urandom_range(16'hFFFF, 1));
+    endcase
+    return victim(agent, $urandom_range(3, 0), victim_tier_e'($urandom_range(3, 1)), holders);
+  endfunction
+
+  bit events_random = 0;
+  int unsigned events_percent = 50;
+
+  always @(negedge clk) begin
+    if (events_random) begin
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        victim_event[s] <= ($urandom_range(99, 0) < events_percent) ? random_victim() : '0;
+      end
     end
   end
 
@@ -253,6 +297,7 @@ module tb_monitor;
     MapErrAddrHi,
     MapTagCorrCount,
     MapDataCorrCount,
+    MapErrDropCount,
     MapErrInject,
     MapIrqStatus,
     MapIrqEnable,
@@ -296,21 +341,21 @@ module tb_monitor;
            32'(SpecWayMaskReset), 0, 1);
     define(MapQuota, "RegQuota", 'h0240, smn_reg_pkg::RegQuota, NumClasses, 32'(SpecQuotaReset), 0,
            1);
-    define(MapRandThresh, "RegRandThresh", 'h0280, smn_reg_pkg::RegRandThresh, NumClasses, 0, 0, 0);
+    define(MapRandThresh, "RegRandThresh", 'h0280, smn_reg_pkg::RegRandThresh, NumClasses, 0, 0, 1);
     define(MapXcoreThresh, "RegXcoreThresh", 'h02C0, smn_reg_pkg::RegXcoreThresh, NumClasses, 0, 0,
-           0);
-    define(MapRandCount, "RegRandCount", 'h0300, smn_reg_pkg::RegRandCount, NumClasses, 0, 0, 0);
-    define(MapXcoreCount, "RegXcoreCount", 'h0340, smn_reg_pkg::RegXcoreCount, NumClasses, 0, 0, 0);
-    define(MapSwapSelect, "RegSwapSelect", 'h0380, smn_reg_pkg::RegSwapSelect, 1, 0, 0, 0);
-    define(MapSwapData, "RegSwapData", 'h0384, smn_reg_pkg::RegSwapData, 1, 0, 0, 0);
+           1);
+    define(MapRandCount, "RegRandCount", 'h0300, smn_reg_pkg::RegRandCount, NumClasses, 0, 0, 1);
+    define(MapXcoreCount, "RegXcoreCount", 'h0340, smn_reg_pkg::RegXcoreCount, NumClasses, 0, 0, 1);
+    define(MapSwapSelect, "RegSwapSelect", 'h0380, smn_reg_pkg::RegSwapSelect, 1, 0, 0, 1);
+    define(MapSwapData, "RegSwapData", 'h0384, smn_reg_pkg::RegSwapData, 1, 0, 0, 1);
     define(MapWindowLength, "RegWindowLength", 'h0390, smn_reg_pkg::RegWindowLength, 1,
-           SpecWindowLengthReset, 0, 0);
-    define(MapWindowSeq, "RegWindowSeq", 'h0394, smn_reg_pkg::RegWindowSeq, 1, 0, 1, 0);
-    define(MapIoIrqCore, "RegIoIrqCore", 'h0398, smn_reg_pkg::RegIoIrqCore, 1, 0, 0, 0);
+           SpecWindowLengthReset, 0, 1);
+    define(MapWindowSeq, "RegWindowSeq", 'h0394, smn_reg_pkg::RegWindowSeq, 1, 0, 1, 1);
+    define(MapIoIrqCore, "RegIoIrqCore", 'h0398, smn_reg_pkg::RegIoIrqCore, 1, 0, 0, 1);
     define(MapCausedCount, "RegCausedCount", 'h0400, smn_reg_pkg::RegCausedCount, NumAgents, 0, 0,
-           0);
+           1);
     define(MapReceivedCount, "RegReceivedCount", 'h0480, smn_reg_pkg::RegReceivedCount, NumAgents,
-           0, 0, 0);
+           0, 0, 1);
     define(MapTrackerLimit, "RegTrackerLimit", 'h0500, smn_reg_pkg::RegTrackerLimit, 1,
            32'(SpecLimitReset), 0, 1);
     define(MapTimeout, "RegTimeout", 'h0504, smn_reg_pkg::RegTimeout, 1, 32'(SpecTimeoutReset), 0,
@@ -330,11 +375,12 @@ module tb_monitor;
     define(MapErrAddrHi, "RegErrAddrHi", 'h060C, smn_reg_pkg::RegErrAddrHi, 1, 0, 1, 1);
     define(MapTagCorrCount, "RegTagCorrCount", 'h0610, smn_reg_pkg::RegTagCorrCount, 1, 0, 0, 1);
     define(MapDataCorrCount, "RegDataCorrCount", 'h0614, smn_reg_pkg::RegDataCorrCount, 1, 0, 0, 1);
+    define(MapErrDropCount, "RegErrDropCount", 'h0618, smn_reg_pkg::RegErrDropCount, 1, 0, 0, 1);
     define(MapErrInject, "RegErrInject", 'h0620, smn_reg_pkg::RegErrInject, 1, 0, 0, 1);
     define(MapIrqStatus, "RegIrqStatus", 'h0700, smn_reg_pkg::RegIrqStatus, 1, 0, 0, 1);
     define(MapIrqEnable, "RegIrqEnable", 'h0704, smn_reg_pkg::RegIrqEnable, 1, 0, 0, 1);
-    define(MapRandAlarm, "RegRandAlarm", 'h0708, smn_reg_pkg::RegRandAlarm, 1, 0, 0, 0);
-    define(MapXcoreAlarm, "RegXcoreAlarm", 'h070C, smn_reg_pkg::RegXcoreAlarm, 1, 0, 0, 0);
+    define(MapRandAlarm, "RegRandAlarm", 'h0708, smn_reg_pkg::RegRandAlarm, 1, 0, 0, 1);
+    define(MapXcoreAlarm, "RegXcoreAlarm", 'h070C, smn_reg_pkg::RegXcoreAlarm, 1, 0, 0, 1);
   end
 
   // Address to register and element, or not mapped
@@ -414,13 +460,50 @@ module tb_monitor;
     return value;
   endfunction
 
+  // Counts, window and core interrupts. Counter 0 is the random-tier count
+  // and counter 1 the cross-core count.
+  typedef struct packed {
+    logic [1:0][NumClasses-1:0][31:0] thresh;
+    logic [1:0][NumClasses-1:0][31:0] count;
+    logic [4:0] swap_select;
+    logic [31:0] swap_data;
+    logic [31:0] window_length;
+    logic [31:0] remaining;
+    logic window_last;
+    logic [31:0] window_seq;
+    logic [3:0] io_core;
+    logic [NumAgents-1:0][31:0] caused;
+    logic [NumAgents-1:0][31:0] received;
+    logic [NumCores-1:0] irq_status;
+    logic [1:0][NumClasses-1:0] alarm;
+  } counts_t;
+
+  // A register write of the current access phase, applied by the count update
+  typedef struct packed {
+    logic valid;
+    map_e index;
+    logic [4:0] element;
+    logic [31:0] data;
+  } count_write_t;
+
   config_t state;
   config_t config_history[History];
   error_log_t error_log;
-  logic [31:0] tag_count, data_count;
+  logic [31:0] tag_count, data_count, drop_count;
   logic [3:0] inject_slice;
   logic [1:0] inject_kind;
   logic irq_enable;
+  logic [NumCores-1:0] irq_enable_core;
+
+  counts_t counts;
+  // Model state after the update of each of the last two periods
+  counts_t counts_seen[2];
+  count_write_t count_write;
+  victim_event_t [NUM_SLICES-1:0] event_history[History];
+  logic [1:0][NumClasses-1:0] crossing_pending;
+  agent_id_t [1:0][NumClasses-1:0] crossing_agent;
+  // Crossings seen by the model, for tests that need to know one happened
+  int unsigned crossings_seen = 0;
 
   // Reads of the log, the counts and the status are skipped until then
   int unsigned settle_until = 0;
@@ -444,19 +527,170 @@ module tb_monitor;
     error_log = '0;
     tag_count = '0;
     data_count = '0;
+    drop_count = '0;
     inject_slice = '0;
     inject_kind = '0;
     irq_enable = 1'b0;
+    irq_enable_core = '0;
+    counts = '0;
+    counts.window_length = SpecWindowLengthReset;
+    counts.remaining = SpecWindowLengthReset;
+    counts.window_last = (SpecWindowLengthReset == 0);
+    counts_seen[0] = counts;
+    counts_seen[1] = counts;
+    count_write = '0;
+    crossing_pending = '0;
+    crossing_agent = '0;
+    for (int unsigned k = 0; k < History; k++) event_history[k] = '0;
     for (int unsigned s = 0; s < NUM_SLICES; s++) pending_inject[s].delete();
   endfunction
 
   function automatic bit volatile_register(map_e index);
     return index inside {MapStatus, MapErrStatus, MapErrInfo, MapErrAddrLo, MapErrAddrHi,
-        MapTagCorrCount, MapDataCorrCount, MapIrqStatus};
+        MapTagCorrCount, MapDataCorrCount, MapErrDropCount};
   endfunction
 
   function automatic bit log_register(map_e index);
-    return index inside {MapErrStatus, MapErrInfo, MapErrAddrLo, MapErrAddrHi, MapIrqStatus};
+    return index inside {MapErrStatus, MapErrInfo, MapErrAddrLo, MapErrAddrHi};
+  endfunction
+
+  function automatic bit count_register(map_e index);
+    return index inside {MapRandThresh, MapXcoreThresh, MapRandCount, MapXcoreCount,
+        MapSwapSelect, MapSwapData, MapWindowLength, MapWindowSeq, MapIoIrqCore, MapCausedCount,
+        MapReceivedCount, MapIrqStatus, MapRandAlarm, MapXcoreAlarm};
+  endfunction
+
+  function automatic logic [31:0] count_read(counts_t seen, map_e index, int unsigned element);
+    case (index)
+      MapRandThresh: return seen.thresh[0][element];
+      MapXcoreThresh: return seen.thresh[1][element];
+      MapRandCount: return seen.count[0][element];
+      MapXcoreCount: return seen.count[1][element];
+      MapSwapSelect: return 32'(seen.swap_select);
+      MapSwapData: return seen.swap_data;
+      MapWindowLength: return seen.window_length;
+      MapWindowSeq: return seen.window_seq;
+      MapIoIrqCore: return 32'(seen.io_core);
+      MapCausedCount: return seen.caused[element];
+      MapReceivedCount: return seen.received[element];
+      MapIrqStatus: return 32'(seen.irq_status);
+      MapRandAlarm: return 32'(seen.alarm[0]);
+      MapXcoreAlarm: return 32'(seen.alarm[1]);
+      default: return '0;
+    endcase
+  endfunction
+
+  // One update of the counts with the events that reached the monitor
+  // CountLag periods ago and the write of this access phase
+  function automatic void count_update(victim_event_t [NUM_SLICES-1:0] events);
+    logic [NumCores-1:0] irq_set;
+    logic [1:0][NumClasses-1:0] alarm_set;
+    logic close;
+    logic [31:0] new_length;
+    count_write_t w;
+
+    w = count_write;
+    count_write = '0;
+
+    // Crossings of the previous update
+    irq_set = '0;
+    for (int unsigned t = 0; t < 2; t++) begin
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        if (crossing_pending[t][c]) begin
+          if (crossing_agent[t][c] == IoAgent) irq_set[counts.io_core] = 1'b1;
+          else irq_set[crossing_agent[t][c][3:0]] = 1'b1;
+        end
+      end
+    end
+    alarm_set = crossing_pending;
+    crossing_pending = '0;
+
+    close = counts.window_last || (w.valid && w.index == MapWindowLength);
+
+    // Class counts
+    for (int unsigned t = 0; t < 2; t++) begin
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        logic [31:0] old, limit, sum;
+        int unsigned increment;
+        bit plain, swapped, crossed;
+        old = counts.count[t][c];
+        limit = counts.thresh[t][c];
+        sum = old;
+        crossed = 0;
+        increment = 0;
+        plain = w.valid && w.index == (t == 0 ? MapRandCount : MapXcoreCount) && w.element == c;
+        swapped = w.valid && w.index == MapSwapData && counts.swap_select == 5'(t * 16 + c);
+        for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+          if (events[s].valid && events[s].cls == c
+              && (t == 0 ? events[s].tier == TierRandom : events[s].cross_core)) begin
+            increment++;
+            sum = saturating_add(sum, 1);
+            if (!crossed && !plain && old < limit && sum >= limit) begin
+              crossed = 1;
+              crossing_pending[t][c] = 1'b1;
+              crossing_agent[t][c] = events[s].agent;
+              crossings_seen++;
+            end
+          end
+        end
+        if (plain) begin
+          counts.count[t][c] = w.data;
+        end else if (swapped) begin
+          counts.swap_data   = sum;
+          counts.count[t][c] = w.data;
+        end else if (close) begin
+          counts.count[t][c] = '0;
+        end else begin
+          counts.count[t][c] = sum;
+        end
+      end
+    end
+
+    // Per-agent counts
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      int unsigned caused, received;
+      caused   = 0;
+      received = 0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        if (events[s].valid && events[s].cross_core && events[s].agent == a) caused++;
+        if (a < NumCores && events[s].valid && events[s].victim_core_valid[a]
+            && events[s].agent != a) begin
+          received++;
+        end
+      end
+      if (w.valid && w.index == MapCausedCount && w.element == a) counts.caused[a] = w.data;
+      else counts.caused[a] = counts.caused[a] + caused;
+      if (w.valid && w.index == MapReceivedCount && w.element == a) counts.received[a] = w.data;
+      else counts.received[a] = counts.received[a] + received;
+    end
+
+    // Window
+    new_length = (w.valid && w.index == MapWindowLength) ? w.data : counts.window_length;
+    if (close) begin
+      counts.window_seq++;
+      counts.window_length = new_length;
+      counts.remaining = new_length;
+      counts.window_last = (new_length == 0);
+    end else begin
+      counts.window_last = (counts.remaining == 1);
+      counts.remaining--;
+    end
+
+    // Other registers, and clears that lose to a set of the same period
+    if (w.valid) begin
+      case (w.index)
+        MapRandThresh: counts.thresh[0][w.element] = w.data;
+        MapXcoreThresh: counts.thresh[1][w.element] = w.data;
+        MapSwapSelect: counts.swap_select = w.data[4:0];
+        MapIoIrqCore: counts.io_core = w.data[3:0];
+        MapIrqStatus: counts.irq_status &= ~w.data[15:0];
+        MapRandAlarm: counts.alarm[0] &= ~w.data[15:0];
+        MapXcoreAlarm: counts.alarm[1] &= ~w.data[15:0];
+        default: ;
+      endcase
+    end
+    counts.irq_status |= irq_set;
+    counts.alarm |= alarm_set;
   endfunction
 
   function automatic logic [31:0] info_word(error_log_t entry);
@@ -493,8 +727,8 @@ module tb_monitor;
       MapTagCorrCount: return tag_count;
       MapDataCorrCount: return data_count;
       MapErrInject: return 32'(inject_slice) | (32'(inject_kind) << 4);
-      MapIrqStatus: return 32'(error_log.valid) << 16;
-      MapIrqEnable: return 32'(irq_enable) << 16;
+      MapErrDropCount: return drop_count;
+      MapIrqEnable: return (32'(irq_enable) << 16) | 32'(irq_enable_core);
       default: return '0;
     endcase
   endfunction
@@ -534,8 +768,19 @@ module tb_monitor;
         pulse.deadline = access_period + SpecConfigDelay;
         if (data[5:4] != 2'd0) pending_inject[data[3:0]].push_back(pulse);
       end
-      MapIrqEnable: irq_enable = data[16];
-      default: ;
+      MapIrqEnable: begin
+        irq_enable = data[16];
+        irq_enable_core = data[15:0];
+      end
+      MapErrDropCount: drop_count = data;
+      default: begin
+        if (count_register(index)) begin
+          count_write.valid = 1'b1;
+          count_write.index = index;
+          count_write.element = 5'(element);
+          count_write.data = data;
+        end
+      end
     endcase
   endfunction
 
@@ -641,6 +886,7 @@ module tb_monitor;
     config_t lagged;
     int unsigned tag_increment;
     int unsigned data_increment;
+    int unsigned drop_increment;
     int unsigned logged;
     int unsigned first_logged;
 
@@ -648,7 +894,11 @@ module tb_monitor;
 
     // Always
     if (pready !== 1'b1) fail("pready_o is not high");
-    if (irq_core !== '0) fail("irq_core_o raised, but no core interrupt source is built");
+    if (rst_n && irq_core !== (counts.irq_status & irq_enable_core)) begin
+      fail($sformatf(
+           "irq_core_o 0x%04h, expected 0x%04h", irq_core, counts.irq_status & irq_enable_core));
+    end
+    if (!rst_n && irq_core !== '0) fail("irq_core_o raised in reset");
     if (maint_valid !== '0) fail("maintenance request without a flush engine");
     if (pslverr !== 1'b0 && !(psel && penable && rst_n)) fail("pslverr_o outside an access phase");
 
@@ -757,7 +1007,22 @@ module tb_monitor;
         if (!pwrite && refuse && prdata !== '0) begin
           fail($sformatf("refused read 0x%04h returned 0x%08h", paddr, prdata));
         end
-        if (!pwrite && !refuse && !(volatile_register(
+        if (!pwrite && !refuse && count_register(index)) begin
+          // Counts as they were after the update two periods ago, the error
+          // bit of RegIrqStatus only once the log has settled
+          expected = count_read(counts_seen[now%2], index, element);
+          compare  = '1;
+          if (index == MapIrqStatus) begin
+            expected[16] = error_log.valid;
+            if (now < settle_until || log_unknown) compare[16] = 1'b0;
+          end
+          if ((prdata & compare) !== (expected & compare)) begin
+            fail(
+                $sformatf(
+                "read %s[%0d] = 0x%08h, expected 0x%08h", map[index].name, element, prdata, expected
+                ));
+          end
+        end else if (!pwrite && !refuse && !(volatile_register(
                 index
             ) && now < settle_until) && !(log_register(
                 index
@@ -776,9 +1041,14 @@ module tb_monitor;
       // Slice error events
       tag_increment = 0;
       data_increment = 0;
+      drop_increment = 0;
       logged = 0;
       first_logged = 0;
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        if (error_event[s].dropped != 0) begin
+          settle_until = now + SettlePeriods;
+          drop_increment += error_event[s].dropped;
+        end
         if (error_event[s].valid) begin
           settle_until = now + SettlePeriods;
           if (error_event[s].kind == EvTagCorrected) tag_increment++;
@@ -791,6 +1061,7 @@ module tb_monitor;
       end
       tag_count  = saturating_add(tag_count, tag_increment);
       data_count = saturating_add(data_count, data_increment);
+      drop_count = saturating_add(drop_count, drop_increment);
       if (logged != 0) begin
         if (!error_log.valid) begin
           error_log = capture(error_event[first_logged], first_logged);
@@ -800,6 +1071,15 @@ module tb_monitor;
         end
       end
     end
+
+    // Victim events and the count update they reach
+    if (rst_n) begin
+      count_update(event_history[(now+History-CountLag)%History]);
+      event_history[now%History] = victim_event;
+    end else begin
+      event_history[now%History] = '0;
+    end
+    counts_seen[now%2] = counts;
 
     config_history[now%History] = state;
     period <= now + 1;
@@ -882,6 +1162,7 @@ module tb_monitor;
     value.line_addr = {8'($urandom), 32'($urandom)};
     value.agent = agent_id_t'($urandom_range(NumAgents - 1, 0));
     value.opcode = opcode_e'($urandom_range(9, 0));
+    value.dropped = '0;
     return value;
   endfunction
 
@@ -1090,11 +1371,6 @@ module tb_monitor;
     // The flush engine's own invalid values are not checked without it
     write_expect(address_of(MapFlushCtrl), 32'h7, 0);
     write_expect(address_of(MapFlushWay), 32'hFFFF_FFFF, 0);
-    // Core interrupt bits of RegIrqEnable and RegIrqStatus
-    write_expect(address_of(MapIrqEnable), 32'h0000_FFFF, 0);
-    read_expect(address_of(MapIrqEnable), 32'h0);
-    write_expect(address_of(MapIrqStatus), 32'h0000_FFFF, 0);
-    read_expect(address_of(MapIrqStatus), 32'h0);
     end_test();
   endtask
 
@@ -1300,7 +1576,7 @@ module tb_monitor;
     read_expect(address_of(MapErrInfo), info_word(want));
     read_expect(address_of(MapErrAddrLo), want.line[31:0]);
     read_expect(address_of(MapErrAddrHi), 32'(want.line[39:32]));
-    read_expect(address_of(MapIrqStatus), 32'(want.valid) << 16);
+    read_expect(address_of(MapIrqStatus), (32'(want.valid) << 16) | 32'(counts.irq_status));
   endtask
 
   task automatic clear_log();
@@ -1551,12 +1827,54 @@ module tb_monitor;
     end_test();
   endtask
 
+  // Events the slices dropped, reported with or without an event beside them
+  task automatic test_drop_count();
+    error_event_t [NUM_SLICES-1:0] events;
+    int unsigned total;
+    begin_test("drop_count");
+    write_expect(address_of(MapErrDropCount), 32'd3, 0);
+    total = 3;
+    for (int unsigned k = 0; k < 50; k++) begin
+      events = '0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        if ($urandom_range(1, 0)) events[s] = random_error(EvTagCorrected);
+        events[s].dropped = 4'($urandom_range(15, 0));
+        total += events[s].dropped;
+      end
+      pulse_errors(events);
+    end
+    settle();
+    read_expect(address_of(MapErrDropCount), total);
+    read_expect(address_of(MapTagCorrCount), tag_count);
+
+    // Saturation, every slice at the field's maximum
+    write_expect(address_of(MapErrDropCount), 32'hFFFF_FF00, 0);
+    idle(SettlePeriods);
+    for (int unsigned k = 0; k < 20; k++) begin
+      events = '0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) events[s].dropped = 4'hF;
+      pulse_errors(events);
+    end
+    settle();
+    read_expect(address_of(MapErrDropCount), 32'hFFFF_FFFF);
+    write_expect(address_of(MapErrDropCount), 32'h0, 0);
+    read_expect(address_of(MapErrDropCount), 32'h0);
+    check_log(error_log);
+    end_test();
+  endtask
+
   function automatic logic [31:0] random_data(map_e index);
     randcase
       1: return $urandom;
       1: return 32'($urandom_range(20, 0));
       2: begin
         case (index)
+          MapRandThresh, MapXcoreThresh: return 32'($urandom_range(24, 0));
+          MapWindowLength: return 32'($urandom_range(40, 0));
+          MapRandCount, MapXcoreCount: begin
+            return $urandom_range(1, 0) ? 32'($urandom_range(8, 0)) :
+                32'hFFFF_FFFF - 32'($urandom_range(20, 0));
+          end
           MapQuota: return 32'($urandom_range(17, 0));
           MapWayMask: return 32'($urandom_range(16'hFFFF, 0));
           MapSliceMode: return 32'($urandom_range(3, 0));
@@ -1574,7 +1892,8 @@ module tb_monitor;
     int unsigned element;
 
     begin_test("random_traffic");
-    probe_random = 1'b1;
+    probe_random  = 1'b1;
+    events_random = 1'b1;
     for (int unsigned k = 0; k < transfers; k++) begin
       logic [15:0] address;
       randcase
@@ -1593,8 +1912,12 @@ module tb_monitor;
       transfer($urandom_range(1, 0), address, random_data(index), rdata, error);
       idle($urandom_range(2, 0) == 0 ? $urandom_range(3, 1) : 0);
     end
+    events_random = 1'b0;
+    @(negedge clk);
+    victim_event = '0;
     idle(SpecConfigDelay + 2);
     probe_random = 1'b0;
+    if (crossings_seen == 0) fail("no threshold crossing in random traffic");
     end_test();
   endtask
 
@@ -1644,6 +1967,275 @@ module tb_monitor;
   endtask
 
   // ---------------------------------------------------------------------
+  // Victim event counts
+  // ---------------------------------------------------------------------
+
+  // Events that reach the count update of period `update`
+  task automatic events_at(int unsigned update, victim_event_t [NUM_SLICES-1:0] events);
+    while (period < update - CountLag) @(negedge clk);
+    if (period != update - CountLag) fail($sformatf("events for update %0d driven late", update));
+    victim_event = events;
+    @(negedge clk);
+    victim_event = '0;
+  endtask
+
+  // A write, with events in the update `offset` periods after its access phase
+  task automatic write_with_events(logic [15:0] address, logic [31:0] data,
+                                   victim_event_t [NUM_SLICES-1:0] events, int offset);
+    int unsigned setup_period;
+    logic [31:0] rdata;
+    logic error;
+    setup_period = period + 2;
+    fork
+      events_at(32'(int'(setup_period) + 1 + offset), events);
+      begin
+        while (period < setup_period) @(negedge clk);
+        transfer(1'b1, address, data, rdata, error);
+        if (error !== 1'b0) fail($sformatf("write 0x%04h refused", address));
+      end
+    join
+  endtask
+
+  // One event per slice, all for one count, agents from `first_agent` on
+  function automatic victim_event_t [NUM_SLICES-1:0] every_slice(
+      int unsigned first_agent, int unsigned cls, victim_tier_e tier, core_vec_t holders);
+    victim_event_t [NUM_SLICES-1:0] events;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      events[s] =
+          victim(first_agent + s < NumAgents ? first_agent + s : first_agent, cls, tier, holders);
+    end
+    return events;
+  endfunction
+
+  task automatic expect_count(map_e index, int unsigned element, logic [31:0] value);
+    idle(CountLag + 1);
+    read_expect(address_of(index, element), value);
+  endtask
+
+  task automatic test_crossing();
+    victim_event_t [NUM_SLICES-1:0] events;
+    begin_test("count_crossing");
+    write_expect(address_of(MapIrqEnable), 32'h0000_FFFF, 0);
+    write_expect(address_of(MapRandThresh, 1), 32'd3, 0);
+
+    // Every slice in one update, the third event crosses
+    events_at(period + CountLag + 1, every_slice(0, 1, TierRandom, '0));
+    expect_count(MapRandCount, 1, NUM_SLICES);
+    read_expect(address_of(MapRandAlarm), 32'h2);
+    read_expect(address_of(MapIrqStatus), 32'h4);
+    if (irq_core !== 16'h0004) fail($sformatf("irq_core_o 0x%04h after crossing", irq_core));
+    read_expect(address_of(MapXcoreCount, 1), 32'h0);
+    read_expect(address_of(MapCausedCount, 2), 32'h0);
+
+    // Already above the threshold: no second crossing
+    write_expect(address_of(MapRandAlarm), 32'h2, 0);
+    write_expect(address_of(MapIrqStatus), 32'h4, 0);
+    events_at(period + CountLag + 1, every_slice(3, 1, TierRandom, '0));
+    expect_count(MapRandCount, 1, 2 * NUM_SLICES);
+    read_expect(address_of(MapRandAlarm), 32'h0);
+    read_expect(address_of(MapIrqStatus), 32'h0);
+
+    // Disabled core interrupts still set their status
+    write_expect(address_of(MapIrqEnable), 32'h0, 0);
+    write_expect(address_of(MapRandCount, 1), 32'd2, 0);
+    events_at(period + CountLag + 1, every_slice(5, 1, TierRandom, '0));
+    expect_count(MapRandAlarm, 0, 32'h2);
+    read_expect(address_of(MapIrqStatus), 32'h20);
+    if (irq_core !== '0) fail("irq_core_o raised while disabled");
+    write_expect(address_of(MapIrqEnable), 32'h0000_0020, 0);
+    if (irq_core !== 16'h0020) fail("irq_core_o not raised on enable");
+    write_expect(address_of(MapIrqStatus), 32'hFFFF_FFFF, 0);
+    if (irq_core !== '0) fail("irq_core_o still high after clear");
+
+    // A threshold of 0 never fires
+    write_expect(address_of(MapRandAlarm), 32'hFFFF, 0);
+    write_expect(address_of(MapRandThresh, 1), 32'd0, 0);
+    write_expect(address_of(MapRandCount, 1), 32'd0, 0);
+    events_at(period + CountLag + 1, every_slice(0, 1, TierRandom, '0));
+    expect_count(MapRandAlarm, 0, 32'h0);
+
+    // Tiers other than the random one leave the random-tier count alone
+    write_expect(address_of(MapRandThresh, 1), 32'd1, 0);
+    write_expect(address_of(MapRandCount, 1), 32'd0, 0);
+    events_at(period + CountLag + 1, every_slice(0, 1, TierUnheld, '0));
+    events_at(period + CountLag + 1, every_slice(0, 1, TierOwn, '0));
+    expect_count(MapRandCount, 1, 32'h0);
+    read_expect(address_of(MapRandAlarm), 32'h0);
+    write_expect(address_of(MapRandThresh, 1), 32'd0, 0);
+    end_test();
+  endtask
+
+  task automatic test_cross_core();
+    victim_event_t [NUM_SLICES-1:0] events;
+    begin_test("cross_core_and_agents");
+    write_expect(address_of(MapIrqEnable), 32'h0000_FFFF, 0);
+    write_expect(address_of(MapXcoreThresh, 2), 32'd1, 0);
+    write_expect(address_of(MapIoIrqCore), 32'd5, 0);
+
+    // The I/O agent's crossing goes to RegIoIrqCore
+    events = '0;
+    events[NUM_SLICES-1] = victim(IoAgent, 2, TierUnheld, 16'h0003);
+    events_at(period + CountLag + 1, events);
+    expect_count(MapXcoreCount, 2, 32'd1);
+    read_expect(address_of(MapXcoreAlarm), 32'h4);
+    read_expect(address_of(MapIrqStatus), 32'h20);
+    read_expect(address_of(MapCausedCount, IoAgent), 32'd1);
+    read_expect(address_of(MapReceivedCount, 0), 32'd1);
+    read_expect(address_of(MapReceivedCount, 1), 32'd1);
+    read_expect(address_of(MapReceivedCount, IoAgent), 32'd0);
+    read_expect(address_of(MapRandCount, 2), 32'd0);
+
+    // The requester's own bit is not a back-invalidation
+    events = '0;
+    events[0] = victim(4, 2, TierRandom, 16'h0010);
+    events[NUM_SLICES-1] = victim(4, 2, TierRandom, 16'h0110);
+    events_at(period + CountLag + 1, events);
+    expect_count(MapXcoreCount, 2, 32'd2);
+    read_expect(address_of(MapRandCount, 2), 32'd2);
+    read_expect(address_of(MapCausedCount, 4), 32'd1);
+    read_expect(address_of(MapReceivedCount, 4), 32'd0);
+    read_expect(address_of(MapReceivedCount, 8), 32'd1);
+
+    // Per-agent counts wrap, and a write discards events of its period
+    write_expect(address_of(MapCausedCount, 4), 32'hFFFF_FFFF, 0);
+    events = '0;
+    events[0] = victim(4, 2, TierOwn, 16'h0001);
+    events_at(period + CountLag + 1, events);
+    expect_count(MapCausedCount, 4, 32'h0);
+    write_with_events(address_of(MapReceivedCount, 0), 32'd7, every_slice(4, 3, TierOwn, 16'h0001),
+                      0);
+    expect_count(MapReceivedCount, 0, 32'd7);
+    write_with_events(address_of(MapReceivedCount, IoAgent), 32'd9, every_slice(
+                      4, 3, TierOwn, 16'h0001), 1);
+    expect_count(MapReceivedCount, IoAgent, 32'd9);
+    read_expect(address_of(MapReceivedCount, 0), 32'd7 + NUM_SLICES);
+
+    write_expect(address_of(MapIrqStatus), 32'hFFFF, 0);
+    write_expect(address_of(MapXcoreAlarm), 32'hFFFF, 0);
+    write_expect(address_of(MapXcoreThresh, 2), 32'd0, 0);
+    end_test();
+  endtask
+
+  task automatic test_saturation();
+    int unsigned batches;
+    begin_test("count_saturation");
+    write_expect(address_of(MapRandThresh, 0), 32'hFFFF_FFFF, 0);
+    write_expect(address_of(MapRandCount, 0), 32'hFFFF_FFF0, 0);
+    batches = 20 / NUM_SLICES + 2;
+    for (int unsigned k = 0; k < batches; k++) begin
+      events_at(period + CountLag, every_slice(0, 0, TierRandom, '0));
+    end
+    expect_count(MapRandCount, 0, 32'hFFFF_FFFF);
+    read_expect(address_of(MapRandAlarm), 32'h1);
+    read_expect(address_of(MapIrqStatus), 32'(1) << (14 % NUM_SLICES));
+
+    // Saturated at the threshold, so no second crossing
+    write_expect(address_of(MapRandAlarm), 32'h1, 0);
+    events_at(period + CountLag + 1, every_slice(0, 0, TierRandom, '0));
+    expect_count(MapRandCount, 0, 32'hFFFF_FFFF);
+    read_expect(address_of(MapRandAlarm), 32'h0);
+    write_expect(address_of(MapIrqStatus), 32'hFFFF, 0);
+    write_expect(address_of(MapRandThresh, 0), 32'd0, 0);
+    write_expect(address_of(MapRandCount, 0), 32'd0, 0);
+    end_test();
+  endtask
+
+  task automatic test_plain_write_and_swap();
+    begin_test("count_write_and_swap");
+    write_expect(address_of(MapRandCount, 1), 32'd50, 0);
+
+    // Events of the write's own period are discarded, later ones add
+    write_with_events(address_of(MapRandCount, 1), 32'd100, every_slice(0, 1, TierRandom, '0), 0);
+    expect_count(MapRandCount, 1, 32'd100);
+    write_with_events(address_of(MapRandCount, 1), 32'd200, every_slice(0, 1, TierRandom, '0), -1);
+    expect_count(MapRandCount, 1, 32'd200);
+    write_with_events(address_of(MapRandCount, 1), 32'd300, every_slice(0, 1, TierRandom, '0), 1);
+    expect_count(MapRandCount, 1, 32'd300 + NUM_SLICES);
+
+    // A write that would cross does not
+    write_expect(address_of(MapRandThresh, 1), 32'd400, 0);
+    write_expect(address_of(MapRandCount, 1), 32'd500, 0);
+    expect_count(MapRandAlarm, 0, 32'h0);
+
+    // The swap keeps the events of its period in the value it returns
+    write_expect(address_of(MapRandThresh, 1), 32'd0, 0);
+    write_expect(address_of(MapSwapSelect), 32'h01, 0);
+    read_expect(address_of(MapSwapSelect), 32'h01);
+    write_expect(address_of(MapRandCount, 1), 32'd40, 0);
+    write_with_events(address_of(MapSwapData), 32'd1000, every_slice(0, 1, TierRandom, '0), 0);
+    expect_count(MapSwapData, 0, 32'd40 + NUM_SLICES);
+    read_expect(address_of(MapRandCount, 1), 32'd1000);
+    write_with_events(address_of(MapSwapData), 32'd2000, every_slice(0, 1, TierRandom, '0), 1);
+    expect_count(MapSwapData, 0, 32'd1000);
+    read_expect(address_of(MapRandCount, 1), 32'd2000 + NUM_SLICES);
+
+    // A crossing in the period of a swap is reported, the swap never crosses
+    write_expect(address_of(MapSwapSelect), 32'h12, 0);
+    write_expect(address_of(MapXcoreThresh, 2), 32'd10, 0);
+    write_expect(address_of(MapXcoreCount, 2), 32'd9, 0);
+    write_with_events(address_of(MapSwapData), 32'd50, every_slice(0, 2, TierOwn, 16'h8001), 0);
+    expect_count(MapSwapData, 0, 32'd9 + NUM_SLICES);
+    read_expect(address_of(MapXcoreAlarm), 32'h4);
+    write_expect(address_of(MapXcoreAlarm), 32'h4, 0);
+    write_with_events(address_of(MapSwapData), 32'd5, '0, 0);
+    expect_count(MapXcoreAlarm, 0, 32'h0);
+    read_expect(address_of(MapXcoreCount, 2), 32'd5);
+    write_expect(address_of(MapIrqStatus), 32'hFFFF, 0);
+    write_expect(address_of(MapXcoreThresh, 2), 32'd0, 0);
+    end_test();
+  endtask
+
+  task automatic test_windows();
+    logic [31:0] first, second;
+    int unsigned access;
+    begin_test("count_windows");
+
+    // A length write closes the current window at once
+    read_value(address_of(MapWindowSeq), first);
+    write_expect(address_of(MapWindowLength), 32'd99, 0);
+    read_expect(address_of(MapWindowSeq), first + 1);
+    read_expect(address_of(MapRandCount, 1), 32'd0);
+    read_expect(address_of(MapWindowLength), 32'd99);
+
+    // Windows of 100 periods
+    read_value(address_of(MapWindowSeq), first);
+    idle(398);
+    read_value(address_of(MapWindowSeq), second);
+    if (second - first != 4) fail($sformatf("%0d windows closed in 400 periods", second - first));
+
+    // Windows of one period: every update starts from zero, and a crossing
+    // in the last period of a window is still reported
+    write_expect(address_of(MapRandThresh, 3), 32'd2, 0);
+    write_expect(address_of(MapWindowLength), 32'd0, 0);
+    events_at(period + CountLag + 1, every_slice(9 % NUM_SLICES, 3, TierRandom, '0));
+    expect_count(MapRandCount, 3, 32'd0);
+    read_expect(address_of(MapRandAlarm), (NUM_SLICES >= 2) ? 32'h8 : 32'h0);
+    read_value(address_of(MapWindowSeq), first);
+    read_value(address_of(MapWindowSeq), second);
+    if (second - first != 2) fail("windows of one period do not close every period");
+    write_expect(address_of(MapRandAlarm), 32'hFFFF, 0);
+
+    // Window of 21 periods: events of its last period stay in it
+    write_expect(address_of(MapWindowLength), 32'd20, 0);
+    access = access_period;
+    read_value(address_of(MapWindowSeq), first);
+    events_at(access + 21, every_slice(0, 3, TierRandom, '0));
+    idle(2);
+    read_value(address_of(MapWindowSeq), second);
+    if (second != first + 1) fail("window of 21 periods did not close");
+    read_expect(address_of(MapRandCount, 3), 32'd0);
+    read_expect(address_of(MapRandAlarm), (NUM_SLICES >= 2) ? 32'h8 : 32'h0);
+    events_at(access + 30, every_slice(0, 3, TierRandom, '0));
+    expect_count(MapRandCount, 3, NUM_SLICES);
+
+    write_expect(address_of(MapRandAlarm), 32'hFFFF, 0);
+    write_expect(address_of(MapIrqStatus), 32'hFFFF, 0);
+    write_expect(address_of(MapRandThresh, 3), 32'd0, 0);
+    write_expect(address_of(MapWindowLength), SpecWindowLengthReset, 0);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------
 
@@ -1671,6 +2263,12 @@ module tb_monitor;
     test_clear_race();
     test_error_interrupt();
     test_counters();
+    test_drop_count();
+    test_crossing();
+    test_cross_core();
+    test_saturation();
+    test_plain_write_and_swap();
+    test_windows();
     test_random(transfers);
     test_reset_in_traffic();
 
