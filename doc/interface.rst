@@ -1706,6 +1706,11 @@ Indexed registers are 4 bytes apart: *s* is a slice (0 to
      - RW
      - 0
      - Corrected data errors, all slices [31:0]
+   * - 0x0618
+     - RegErrDropCount
+     - RW
+     - 0
+     - Error events that were not logged, all slices [31:0]
    * - 0x0620
      - RegErrInject
      - RW
@@ -1909,6 +1914,14 @@ start until every step has completed, then ``DONE``. ``ERROR`` is set if any
 step had a memory write error, and each such error is also logged. A start
 clears ``DONE`` and ``ERROR``.
 
+``BUSY`` is set from the end of the start's access cycle, so a read of
+RegFlushStatus right after the start sees it unless the flush has already
+completed, and ``DONE`` is then set in the cycle ``BUSY`` drops. A reset ends
+a flush like any other work in flight: the steps in progress are abandoned,
+and every flush register, the status included, returns to its reset value. A
+start is accepted from the first cycle after reset, and its steps wait at the
+maintenance inputs until the slices have finished initialization.
+
 Invalid values, answered with ``PSLVERR``: a start while ``BUSY``, ``KIND``
 3, a RegFlushWay write with ``SLICE`` at or above ``NUM_SLICES`` or ``SET``
 at or above ``SETS``, and a range start whose end line is below its start
@@ -1930,6 +1943,17 @@ error is logged (kind 4, with set, way and beat) and the line is left as it
 is. Tag errors in the set are corrected by the step's pass like by any other
 pass.
 
+Every way takes one step of the walk, invalid and locked ones included, which
+do nothing in their step. A step waits for the tag pipeline like a retry pass,
+at most ``Q`` cycles (see `Tracker retirement bound`_), and the next step
+starts ``INTERVAL + 1`` cycles after the previous one entered the pipeline.
+The walk therefore reaches every way within ``SETS * 16 * (INTERVAL + 1) + Q``
+cycles of ``ENABLE`` being set when no request uses the slice, and within
+``SETS * 16 * (INTERVAL + 1 + Q)`` cycles under any traffic. A way that is locked each time the walk reaches it
+is never scrubbed, so a line in constant use is only checked by the reads
+that use it. For example, with ``INTERVAL`` 0 in the reduced build (256 sets,
+48 trackers) an idle slice reaches its last way within 4,336 cycles.
+
 The current RTL does not scrub. RegScrubCtrl holds its value but no step is
 made.
 
@@ -1948,6 +1972,15 @@ not return to zero.
 An uncorrectable tag way is logged again by every pass that reads its set.
 While ``VALID`` is set those passes only set ``OVERFLOW``, and after a clear
 the next access to the set logs the way again.
+
+Every error event that is not logged is counted in RegErrDropCount: one that
+arrives while ``VALID`` is set, one that arrives beside the logged one in the
+same cycle, and one that a slice could not pass on. Logged errors plus this
+count therefore equal the errors that occurred, whatever the burst. For
+example, 16 cores that send an unexpected CompAck to one slice in the same
+cycle, with the log clear, leave one protocol error logged, ``OVERFLOW`` set
+and RegErrDropCount at 15. The count saturates at 2\ :sup:`32` - 1 and behaves
+like the corrected counts below when written. Corrected errors are not in it.
 
 Corrected errors are only counted, in RegTagCorrCount and RegDataCorrCount,
 which saturate at 2\ :sup:`32` - 1. A pass that corrects tag ways counts one,
@@ -1968,7 +2001,12 @@ KIND Error                Fields filled in
 6    Memory write error   ``SLICE``, line address
 7    Protocol error       ``SLICE``, ``AGENT``, ``OPCODE``, line address of the
                           request. An unexpected WDAT or SRSP has ``OPCODE`` 0
-8    Timeout              ``SLICE``, ``AGENT``, ``OPCODE``, line address
+                          and line address 0. A snoop answer with a state its
+                          kind does not allow has ``OPCODE`` 0 and the line of
+                          its snoop
+8    Timeout              ``SLICE``, ``AGENT`` that did not answer, ``OPCODE`` of
+                          the tracker's request, line address of the line waited
+                          on (the victim line for a victim's snoop)
 ==== ==================== ==========================================================
 
 Kinds 1 (tag corrected) and 3 (data corrected) are never logged. Fields that
@@ -2082,7 +2120,18 @@ each request behaving as if it had run alone.
    * - Requests of an agent at its tracker limit or response-line cap in a
        slice, and other agents' requests to that slice
      - The others are admitted. The held-back requests wait in their own
-       agent's port buffer (see `Ordering`_).
+       agent's port buffer (see `Ordering`_). This holds as well right after
+       software has lowered the limit below what the agent has.
+   * - A final Comp or RDAT that its agent does not take, and another
+       agent's request for the line
+     - The request runs, because the tracker released the line when it
+       queued the message (see `Tracker retirement bound`_).
+   * - Misses parked behind one way, and later misses that want it
+     - The parked misses take the way in the order they parked, whatever
+       line the way holds meanwhile.
+   * - An answer or write data that arrives after its wait timed out
+     - Dropped and logged as a protocol error. The tracker's handle is not
+       used again for that agent until the answer is in (see `Errors`_).
    * - A victim's snoop timing out while the owner's data is on its way
      - The data is dropped when it arrives, and the array's copy is written
        to memory if the line is Dirty (see `Victim eviction`_).
@@ -2157,6 +2206,14 @@ Errors
      - None
      - Agent
      - Error
+   * - Snoop answer with a state its snoop kind does not allow (S to
+       SnpInvalidate, E or M to either), or a stash answer or CompAck with
+       ``state`` or ``data_follows`` set
+     - Taken as I, as a decline or as the CompAck. Announced data is taken
+       as usual
+     - None
+     - Agent, line
+     - Error
    * - Timeout of a wait on an agent
      - As in `Slice configuration`_
      - None
@@ -2173,6 +2230,17 @@ its core ID differs from the port index on a core port, or it is an Atomic
 with a reserved operation or a misaligned address. A request answered with
 an error Comp needs no CompAck, and its data, if the agent was going to send
 any, is never asked for.
+
+A tracker whose wait on an agent timed out releases its lines and answers its
+requester, but keeps its handle, line buffer and snoop slot until every answer
+it asked that agent for has arrived, or until reset. The slice therefore never
+asks that agent for an answer under the same slice and handle in the
+meantime, and a late answer is always unexpected: it is dropped and logged,
+and the line it was meant for is not touched. For example, core 3 answers a
+snoop for X after the timeout, with data. Its answer cannot be taken for the
+answer to a later snoop for Y, because no later snoop to core 3 carries that
+handle until the answer for X is in. An agent that never answers keeps the
+tracker out of use until reset.
 
 
 Reset and initialization
@@ -2257,7 +2325,17 @@ within ::
 
 cycles of its allocation. A miss that parks behind a way is in that line's
 chain like any waiter, and later requests for the line queue behind it, so
-the same bound holds for it.
+the same bound holds for it. Misses parked behind one way take it in the order
+they parked, even when the line in the way changes while they wait, so no
+miss is overtaken by one that parked after it.
+
+The bound assumes nothing about ``rsp_ready_i`` and ``rdat_ready_i`` for a
+request's final message, the last Comp or RDAT that is answered by no
+CompAck. The tracker releases its lines once that message is queued and stays
+busy only until the agent takes it, which may be never. In that time it holds
+no line and counts only against its own agent's tracker limit, so no other
+agent's request waits for it, and the assertions on H and R do not count the
+wait.
 
 With the defaults (48 trackers, ``RegTimeout`` 4,096, a 150-cycle memory and
 D = 32), H is 17,512 cycles and R is 849,776. The bound is loose, because it
