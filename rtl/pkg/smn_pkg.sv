@@ -384,6 +384,8 @@ package smn_pkg;
     line_addr_t  line_addr;
     agent_id_t   agent;
     opcode_e     opcode;
+    // Events the sender had to drop, counted whatever valid is
+    logic [3:0]  dropped;
   } error_event_t;
 
   // Maintenance: flush of one (set, way) or a clean by address

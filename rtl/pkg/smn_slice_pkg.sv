@@ -199,6 +199,8 @@ package smn_slice_pkg;
     handle_t     handle;
     priv_state_e state;
     logic        stash;
+    logic        single;          // one beat marked last, an atomic's old value
+    logic        protocol_error;  // the beats carry ErrProtocol
   } rdat_header_t;
 
   typedef struct packed {
@@ -209,6 +211,14 @@ package smn_slice_pkg;
     wb_id_t       wb_id;
     rdat_header_t header;
   } data_read_t;
+
+  typedef struct packed {
+    logic         valid;           // run the atomic on the line before writing it
+    logic         protocol_error;  // write data timed out: answer ErrProtocol, write nothing
+    atomic_op_e   op;
+    atomic_size_e size;
+    logic [5:0]   offset;          // request addr[5:0]
+  } atomic_cmd_t;
 
   // Line write from a tracker's line buffer; respond also queues the same
   // beats for the requester
@@ -221,6 +231,7 @@ package smn_slice_pkg;
     rdat_header_t header;
     line_t        data;
     logic         error;        // the response carries ErrData
+    atomic_cmd_t  atomic;
   } data_write_t;
 
   typedef struct packed {

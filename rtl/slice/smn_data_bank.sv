@@ -19,7 +19,8 @@ module smn_data_bank
     parameter int unsigned WRITE_DEPTH = 2,
     parameter int unsigned WRITE_WAIT_LIMIT = 2,
     parameter int unsigned BEAT_CODE_W = 288,
-    localparam int unsigned HitCountW = $clog2(HIT_DEPTH + 1)
+    localparam int unsigned HitCountW = $clog2(HIT_DEPTH + 1),
+    localparam int unsigned WordW = 64
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -35,15 +36,17 @@ module smn_data_bank
     output logic       read_full_o,
 
     // Encoded line writes
-    input  logic                              write_push_i,
-    input  data_read_t                        write_info_i,
-    input  logic                              write_array_i,
-    input  logic                              write_respond_i,
-    input  logic                              write_error_i,
-    input  logic       [1:0][BEAT_CODE_W-1:0] write_code_i,
-    output logic                              write_full_o,
-    output logic       [1:0][BEAT_CODE_W-1:0] write_head_code_o,
-    output logic                              write_head_error_o,
+    input  logic                                    write_push_i,
+    input  data_read_t                              write_info_i,
+    input  logic                                    write_array_i,
+    input  logic                                    write_respond_i,
+    input  logic                                    write_error_i,
+    input  logic       [      1:0][BEAT_CODE_W-1:0] write_code_i,
+    input  logic       [WordW-1:0]                  write_old_value_i,
+    output logic                                    write_full_o,
+    output logic       [      1:0][BEAT_CODE_W-1:0] write_head_code_o,
+    output logic                                    write_head_error_o,
+    output logic       [WordW-1:0]                  write_head_old_value_o,
 
     // Sinks able to take a line now
     input logic response_ok_i,
@@ -133,6 +136,7 @@ module smn_data_bank
   logic       [WRITE_DEPTH-1:0]                                  write_respond_q;
   logic       [WRITE_DEPTH-1:0]                                  write_error_q;
   logic       [WRITE_DEPTH-1:0][           1:0][BEAT_CODE_W-1:0] write_code_q;
+  logic       [WRITE_DEPTH-1:0][     WordW-1:0]                  write_old_value_q;
   logic       [WRITE_DEPTH-1:0][ HitCountW-1:0]                  older_hits_q;
   logic       [WRITE_DEPTH-1:0][ReadCountW-1:0]                  older_reads_q;
   logic [WritePtrW-1:0] write_head_q, write_tail_q;
@@ -183,12 +187,14 @@ module smn_data_bank
       write_respond_q[write_tail_q] <= write_respond_i;
       write_error_q[write_tail_q] <= write_error_i;
       write_code_q[write_tail_q] <= write_code_i;
+      write_old_value_q[write_tail_q] <= write_old_value_i;
     end
   end
 
   assign write_full_o = (write_count_q == WriteCountW'(WRITE_DEPTH));
   assign write_head_code_o = write_code_q[write_head_q];
   assign write_head_error_o = write_error_q[write_head_q];
+  assign write_head_old_value_o = write_old_value_q[write_head_q];
 
   // Bank state
   logic                       busy_q;

@@ -18,7 +18,8 @@ module smn_data_ctrl
     parameter int unsigned TRACKERS = 48,
     parameter int unsigned SLICE_INDEX = 0,
     parameter int unsigned READ_LEAD = 4,
-    parameter int unsigned AGENT_LINES = 8
+    parameter int unsigned AGENT_LINES = 8,
+    localparam int unsigned RoomW = $clog2(AGENT_LINES + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -29,18 +30,26 @@ module smn_data_ctrl
     output logic       [1:0] read_ready_o,
 
     // Line writes from the trackers
-    input  logic        write_valid_i,
-    input  data_write_t write_i,
-    output logic        write_ready_o,
-    output logic        write_done_valid_o,
-    output tracker_id_t write_done_tracker_o,
+    input  logic               write_valid_i,
+    input  data_write_t        write_i,
+    input  logic        [63:0] write_old_value_i,
+    output logic               write_ready_o,
+    output logic               write_done_valid_o,
+    output tracker_id_t        write_done_tracker_o,
 
-    // Response queue toward the router, and the agents holding AGENT_LINES lines or more
-    output agent_vec_t  rdat_agent_full_o,
-    output agent_vec_t  rdat_pending_o,
-    input  grant_t      rdat_grant_i,
-    output logic        rdat_valid_o,
-    output slice_rdat_t rdat_o,
+    // Requests admitted and retired, for the response lines of their agents
+    input logic           alloc_valid_i,
+    input tracker_alloc_t alloc_i,
+    input logic           release_valid_i,
+    input lock_release_t  release_i,
+
+    // Response queue toward the router, and each agent's room below AGENT_LINES lines
+    output agent_vec_t                             rdat_agent_full_o,
+    output logic        [NumAgents-1:0][RoomW-1:0] rdat_agent_room_o,
+    output agent_vec_t                             rdat_pending_o,
+    input  grant_t                                 rdat_grant_i,
+    output logic                                   rdat_valid_o,
+    output slice_rdat_t                            rdat_o,
 
     // Line buffer and writeback ports
     output logic           linebuf_write_valid_o,
@@ -64,7 +73,7 @@ module smn_data_ctrl
   localparam int unsigned Words = BeatW / WordW;
   localparam int unsigned BeatCodeW = Words * WordCodeW;
 
-  localparam int unsigned RespLines = 32;
+  localparam int unsigned RespLines = 48;
   localparam int unsigned HitDepth = 8;
   localparam int unsigned ReadDepth = 2;
   localparam int unsigned WriteDepth = 2;
@@ -124,10 +133,11 @@ module smn_data_ctrl
   logic read_room, write_room;
   logic read_responds;
   logic read_accept, write_accept;
-  logic      [      2:0] reserve_valid;
-  agent_id_t [      2:0] reserve_agent;
-  logic                  scrub_push;
-  logic      [BankW-1:0] scrub_bank;
+  logic        [      2:0] reserve_valid;
+  agent_id_t   [      2:0] reserve_agent;
+  tracker_id_t [      2:0] reserve_tracker;
+  logic                    scrub_push;
+  logic        [BankW-1:0] scrub_bank;
 
   assign hit_bank = bank_of(read_i[0].set[BankW-1:0], read_i[0].way[BankW-1:0]);
   assign read_bank = bank_of(read_i[1].set[BankW-1:0], read_i[1].way[BankW-1:0]);
@@ -163,6 +173,24 @@ module smn_data_ctrl
     write_accept && write_i.respond, read_accept && read_responds, read_valid_i[0]
   };
   assign reserve_agent = {write_i.header.agent, read_i[1].header.agent, read_i[0].header.agent};
+  assign reserve_tracker = {write_i.tracker, read_i[1].tracker, read_i[0].tracker};
+
+  // Requests that can return data, counted for the agent that gets it
+  logic      admit_valid;
+  agent_id_t admit_agent;
+  logic      unused_request_fields;
+
+  assign unused_request_fields = ^{alloc_i, release_i};
+
+  always_comb begin
+    admit_valid = alloc_valid_i && !alloc_i.maint;
+    admit_agent = alloc_i.request.agent;
+    case (alloc_i.request.req.opcode)
+      OpReadShared, OpReadUnique, OpCleanUnique, OpReadOnce, OpAtomic: ;
+      OpWriteStash: admit_agent = agent_id_t'(alloc_i.request.req.stash_target);
+      default: admit_valid = 1'b0;
+    endcase
+  end
 
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
@@ -187,6 +215,7 @@ module smn_data_ctrl
   logic        [1:0][BeatCodeW-1:0] write_code;
   data_read_t                       write_info;
   logic write_array, write_respond, write_error;
+  logic [WordW-1:0] write_old_value;
 
   assign encode_line = scrub_push ? scrub_line_q : write_i.data;
 
@@ -229,6 +258,7 @@ module smn_data_ctrl
       write_array = 1'b1;
       write_respond = 1'b0;
       write_error = 1'b0;
+      write_old_value = '0;
     end else begin
       write_info.set = write_i.set;
       write_info.way = write_i.way;
@@ -238,6 +268,7 @@ module smn_data_ctrl
       write_array = write_i.write;
       write_respond = write_i.respond;
       write_error = write_i.error;
+      write_old_value = write_i.atomic.valid ? write_old_value_i : '0;
     end
   end
 
@@ -259,6 +290,7 @@ module smn_data_ctrl
   logic        [Banks-1:0][BeatCodeW-1:0]                bank_rdata;
   logic        [Banks-1:0][          1:0][BeatCodeW-1:0] bank_head_code;
   logic        [Banks-1:0]                               bank_head_error;
+  logic        [Banks-1:0][    WordW-1:0]                bank_head_old_value;
   logic        [Banks-1:0]                               bank_done;
   tracker_id_t [Banks-1:0]                               bank_done_tracker;
   logic        [Banks-1:0]                               bank_done_clear;
@@ -272,36 +304,38 @@ module smn_data_ctrl
         .WRITE_WAIT_LIMIT(WriteWaitLimit),
         .BEAT_CODE_W     (BeatCodeW)
     ) u_bank (
-        .clk_i             (clk_i),
-        .rst_ni            (rst_ni),
-        .hit_valid_i       (bank_hit_valid[bank]),
-        .hit_i             (read_i[0]),
-        .hit_free_o        (hit_free[bank]),
-        .read_push_i       (bank_read_push[bank]),
-        .read_i            (read_i[1]),
-        .read_full_o       (read_full[bank]),
-        .write_push_i      (bank_write_push[bank]),
-        .write_info_i      (write_info),
-        .write_array_i     (write_array),
-        .write_respond_i   (write_respond),
-        .write_error_i     (write_error),
-        .write_code_i      (write_code),
-        .write_full_o      (write_full[bank]),
-        .write_head_code_o (bank_head_code[bank]),
-        .write_head_error_o(bank_head_error[bank]),
-        .response_ok_i     (sink_free[ToResponse]),
-        .line_ok_i         (line_ok),
-        .scrub_ok_i        (scrub_ok),
-        .writeback_ok_i    (writeback_ok),
-        .sink_request_o    (sink_request[bank]),
-        .sink_grant_i      (bank_grant[bank]),
-        .issue_o           (bank_issue[bank]),
-        .issue_op_o        (bank_op[bank]),
-        .issue_write_o     (bank_write[bank]),
-        .rdata_o           (bank_rdata[bank]),
-        .done_valid_o      (bank_done[bank]),
-        .done_tracker_o    (bank_done_tracker[bank]),
-        .done_clear_i      (bank_done_clear[bank])
+        .clk_i                 (clk_i),
+        .rst_ni                (rst_ni),
+        .hit_valid_i           (bank_hit_valid[bank]),
+        .hit_i                 (read_i[0]),
+        .hit_free_o            (hit_free[bank]),
+        .read_push_i           (bank_read_push[bank]),
+        .read_i                (read_i[1]),
+        .read_full_o           (read_full[bank]),
+        .write_push_i          (bank_write_push[bank]),
+        .write_info_i          (write_info),
+        .write_array_i         (write_array),
+        .write_respond_i       (write_respond),
+        .write_error_i         (write_error),
+        .write_code_i          (write_code),
+        .write_old_value_i     (write_old_value),
+        .write_full_o          (write_full[bank]),
+        .write_head_code_o     (bank_head_code[bank]),
+        .write_head_error_o    (bank_head_error[bank]),
+        .write_head_old_value_o(bank_head_old_value[bank]),
+        .response_ok_i         (sink_free[ToResponse]),
+        .line_ok_i             (line_ok),
+        .scrub_ok_i            (scrub_ok),
+        .writeback_ok_i        (writeback_ok),
+        .sink_request_o        (sink_request[bank]),
+        .sink_grant_i          (bank_grant[bank]),
+        .issue_o               (bank_issue[bank]),
+        .issue_op_o            (bank_op[bank]),
+        .issue_write_o         (bank_write[bank]),
+        .rdata_o               (bank_rdata[bank]),
+        .done_valid_o          (bank_done[bank]),
+        .done_tracker_o        (bank_done_tracker[bank]),
+        .done_clear_i          (bank_done_clear[bank])
     );
   end
 
@@ -404,9 +438,12 @@ module smn_data_ctrl
 
   // Responding writes skip the decoder; their beats come from the bank's write queue head,
   // which stays in place until beat 1 has been written. Their error flag is the tracker's, for
-  // data that was already bad when it reached the line buffer (a failed memory read).
+  // data that was already bad when it reached the line buffer (a failed memory read). An
+  // atomic's single beat carries the old value instead of the line.
   always_ff @(posedge clk_i) begin
-    if (sink_start[ToResponse] && start_write) begin
+    if (sink_start[ToResponse] && start_write && start_op[ToResponse].header.single) begin
+      response_raw_q <= beat_t'(bank_head_old_value[sink_grant_index[ToResponse]]);
+    end else if (sink_start[ToResponse] && start_write) begin
       response_raw_q <= data_bits(bank_head_code[sink_grant_index[ToResponse]][0]);
     end else if (sink_valid_q[ToResponse] && !sink_beat_q[ToResponse] && sink_write_q) begin
       response_raw_q <= data_bits(bank_head_code[sink_bank_q[ToResponse]][1]);
@@ -464,26 +501,34 @@ module smn_data_ctrl
   smn_resp_queue #(
       .LINES      (RespLines),
       .AGENT_LINES(AGENT_LINES),
+      .TRACKERS   (TRACKERS),
       .SLICE_INDEX(SLICE_INDEX)
   ) u_resp_queue (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .reserve_valid_i(reserve_valid),
-      .reserve_agent_i(reserve_agent),
-      .credit_o       (response_credit),
-      .agent_full_o   (rdat_agent_full_o),
-      .alloc_i        (sink_start[ToResponse]),
-      .alloc_slot_o   (alloc_slot),
-      .write_valid_i  (sink_valid_q[ToResponse]),
-      .write_slot_i   (sink_slot_q),
-      .write_beat_i   (sink_beat_q[ToResponse]),
-      .write_data_i   (sink_write_q ? response_raw_q : sink_data[ToResponse]),
-      .write_error_i  (sink_write_q ? sink_write_error_q : sink_any_uncorrectable[ToResponse]),
-      .write_header_i (sink_op_q[ToResponse].header),
-      .rdat_pending_o (rdat_pending_o),
-      .rdat_grant_i   (rdat_grant_i),
-      .rdat_valid_o   (rdat_valid_o),
-      .rdat_o         (rdat_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .reserve_valid_i  (reserve_valid),
+      .reserve_agent_i  (reserve_agent),
+      .reserve_tracker_i(reserve_tracker),
+      .credit_o         (response_credit),
+      .admit_valid_i    (admit_valid),
+      .admit_tracker_i  (alloc_i.tracker),
+      .admit_agent_i    (admit_agent),
+      .retire_valid_i   (release_valid_i),
+      .retire_tracker_i (release_i.tracker),
+      .agent_full_o     (rdat_agent_full_o),
+      .agent_room_o     (rdat_agent_room_o),
+      .alloc_i          (sink_start[ToResponse]),
+      .alloc_slot_o     (alloc_slot),
+      .write_valid_i    (sink_valid_q[ToResponse]),
+      .write_slot_i     (sink_slot_q),
+      .write_beat_i     (sink_beat_q[ToResponse]),
+      .write_data_i     (sink_write_q ? response_raw_q : sink_data[ToResponse]),
+      .write_error_i    (sink_write_q ? sink_write_error_q : sink_any_uncorrectable[ToResponse]),
+      .write_header_i   (sink_op_q[ToResponse].header),
+      .rdat_pending_o   (rdat_pending_o),
+      .rdat_grant_i     (rdat_grant_i),
+      .rdat_valid_o     (rdat_valid_o),
+      .rdat_o           (rdat_o)
   );
 
   // ---------------------------------------------------------------------
@@ -717,6 +762,8 @@ module smn_data_ctrl
   error_event_t [Sinks-1:0] sink_event;
   error_event_t [Sinks-1:0] event_head;
   logic [Sinks-1:0] event_push, event_pop, event_empty, event_full;
+  logic [Sinks-1:0] event_wanted, event_refused;
+  logic         [              1:0] refused_count;
   logic         [        Sinks-1:0] event_grant;
   logic         [$clog2(Sinks)-1:0] unused_event_index;
   logic                             event_valid;
@@ -732,8 +779,11 @@ module smn_data_ctrl
       sink_event[sink].way = sink_op_q[sink].way;
       sink_event[sink].beat = sink_beat_q[sink];
       sink_event[sink].agent = (sink == ToResponse) ? sink_op_q[sink].header.agent : '0;
-      event_push[sink] = sink_any_corrected[sink] || sink_any_uncorrectable[sink];
+      event_wanted[sink] = sink_any_corrected[sink] || sink_any_uncorrectable[sink];
+      event_refused[sink] = event_wanted[sink] && event_full[sink] && !event_pop[sink];
+      event_push[sink] = event_wanted[sink] && !event_refused[sink];
     end
+    refused_count = 2'(event_refused[0]) + 2'(event_refused[1]) + 2'(event_refused[2]);
   end
 
   for (genvar sink = 0; sink < Sinks; sink++) begin : g_event
@@ -777,10 +827,9 @@ module smn_data_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_event_q <= '0;
-    end else if (event_valid) begin
-      error_event_q <= granted_event;
     end else begin
-      error_event_q <= '0;
+      error_event_q <= event_valid ? granted_event : '0;
+      error_event_q.dropped <= 4'(refused_count);
     end
   end
 
@@ -810,7 +859,7 @@ module smn_data_ctrl
   `SMN_ASSERT(WritebackPortNoOverflow, writeback_push |-> !writeback_full)
   `SMN_ASSERT(LineCreditBounded, 32'(line_credit_q) + 32'(line_count) <= PortDepth)
   `SMN_ASSERT(WritebackCreditBounded, 32'(writeback_credit_q) + 32'(writeback_count) <= PortDepth)
-  `SMN_ASSERT(EventNoOverflow, (event_push & event_full) == '0)
+  `SMN_ASSERT(EventNoOverflow, (event_push & event_full & ~event_pop) == '0)
   `SMN_ASSERT(ScrubOneAtATime, scrub_start |-> scrub_state_q == ScrubIdle)
   `SMN_ASSERT(LinebufStable,
               linebuf_write_valid_o && !linebuf_write_ready_i |=> linebuf_write_valid_o && $stable
@@ -828,6 +877,7 @@ module smn_data_ctrl
   `SMN_COVER(AgentAtLineCap, |rdat_agent_full_o)
   `SMN_COVER(RespondWithError, sink_valid_q[ToResponse] && sink_write_q && sink_write_error_q)
   `SMN_COVER(ScrubRewrites, scrub_push)
+  `SMN_COVER(EventRefused, |event_refused)
   `SMN_COVER(HitReadyLow, active_q && !read_ready_o[0])
 
 endmodule

@@ -3,9 +3,10 @@
 // Slots are reserved by credit when a read or responding write is accepted, allocated when its
 // bank operation starts, and linked onto their agent's list when beat 0 is written. Each agent's
 // list is a FIFO, and an agent that is slow to take its lines does not hold up the others. A grant
-// streams the head line of one agent, beat 0 in the next cycle and beat 1 right after it. We also
-// count the lines each agent has reserved or queued and flag the agents at AGENT_LINES, so that
-// an agent that stops taking its data can be held off before it owns the whole queue.
+// streams the head line of one agent, beat 0 in the next cycle and beat 1 right after it, or
+// only beat 0 for an atomic. We also count each agent's lines from the admission of its request
+// and report the room below AGENT_LINES, so that an agent that stops taking its data holds at
+// most AGENT_LINES of the queue.
 
 `include "smn_assert.svh"
 
@@ -13,20 +14,31 @@ module smn_resp_queue
   import smn_pkg::*;
   import smn_slice_pkg::*;
 #(
-    parameter int unsigned LINES = 32,
+    parameter int unsigned LINES = 48,
     parameter int unsigned AGENT_LINES = 8,
+    parameter int unsigned TRACKERS = 48,
     parameter int unsigned SLICE_INDEX = 0,
     localparam int unsigned SlotW = $clog2(LINES),
-    localparam int unsigned CreditW = $clog2(LINES + 1)
+    localparam int unsigned CreditW = $clog2(LINES + 1),
+    localparam int unsigned RoomW = $clog2(AGENT_LINES + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Credits: a hit, a tracker read and a responding write may each take one a cycle
-    input  logic       [        2:0] reserve_valid_i,
-    input  agent_id_t  [        2:0] reserve_agent_i,
-    output logic       [CreditW-1:0] credit_o,
-    output agent_vec_t               agent_full_o,
+    input  logic        [        2:0] reserve_valid_i,
+    input  agent_id_t   [        2:0] reserve_agent_i,
+    input  tracker_id_t [        2:0] reserve_tracker_i,
+    output logic        [CreditW-1:0] credit_o,
+
+    // A request that may return data counts a line for its agent from its admission
+    input  logic                                   admit_valid_i,
+    input  tracker_id_t                            admit_tracker_i,
+    input  agent_id_t                              admit_agent_i,
+    input  logic                                   retire_valid_i,
+    input  tracker_id_t                            retire_tracker_i,
+    output agent_vec_t                             agent_full_o,
+    output logic        [NumAgents-1:0][RoomW-1:0] agent_room_o,
 
     // Slot allocation when a bank operation starts
     input  logic             alloc_i,
@@ -102,6 +114,21 @@ module smn_resp_queue
     end
   end
 
+  // Slot-indexed reads at the grant; a slot number past the last reads as zero
+  logic         [SlotW-1:0] grant_next;
+  rdat_header_t             grant_header;
+
+  always_comb begin
+    grant_next   = '0;
+    grant_header = '0;
+    for (int unsigned slot = 0; slot < LINES; slot++) begin
+      if (grant_slot == SlotW'(slot)) begin
+        grant_next   = next_q[slot];
+        grant_header = header_q[slot];
+      end
+    end
+  end
+
   // Slot allocation
   smn_lowest_one #(
       .N(LINES)
@@ -139,22 +166,85 @@ module smn_resp_queue
     end
   end
 
-  // Lines per agent
-  logic [NumAgents-1:0][CreditW-1:0] agent_lines_q, agent_lines_d;
-  logic [NumAgents-1:0][1:0] agent_reserved;
-  logic [NumAgents-1:0]      agent_released;
+  // Lines per agent. A request that may return data takes its agent's line when it is admitted,
+  // and its reservation later uses that line rather than a new one. The line comes back when
+  // it leaves the queue, or at retirement when the request never reserved it. The arbiter's
+  // allowance keeps admissions within agent_room_o, so the count stays at AGENT_LINES or below
+  // except for stash offers, whose target's line is taken whatever its count.
+  localparam int unsigned TrackerBits = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
+  localparam int unsigned AgentCountW = $clog2(LINES + TRACKERS + 1);
+
+  logic      [TRACKERS-1:0] admitted_q;
+  agent_id_t [TRACKERS-1:0] admitted_agent_q;
+  logic      [TRACKERS-1:0] admitted_used;
+  logic      [         2:0] reserve_new;
+  logic                     retire_returns;
+  agent_id_t                retire_agent;
+
+  logic [NumAgents-1:0][AgentCountW-1:0] agent_lines_q, agent_lines_d;
+  logic [NumAgents-1:0][2:0] agent_added;
+  logic [NumAgents-1:0][1:0] agent_removed;
+
+  always_comb begin
+    admitted_used = '0;
+    for (int unsigned source = 0; source < 3; source++) begin
+      reserve_new[source] = reserve_valid_i[source];
+      for (int unsigned tracker = 0; tracker < TRACKERS; tracker++) begin
+        if (reserve_valid_i[source] && reserve_tracker_i[source] == TrackerIdW'(tracker) &&
+            admitted_q[tracker]) begin
+          admitted_used[tracker] = 1'b1;
+          reserve_new[source] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Tracker-indexed reads; a tracker number past the last reads as zero
+  always_comb begin
+    retire_returns = 1'b0;
+    retire_agent   = '0;
+    for (int unsigned tracker = 0; tracker < TRACKERS; tracker++) begin
+      if (retire_tracker_i == TrackerIdW'(tracker)) begin
+        retire_returns = retire_valid_i && admitted_q[tracker] && !admitted_used[tracker];
+        retire_agent   = admitted_agent_q[tracker];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admitted_q <= '0;
+    end else begin
+      admitted_q <= admitted_q & ~admitted_used;
+      if (retire_valid_i) begin
+        admitted_q[retire_tracker_i[TrackerBits-1:0]] <= 1'b0;
+      end
+      if (admit_valid_i) begin
+        admitted_q[admit_tracker_i[TrackerBits-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (admit_valid_i) begin
+      admitted_agent_q[admit_tracker_i[TrackerBits-1:0]] <= admit_agent_i;
+    end
+  end
 
   always_comb begin
     for (int unsigned agent = 0; agent < NumAgents; agent++) begin
-      agent_reserved[agent] = '0;
+      agent_added[agent] = 3'(admit_valid_i && admit_agent_i == AgentW'(agent));
       for (int unsigned source = 0; source < 3; source++) begin
-        agent_reserved[agent] += 2'(reserve_valid_i[source] &&
-                                    reserve_agent_i[source] == AgentW'(agent));
+        agent_added[agent] += 3'(reserve_new[source] && reserve_agent_i[source] == AgentW'(agent));
       end
-      agent_released[agent] = (out_valid_q && !out_beat_q) && out_header_q.agent == AgentW'(agent);
-      agent_lines_d[agent] = agent_lines_q[agent] + CreditW'(agent_reserved[agent]) -
-          CreditW'(agent_released[agent]);
-      agent_full_o[agent] = agent_lines_q[agent] >= CreditW'(AGENT_LINES);
+      agent_removed[agent] =
+          2'((out_valid_q && !out_beat_q) && out_header_q.agent == AgentW'(agent)) +
+          2'(retire_returns && retire_agent == AgentW'(agent));
+      agent_lines_d[agent] = agent_lines_q[agent] + AgentCountW'(agent_added[agent]) -
+          AgentCountW'(agent_removed[agent]);
+      agent_full_o[agent] = agent_lines_q[agent] >= AgentCountW'(AGENT_LINES);
+      agent_room_o[agent] = agent_full_o[agent] ? '0 :
+          RoomW'(AgentCountW'(AGENT_LINES) - agent_lines_q[agent]);
     end
   end
 
@@ -181,7 +271,7 @@ module smn_resp_queue
           nonempty_d[agent] = push[agent];
           head_d[agent] = write_slot_i;
         end else begin
-          head_d[agent] = next_q[grant_slot];
+          head_d[agent] = grant_next;
         end
       end else if (push[agent] && !nonempty_q[agent]) begin
         head_d[agent] = write_slot_i;
@@ -225,7 +315,7 @@ module smn_resp_queue
       out_valid_q <= 1'b1;
       out_beat_q  <= 1'b0;
       out_slot_q  <= grant_slot;
-    end else if (out_valid_q && !out_beat_q) begin
+    end else if (out_valid_q && !out_beat_q && !out_header_q.single) begin
       out_beat_q <= 1'b1;
     end else begin
       out_valid_q <= 1'b0;
@@ -234,11 +324,11 @@ module smn_resp_queue
 
   always_ff @(posedge clk_i) begin
     if (grant_valid) begin
-      out_header_q <= header_q[grant_slot];
+      out_header_q <= grant_header;
     end
   end
 
-  assign ram_re = grant_valid || (out_valid_q && !out_beat_q);
+  assign ram_re = grant_valid || (out_valid_q && !out_beat_q && !out_header_q.single);
   assign ram_raddr = grant_valid ? {grant_slot, 1'b0} : {out_slot_q, 1'b1};
 
   smn_ram_1r1w #(
@@ -265,12 +355,18 @@ module smn_resp_queue
     rdat_o.agent = out_header_q.agent;
     rdat_o.rdat.data = ram_rdata[BeatW-1:0];
     rdat_o.rdat.beat = out_beat_q;
-    rdat_o.rdat.last = out_beat_q;
+    rdat_o.rdat.last = out_beat_q || out_header_q.single;
     rdat_o.rdat.txn_id = out_header_q.txn_id;
     rdat_o.rdat.slice = slice_id_t'(SLICE_INDEX);
     rdat_o.rdat.handle = out_header_q.handle;
     rdat_o.rdat.state = out_header_q.state;
-    rdat_o.rdat.err = ram_rdata[BeatW] ? ErrData : ErrNone;
+    if (ram_rdata[BeatW]) begin
+      rdat_o.rdat.err = ErrData;
+    end else if (out_header_q.protocol_error) begin
+      rdat_o.rdat.err = ErrProtocol;
+    end else begin
+      rdat_o.rdat.err = ErrNone;
+    end
     rdat_o.rdat.stash = out_header_q.stash;
   end
 
@@ -283,12 +379,17 @@ module smn_resp_queue
     end
   end
 
-  logic [CreditW+4:0] lines_of_agents;
-  logic               reserve_agents_ok;
+  logic [AgentCountW+4:0] lines_of_agents;
+  logic [AgentCountW+4:0] admitted_waiting;
+  logic                   reserve_agents_ok;
   always_comb begin
     lines_of_agents = '0;
     for (int unsigned agent = 0; agent < NumAgents; agent++) begin
-      lines_of_agents += (CreditW + 5)'(agent_lines_q[agent]);
+      lines_of_agents += (AgentCountW + 5)'(agent_lines_q[agent]);
+    end
+    admitted_waiting = '0;
+    for (int unsigned tracker = 0; tracker < TRACKERS; tracker++) begin
+      admitted_waiting += (AgentCountW + 5)'(admitted_q[tracker]);
     end
     reserve_agents_ok = 1'b1;
     for (int unsigned source = 0; source < 3; source++) begin
@@ -299,7 +400,13 @@ module smn_resp_queue
   end
 
   `SMN_ASSERT(CreditNoUnderflow, credit_q >= CreditW'(reserve_count))
-  `SMN_ASSERT(AgentLinesAddUp, lines_of_agents + (CreditW + 5)'(credit_q) == (CreditW + 5)'(LINES))
+  `SMN_ASSERT(
+      AgentLinesAddUp,
+      lines_of_agents + (AgentCountW + 5)'(credit_q) == (AgentCountW + 5)'(LINES) + admitted_waiting)
+  `SMN_ASSERT(AdmitFreeTracker, admit_valid_i |-> !admitted_q[admit_tracker_i[TrackerBits-1:0]])
+  `SMN_ASSERT(AdmitTrackerInRange, admit_valid_i |-> 32'(admit_tracker_i) < TRACKERS)
+  `SMN_ASSERT(RetireTrackerInRange, retire_valid_i |-> 32'(retire_tracker_i) < TRACKERS)
+  `SMN_ASSERT(AdmitAgentInRange, admit_valid_i |-> 32'(admit_agent_i) < NumAgents)
   `SMN_ASSERT(ReserveAgentInRange, reserve_agents_ok)
   `SMN_ASSERT(CreditNoOverflow, credit_q <= CreditW'(LINES))
   `SMN_ASSERT(SlotsWithinReservations,
@@ -314,7 +421,9 @@ module smn_resp_queue
   `SMN_ASSERT(GrantAgentInRange, grant_valid |-> 32'(rdat_grant_i.agent) < NumAgents)
   `SMN_ASSERT(LinkAgentInRange, link_valid |-> 32'(link_agent) < NumAgents)
   `SMN_ASSERT(StreamTwoBeats,
-              rdat_valid_o && !rdat_o.rdat.beat |=> rdat_valid_o && rdat_o.rdat.beat)
+              rdat_valid_o && !rdat_o.rdat.last |=> rdat_valid_o && rdat_o.rdat.beat)
+  `SMN_ASSERT(SingleBeatAlone,
+              rdat_valid_o && !rdat_o.rdat.beat && rdat_o.rdat.last |=> !rdat_valid_o)
   `SMN_ASSERT_KNOWN(GrantKnown, rdat_grant_i.valid)
   `SMN_ASSERT_VALID_KNOWN(GrantAgentKnown, rdat_grant_i.valid, rdat_grant_i.agent)
   `SMN_ASSERT_KNOWN(PendingKnown, rdat_pending_o)
@@ -323,6 +432,10 @@ module smn_resp_queue
   `SMN_ASSERT_KNOWN(WriteValidKnown, write_valid_i)
   `SMN_ASSERT_KNOWN(ReserveValidKnown, reserve_valid_i)
   `SMN_ASSERT_KNOWN(AgentFullKnown, agent_full_o)
+  `SMN_ASSERT_KNOWN(AdmitValidKnown, admit_valid_i)
+  `SMN_ASSERT_KNOWN(RetireValidKnown, retire_valid_i)
+  `SMN_COVER(ReservationUsesAdmittedLine, |admitted_used)
+  `SMN_COVER(RetireReturnsLine, retire_returns)
   `SMN_COVER(BackToBackGrant, grant_valid ##2 grant_valid)
 
 endmodule

@@ -132,6 +132,10 @@ module smn_slice
   logic wb_claim_valid;
   wb_id_t wb_claim_id;
   agent_vec_t rdat_agent_full;
+  logic atomic_operand_valid;
+  logic array_write_valid, array_write_ready;
+  data_write_t array_write;
+  logic [63:0] array_write_old_value;
 
   // Inbound split: the request's own data and acknowledgements go to the
   // trackers, snoop answers and snoop data to the snoop engine
@@ -146,7 +150,7 @@ module smn_slice
   assign srsp_to_tracker = srsp_valid_i && (srsp_i.srsp.kind != SrspSnoop);
 
   // Error events
-  localparam int unsigned EventSources = 5;
+  localparam int unsigned EventSources = 6;
   error_event_t [EventSources-1:0] unit_events;
   logic events_lost;
 
@@ -313,6 +317,26 @@ module smn_slice
       .error_event_o        (unit_events[2])
   );
 
+  // Operands of atomics are kept from every beat 0 of request write data
+  assign atomic_operand_valid = wdat_to_tracker && !wdat_i.wdat.beat;
+
+  smn_atomic #(
+      .TRACKERS(TRACKERS)
+  ) u_atomic (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .operand_valid_i  (atomic_operand_valid),
+      .operand_tracker_i(wdat_i.wdat.handle.tracker),
+      .operand_i        (wdat_i.wdat.data[127:0]),
+      .write_valid_i    (data_write_valid),
+      .write_i          (data_write),
+      .write_ready_o    (data_write_ready),
+      .write_valid_o    (array_write_valid),
+      .write_o          (array_write),
+      .old_value_o      (array_write_old_value),
+      .write_ready_i    (array_write_ready)
+  );
+
   smn_data_ctrl #(
       .SETS       (SETS),
       .TRACKERS   (TRACKERS),
@@ -323,9 +347,14 @@ module smn_slice
       .read_valid_i         ({tracker_read_valid, hit_read_valid}),
       .read_i               ({tracker_read, hit_read}),
       .read_ready_o         (data_read_ready),
-      .write_valid_i        (data_write_valid),
-      .write_i              (data_write),
-      .write_ready_o        (data_write_ready),
+      .write_valid_i        (array_write_valid),
+      .write_i              (array_write),
+      .write_old_value_i    (array_write_old_value),
+      .write_ready_o        (array_write_ready),
+      .alloc_valid_i        (alloc_valid),
+      .alloc_i              (alloc),
+      .release_valid_i      (release_valid),
+      .release_i            (release_request),
       .write_done_valid_o   (data_write_done_valid),
       .write_done_tracker_o (data_write_done_tracker),
       .rdat_pending_o       (rdat_pending_o),
@@ -341,6 +370,7 @@ module smn_slice
       .wb_claim_valid_o     (wb_claim_valid),
       .wb_claim_id_o        (wb_claim_id),
       .rdat_agent_full_o    (rdat_agent_full),
+      .rdat_agent_room_o    (),
       .inject_i             (inject_i),
       .error_event_o        (unit_events[3])
   );
@@ -389,7 +419,8 @@ module smn_slice
       .m_axi_rvalid_i       (m_axi_rvalid_i),
       .m_axi_rready_o       (m_axi_rready_o),
       .m_axi_r_i            (m_axi_r_i),
-      .error_event_o        (unit_events[4])
+      .error_event_o        (unit_events[4]),
+      .write_error_event_o  (unit_events[5])
   );
 
   smn_event_merge #(

@@ -69,7 +69,9 @@ module smn_wb_axi
     output logic    m_axi_rready_o,
     input  axi_r_t  m_axi_r_i,
 
-    output error_event_t error_event_o
+    // Memory read errors, and write errors on their own so that one of each can come a cycle
+    output error_event_t error_event_o,
+    output error_event_t write_error_event_o
 );
 
   localparam int unsigned Entries = WbEntries;
@@ -511,6 +513,7 @@ module smn_wb_axi
   logic           read_done_valid_q;
   mem_read_done_t read_done_q;
   error_event_t   error_event_q;
+  error_event_t   write_error_event_q;
   wb_id_t         finished_entry;
   logic           finished_notify;
   tracker_id_t    finished_tracker;
@@ -565,6 +568,7 @@ module smn_wb_axi
       read_done_valid_q <= 1'b0;
       read_done_q <= '0;
       error_event_q <= '0;
+      write_error_event_q <= '0;
     end else begin
       release_valid_q <= drop_now || b_take;
       release_id_q <= finished_entry;
@@ -585,10 +589,12 @@ module smn_wb_axi
         error_event_q.valid <= 1'b1;
         error_event_q.kind <= EvAxiRead;
         error_event_q.line_addr <= r_line;
-      end else if (b_take && b_head.resp[1]) begin
-        error_event_q.valid <= 1'b1;
-        error_event_q.kind <= EvAxiWrite;
-        error_event_q.line_addr <= b_line;
+      end
+      write_error_event_q <= '0;
+      if (b_take && b_head.resp[1]) begin
+        write_error_event_q.valid <= 1'b1;
+        write_error_event_q.kind <= EvAxiWrite;
+        write_error_event_q.line_addr <= b_line;
       end
     end
   end
@@ -600,6 +606,7 @@ module smn_wb_axi
   assign mem_read_done_valid_o = read_done_valid_q;
   assign mem_read_done_o = read_done_q;
   assign error_event_o = error_event_q;
+  assign write_error_event_o = write_error_event_q;
 
   // ---------------------------------------------------------------------
   // Assertions

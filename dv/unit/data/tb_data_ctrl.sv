@@ -33,6 +33,13 @@ module tb_data_ctrl;
   logic           [1:0] read_ready;
   logic                 write_valid;
   data_write_t          write;
+  logic           [63:0] write_old_value;
+  logic                 alloc_valid;
+  tracker_alloc_t       alloc;
+  logic                 release_valid;
+  lock_release_t        release_request;
+  logic [NumAgents-1:0][3:0] agent_room;
+  int                   singles_checked;
   logic                 write_ready;
   logic                 done_valid;
   tracker_id_t          done_tracker;
@@ -66,6 +73,12 @@ module tb_data_ctrl;
       .read_ready_o         (read_ready),
       .write_valid_i        (write_valid),
       .write_i              (write),
+      .write_old_value_i    (write_old_value),
+      .alloc_valid_i        (alloc_valid),
+      .alloc_i              (alloc),
+      .release_valid_i      (release_valid),
+      .release_i            (release_request),
+      .rdat_agent_room_o    (agent_room),
       .write_ready_o        (write_ready),
       .write_done_valid_o   (done_valid),
       .write_done_tracker_o (done_tracker),
@@ -99,6 +112,8 @@ module tb_data_ctrl;
     bit           got_beat0;
     int           issued;
     bit           poisoned;
+    bit           single;
+    logic [63:0]  old_value;
   } expect_t;
 
   typedef struct {
@@ -145,6 +160,7 @@ module tb_data_ctrl;
   int                      wb_ready_rate;
   int                      scrub_share;
   int                      poison_share;
+  int                      atomic_share;
   int                      poisoned_beats;
   bit      [NumAgents-1:0] stalled;
   int                      forced_row;
@@ -234,6 +250,7 @@ module tb_data_ctrl;
 
   function automatic rdat_header_t random_header(int agent, int txn);
     rdat_header_t header;
+    header = '0;
     header.agent  = agent_id_t'(agent);
     header.txn_id = txn_id_t'(txn);
     header.handle = handle_t'($urandom);
@@ -429,6 +446,18 @@ module tb_data_ctrl;
     expected.got_beat0 = 1'b0;
     expected.issued = cycle;
     expected.poisoned = op.error;
+    expected.single = 1'b0;
+    expected.old_value = '0;
+    // An atomic's result: one beat with the old value, the line written as usual
+    if (respond && atomic_share > $urandom_range(99)) begin
+      op.atomic.valid = 1'b1;
+      op.header.single = 1'b1;
+      op.header.protocol_error = ($urandom_range(0, 3) == 0);
+      expected.header = op.header;
+      expected.single = 1'b1;
+      expected.old_value = {$urandom, $urandom};
+    end
+    write_old_value <= expected.old_value;
     write_expect_q = expected;
     write_row_q = row;
     writing[row] = 1'b1;
@@ -545,7 +574,22 @@ module tb_data_ctrl;
       return;
     end
     expected = response_expect[key];
-    if (rdat.rdat.last !== logic'(beat)) fail("RDAT last flag");
+    if (rdat.rdat.last !== logic'(beat || expected.single)) fail("RDAT last flag");
+    if (expected.single) begin
+      if (beat != 0) fail("RDAT beat 1 of a single-beat response");
+      if (expected.poisoned) begin
+        if (rdat.rdat.err !== ErrData) fail("single beat of a write with its error set without ErrData");
+      end else if (expected.header.protocol_error) begin
+        if (rdat.rdat.err !== ErrProtocol) fail("single beat without ErrProtocol");
+      end else if (rdat.rdat.err !== ErrNone) begin
+        fail("single beat with an error");
+      end
+      if (rdat.rdat.data !== beat_t'(expected.old_value)) fail("single beat data is not the old value");
+      response_expect.delete(key);
+      lines_delivered++;
+      singles_checked++;
+      return;
+    end
     if (rdat.rdat.slice !== slice_id_t'(SliceIndex)) fail("RDAT slice");
     if (rdat.rdat.handle !== expected.header.handle || rdat.rdat.state !== expected.header.state ||
         rdat.rdat.stash !== expected.header.stash) begin
@@ -925,7 +969,14 @@ module tb_data_ctrl;
     wb_ready_rate = 100;
     scrub_share = 0;
     poison_share = 25;
+    atomic_share = 20;
+    singles_checked = 0;
     poisoned_beats = 0;
+    alloc_valid = 1'b0;
+    alloc = '0;
+    release_valid = 1'b0;
+    release_request = '0;
+    write_old_value = '0;
     stop_traffic();
     read_valid = '0;
     read = 'x;
@@ -1041,6 +1092,68 @@ module tb_data_ctrl;
       drain("full response queue");
     end
 
+    // Admitted requests that can return data hold a line of their agent until they retire
+    begin
+      tracker_alloc_t admit;
+      admit = '0;
+      admit.request.agent = 7;
+      admit.request.req.opcode = OpReadOnce;
+      for (int count = 0; count < 8; count++) begin
+        admit.tracker = tracker_id_t'(40 + count);
+        admit.request.req.opcode = (count % 2 == 0) ? OpReadOnce : OpAtomic;
+        alloc_valid <= 1'b1;
+        alloc <= admit;
+        @(negedge clk);
+        alloc_valid <= 1'b0;
+        @(negedge clk);
+        if (agent_room[7] !== 4'(7 - count)) begin
+          fail($sformatf("room %0d after %0d admissions", agent_room[7], count + 1));
+        end
+      end
+      if (!agent_full[7]) fail("agent 7 not flagged with 8 admitted requests");
+
+      // Requests that never return data, and maintenance, take no line
+      admit.tracker = 30;
+      admit.request.req.opcode = OpEvictClean;
+      alloc_valid <= 1'b1;
+      alloc <= admit;
+      @(negedge clk);
+      admit.tracker = 31;
+      admit.request.req.opcode = OpReadShared;
+      admit.maint = 1'b1;
+      alloc <= admit;
+      @(negedge clk);
+
+      // A stash counts for its target
+      admit.tracker = 32;
+      admit.maint = 1'b0;
+      admit.request.agent = IoAgent;
+      admit.request.req.opcode = OpWriteStash;
+      admit.request.req.stash_target = 4'd5;
+      alloc <= admit;
+      @(negedge clk);
+      alloc_valid <= 1'b0;
+      @(negedge clk);
+      if (agent_room[IoAgent] !== 4'd8) fail("a stash took a line of the I/O agent");
+      if (agent_room[5] !== 4'd7) fail("a stash took no line of its target");
+      if (agent_room[7] !== 4'd0) fail("EvictClean or maintenance took a line");
+
+      // Retirement without a reservation gives the lines back
+      for (int count = 0; count < 8; count++) begin
+        release_valid <= 1'b1;
+        release_request.tracker <= tracker_id_t'(40 + count);
+        @(negedge clk);
+      end
+      release_request.tracker <= tracker_id_t'(32);
+      @(negedge clk);
+      release_request.tracker <= tracker_id_t'(30);
+      @(negedge clk);
+      release_valid <= 1'b0;
+      @(negedge clk);
+      if (agent_room[7] !== 4'd8 || agent_full[7]) fail("agent 7's lines not returned at retirement");
+      if (agent_room[5] !== 4'd8) fail("the stash target's line not returned");
+    end
+
     // A write never passes an older read of its row: hold the writeback port so the read waits
     begin
       int row;
@@ -1127,6 +1240,8 @@ module tb_data_ctrl;
              events_seen[EvDataUncorr]);
     $display("RDAT beats of writes with their error set: %0d", poisoned_beats);
     if (poisoned_beats == 0) fail("no write with its error set was answered");
+    $display("single-beat responses checked: %0d", singles_checked);
+    if (singles_checked == 0) fail("no single-beat response was checked");
     if (events_seen[EvDataCorrected] == 0 || events_seen[EvDataUncorr] == 0) begin
       fail("the run saw no corrected or no uncorrectable beat");
     end

@@ -53,6 +53,7 @@ module tb_wb_axi;
   axi_b_t       b;
   axi_r_t       r;
   error_event_t error_event;
+  error_event_t write_error_event;
 
   smn_wb_axi #(
       .TRACKERS(TRACKERS)
@@ -98,7 +99,8 @@ module tb_wb_axi;
       .m_axi_rvalid_i       (rvalid),
       .m_axi_rready_o       (rready),
       .m_axi_r_i            (r),
-      .error_event_o        (error_event)
+      .error_event_o        (error_event),
+      .write_error_event_o  (write_error_event)
   );
 
   // ---------------------------------------------------------------------
@@ -253,20 +255,25 @@ module tb_wb_axi;
     end
   endtask
 
-  task automatic check_event();
+  task automatic check_one_event(error_event_t seen, error_kind_e kind);
     bit found;
-    if (!error_event.valid) return;
+    if (!seen.valid) return;
     found = 1'b0;
+    if (seen.kind != kind) fail($sformatf("error event kind %0d on the wrong output", seen.kind));
     for (int index = 0; index < event_expect.size(); index++) begin
-      if (event_expect[index].kind == error_event.kind && event_expect[index].line == error_event.line_addr) begin
+      if (event_expect[index].kind == seen.kind && event_expect[index].line == seen.line_addr) begin
         event_expect.delete(index);
         found = 1'b1;
         break;
       end
     end
     if (!found)
-      fail($sformatf(
-           "unexpected error event kind %0d line %h", error_event.kind, error_event.line_addr));
+      fail($sformatf("unexpected error event kind %0d line %h", seen.kind, seen.line_addr));
+  endtask
+
+  task automatic check_event();
+    check_one_event(error_event, EvAxiRead);
+    check_one_event(write_error_event, EvAxiWrite);
   endtask
 
   // AW and W in order, each write checked against the entry it names
