@@ -671,7 +671,9 @@ reason given with it.
    has room for one pending change of a core's state per line, and a core
    answers a snoop from its current state and that one request. With two
    requests outstanding, their answers could arrive in any order and the core
-   could not tell which state the cache believes it holds.
+   could not tell which state the cache believes it holds. A stash that a
+   core has accepted counts as its request for that line from the
+   SrspStashAccept until the core sends its CompAck (rule 8).
 
 2. **A private cache never drops a line silently.** It sends EvictClean for a
    line in S or E and WriteBackDirty for a line in M. The core-valid bits then
@@ -715,10 +717,20 @@ reason given with it.
    ErrProtocol so that the fault is seen rather than hidden.
 
 8. **A core declines SnpStash for any line on which it has a request
-   outstanding, a WriteBackDirty or EvictClean included.** Otherwise a late
-   writeback or EvictClean from that core, waiting behind the stash, would
-   overwrite the stashed data or clear the bit of a core that holds the line
-   again.
+   outstanding, a WriteBackDirty or EvictClean included, and once it has
+   accepted a stash it sends no request for that line until the stash data
+   has arrived.** Otherwise a late writeback or EvictClean from that core,
+   waiting behind the stash, would overwrite the stashed data or clear the
+   bit of a core that holds the line again. The second half covers the
+   opposite order. Take core 2, which accepts SnpStash for X and then misses
+   on a store to X before the data arrives. A ReadUnique X sent then would
+   wait behind the stash's lock, and by the time it runs core 2 holds X from
+   the stash and may have written it. The slice would find core 2 already
+   the owner and send its own older copy, which core 2 would install over
+   its modified line. So the core holds such an access until the stash data
+   arrives, and then serves it from the line it now holds in E. A request
+   that still needs the cache afterwards (CleanShared, CleanInvalid or
+   Atomic) is sent after the CompAck.
 
 Snoop answers
 -------------
@@ -754,6 +766,10 @@ at most ``TRACKERS - 1`` other snoops from that slice to that core.
      - not sent
      - not sent
      - Decline
+   * - I, stash accepted, data not yet arrived
+     - not sent
+     - not sent
+     - not sent
    * - S, with or without a request outstanding
      - I
      - not sent
@@ -1006,7 +1022,12 @@ SrspStashAccept or SrspStashDecline.
   until the CompAck.
 - On decline, nothing more happens. The line stays Dirty with no holder.
 
-The current RTL answers WriteStash with a Comp carrying ErrUnsupported.
+The target's answer is waited for like any answer from an agent (see `Slice
+configuration`_). When it times out, the offer counts as declined and the
+line stays Dirty with no holder. A WriteStash answered with an error Comp
+(ErrTag on a miss in a set with an uncorrectable tag way, or ErrProtocol when
+its write data timed out) sends no SnpStash. In the ErrTag case the Comp goes
+out in the lookup instead of the DBIDResp, so the I/O agent sends no data.
 
 CleanShared
 ~~~~~~~~~~~
@@ -1037,9 +1058,16 @@ place.
 
 The data written is *o*'s data if it sent any, and otherwise the array's copy
 if the line is Dirty. *o*'s data is also written into the array. If the
-memory write fails, the Comp carries ErrWrite and the line stays Dirty.
+memory write fails, the Comp carries ErrWrite and the line stays Dirty. The
+failure is logged as a memory write error (kind 6) and raises the error
+interrupt.
 
-The current RTL answers CleanShared with a Comp carrying ErrUnsupported.
+A miss whose line still has a memory write outstanding, for example a victim
+waiting for its B in the writeback buffer, waits behind that write's lock, so
+memory holds the line by the time the Comp arrives. The requester may itself
+be the owner or a holder. It is then snooped by its own request like any
+other holder. CleanShared leaves the class and the RRPV of the way as they
+were.
 
 CleanInvalid
 ~~~~~~~~~~~~
@@ -1067,9 +1095,10 @@ private cache and from the cache itself.
 
 The data written is the owner's data if it sent any, and otherwise the
 array's copy if the line is Dirty. If the memory write fails, the Comp
-carries ErrWrite and the data is lost. The error is also logged.
-
-The current RTL answers CleanInvalid with a Comp carrying ErrUnsupported.
+carries ErrWrite and the data is lost. The failure is logged as a memory
+write error (kind 6) and raises the error interrupt. A miss waits for an
+outstanding memory write of its line as CleanShared does, and a later
+request for the line misses and reads memory.
 
 Atomic
 ~~~~~~
@@ -1100,7 +1129,27 @@ state I, and there is no CompAck. If the line's data is uncorrectable or the
 memory read fails, the operation is not performed, nothing is written, and
 the RDAT beat carries ErrData.
 
-The current RTL answers Atomic with a Comp carrying ErrUnsupported.
+The cases of ErrData are these. On a hit without data from an owner, the
+array's copy is uncorrectable when either of its beats is, and the error is
+logged as for any uncorrectable read. The holders have been invalidated by
+then, so the line stays in the cache with no holder and its previous Clean
+or Dirty state. On a miss whose memory read fails, nothing is installed and
+the way is left invalid, as for any failed fill. Data from an owner is never
+uncorrectable. It is written into the line, and the operation uses it.
+
+An Atomic with operation 7 or an address not aligned to its size is illegal.
+It gets a Comp with ErrProtocol and no DBIDResp, changes nothing and is
+logged as a protocol error (kind 7, opcode 9). A miss in a set with an
+uncorrectable tag way gets a Comp with ErrTag in place of the DBIDResp. When
+the operand does not arrive within the timeout, the RDAT beat carries
+ErrProtocol and the operation is not performed, but data snooped from an
+owner is still written into the line. In every error case the answer is a
+single message, so the requester can free its transaction ID on the Comp or
+on the RDAT beat.
+
+For example, an AtomicSmin of 32 bits at ``addr[5:0] = 0x24`` with operand
+``0xFFFF_FFFE`` (-2) on a line whose bytes 0x24 to 0x27 hold 5 returns 5 in
+bits 31:0 of the RDAT beat and leaves ``0xFFFF_FFFE`` in those bytes.
 
 Victim eviction
 ~~~~~~~~~~~~~~~

@@ -191,7 +191,7 @@ Results
 Both models pass, and every cover property of the pipeline model is
 reached. ``model/README.rst`` has their state counts and run times.
 
-Four protocol rules and three lock rules have a constant in the models. We
+Five protocol rules and three lock rules have a constant in the models. We
 ran each model once with each of its constants false and put every constant
 back to true. Every run failed, and each counterexample is a test case in
 ``dv/tests/cases``.
@@ -223,6 +223,14 @@ back to true. Every run failed, and each counterexample is a test case in
        Core 1 accepts the stash and then its ReadShared finds it already
        valid.
      - ``model_stash_with_read_outstanding.yaml``
+   * - A core sends no request for a line while its accepted stash is on
+       the way
+     - Core 0 accepts a stash of X and, before the data arrives, sends
+       ReadShared X, which waits behind the stash's lock. The stash data
+       makes core 0 the owner in E, and the slice then serves the ReadShared
+       of a core that already holds X. Had core 0 written X in between, the
+       slice would have sent its older copy over the new data.
+     - ``model_request_behind_accepted_stash.yaml``
    * - A release replays the passes in T2 to T5
      - A miss on line 1 finds the only way of set 0 held by the fill of
        line 0 and decides in T2 to wait behind it. The fill's CompAck
@@ -284,7 +292,8 @@ Message protocol:
    SnpStash to the target.
 9. An accepted stash grants E with the line's data, and the target becomes
    the owner of a line that stays Dirty in the LLC. The line stays locked
-   until CompAck.
+   until CompAck. From its accept until the data arrives the target counts
+   the stash as its request for the line and sends no other.
 10. A victim's back-invalidation must end in state I. Dirty data from it, or
     the LLC's own Dirty copy when the owner answers without data, goes to
     the writeback buffer entry, which holds the line until the B response.

@@ -11,6 +11,7 @@ const
   WriteBackDataOnlyToOwner: true;
   CleanUniqueNeedsValidBit: true;
   DeclineStashWhenBusy: true;
+  HoldRequestsDuringStash: true;
 
 type
   Core: scalarset(CoreCount);
@@ -378,7 +379,8 @@ ruleset c: Core; x: Line do
   alias line: cores[c][x] do
 
   rule "core sends ReadShared"
-    !draining & line.state = Invalid & line.pending = NoPending & !line.stashWait
+    !draining & line.state = Invalid & line.pending = NoPending
+    & (!line.stashWait | !HoldRequestsDuringStash)
   ==>
   begin
     assert line.request = NoRequest "REQ slot busy";
@@ -387,7 +389,8 @@ ruleset c: Core; x: Line do
   end;
 
   rule "core sends ReadUnique"
-    !draining & line.state = Invalid & line.pending = NoPending & !line.stashWait
+    !draining & line.state = Invalid & line.pending = NoPending
+    & (!line.stashWait | !HoldRequestsDuringStash)
   ==>
   begin
     assert line.request = NoRequest "REQ slot busy";
