@@ -12,6 +12,9 @@ from .messages import (REQ, WDAT, SRSP, RDAT, RSP, SNP, Op, Priv, Err, SrspKind,
                        WDAT_CREDITS, SRSP_CREDITS, beat_of, line_from_beats, snoop_handle)
 
 NEEDS_COMP_ACK = {Op.READ_SHARED, Op.READ_UNIQUE, Op.CLEAN_UNIQUE}
+# accesses a core serves from a line it received by stash, once the data is in
+SERVED_BY_STASH = {Op.READ_SHARED, Op.READ_UNIQUE, Op.CLEAN_UNIQUE, Op.READ_ONCE}
+WORD_MASK = (1 << 64) - 1
 
 
 class ProtocolError(AssertionError):
@@ -28,6 +31,12 @@ class Txn:
     atomic_op: int = 0
     atomic_size: int = 0
     stash_target: int = 0
+    offset: int = 0
+    operand: int = 0
+    compare: int = 0
+    data_word: Optional[int] = None
+    held: bool = False
+    pending_write: Optional[dict] = None
     issue_cycle: int = 0
     accept_cycle: Optional[int] = None
     first_beat_cycle: Optional[int] = None
@@ -118,9 +127,15 @@ class Agent:
                   issue_cycle=self.env.cycle, **fields)
         self.txns[txn.txn_id] = txn
         self.by_line[line] = txn
+        if self.stash_pending(line):
+            txn.held = True
+            return txn
         self.env.scoreboard.request_issued(txn)
         self.req_queue.append(txn)
         return txn
+
+    def stash_pending(self, line):
+        return False
 
     async def request(self, op, line, cls=0, **fields):
         txn = self.issue(op, line, cls, **fields)
@@ -141,7 +156,8 @@ class Agent:
 
     def req_word(self, txn):
         core_id = txn.core_id if txn.core_id is not None else (self.index if self.is_core else 0)
-        return REQ.pack(opcode=txn.op, addr=txn.line << 6, core_id=core_id, cls=txn.cls,
+        return REQ.pack(opcode=txn.op, addr=txn.line << 6 | txn.offset, core_id=core_id,
+                        cls=txn.cls,
                         txn_id=txn.txn_id, atomic_op=txn.atomic_op,
                         atomic_size=txn.atomic_size, stash_target=txn.stash_target)
 
@@ -157,6 +173,9 @@ class Agent:
             txn = self.stash_delivery(fields)
         else:
             txn = self._txn_for(fields["txn_id"], "RDAT")
+        if txn.op == Op.ATOMIC and not fields["stash"]:
+            self.atomic_data(txn, fields)
+            return
         beat = fields["beat"]
         if self.rdat_open is not None and (self.rdat_open is not txn or beat != 1):
             raise ProtocolError(f"agent {self.index}: RDAT beat of another line between the beats "
@@ -186,6 +205,34 @@ class Agent:
                 self.stash_installed(txn)
             else:
                 self.data_complete(txn)
+
+    def atomic_data(self, txn, fields):
+        if self.rdat_open is not None:
+            raise ProtocolError(f"agent {self.index}: atomic RDAT between the beats of "
+                                f"{self.rdat_open.describe()}")
+        if fields["beat"] != 0 or not fields["last"]:
+            raise ProtocolError(f"{txn.describe()}: atomic RDAT with beat {fields['beat']} "
+                                f"last {fields['last']}, expected one beat 0 marked last")
+        if fields["data"] >> 64:
+            raise ProtocolError(f"{txn.describe()}: atomic RDAT bits 255:64 not zero")
+        txn.first_beat_cycle = self.env.cycle
+        txn.beats[0] = fields["data"]
+        txn.beat_err[0] = Err(fields["err"])
+        txn.beat_state[0] = Priv(fields["state"])
+        txn.err = Err(fields["err"])
+        txn.grant = Priv(fields["state"])
+        txn.data_word = fields["data"] & WORD_MASK
+        txn.response = "atomic"
+        self.env.scoreboard.atomic_done(txn)
+        self._finish(txn)
+
+    def atomic_operand(self, txn):
+        """The WDAT beat of an atomic, with the bits it ignores filled with noise."""
+        width = 64 if txn.atomic_size else 32
+        mask = (1 << width) - 1
+        noise = self.rng.getrandbits(256)
+        keep = ~((mask) | (mask << 64)) & ((1 << 256) - 1)
+        return (noise & keep) | (txn.operand & mask) | ((txn.compare & mask) << 64)
 
     def data_complete(self, txn):
         self.env.scoreboard.read_data(txn)
@@ -219,6 +266,14 @@ class Agent:
                 self.wdat_queue.append(WDAT.pack(data=beat_of(txn.writeback_data, beat), beat=beat,
                                                  slice=fields["slice"], handle=fields["handle"]))
             return
+        if kind == RspKind.DBID_RESP and txn.op == Op.ATOMIC:
+            if txn.dbid_received:
+                raise ProtocolError(f"{txn.describe()}: second DBIDResp")
+            txn.dbid_received = True
+            self.wdat_queue.append(WDAT.pack(data=self.atomic_operand(txn), beat=0,
+                                             slice=fields["slice"], handle=fields["handle"]))
+            self.env.scoreboard.atomic_sent(txn)
+            return
         if kind == RspKind.DBID_RESP:
             if txn.op != Op.WRITE_BACK_DIRTY:
                 raise ProtocolError(f"{txn.describe()}: DBIDResp for an operation without data")
@@ -244,6 +299,9 @@ class Agent:
             if txn.err == Err.NONE and not txn.dbid_received:
                 raise ProtocolError(f"{txn.describe()}: Comp without DBIDResp")
             self.env.scoreboard.stash_done(txn)
+        if txn.op == Op.CLEAN_INVALID and txn.err == Err.WRITE:
+            # the line left the cache and its write failed, so memory's copy is all there is
+            self.env.scoreboard.accept_loss(txn.line)
         if (txn.op == Op.WRITE_BACK_DIRTY and txn.err == Err.NONE and not txn.data_taken_by_snoop
                 and txn.writeback_data != self.env.memory.store.line(txn.line)):
             raise ProtocolError(f"{txn.describe()}: Comp without DBIDResp while the agent still "
@@ -275,6 +333,7 @@ class PrivateCache(Agent):
         self.stash_accept = 0.5
         self.store_after_unique = 0.0
         self.stash_offers = {}
+        self.stash_delay = None
 
     def reset(self):
         super().reset()
@@ -282,6 +341,30 @@ class PrivateCache(Agent):
         self.pending_snoops.clear()
         self.stash_offers = {}
         self.stash_txns = {}
+
+    def stash_pending(self, line):
+        return line in self.stash_offers.values()
+
+    def release_held(self, line):
+        """Requests held while a stash of the line was on its way: served here or sent now."""
+        for txn in [txn for txn in self.txns.values() if txn.held and txn.line == line]:
+            txn.held = False
+            entry = self.lines.get(line)
+            if entry is not None and txn.op in SERVED_BY_STASH:
+                txn.data = entry[1]
+                txn.grant = entry[0]
+                txn.response = "local"
+                self._finish(txn)
+                continue
+            self.env.scoreboard.request_issued(txn)
+            self.req_queue.append(txn)
+
+    def abandon_stash(self, line):
+        """Give up an accepted offer whose data will never come (the slice timed out first)."""
+        for key in [key for key, value in self.stash_offers.items() if value == line]:
+            del self.stash_offers[key]
+            self.stash_txns.pop(key, None)
+        self.release_held(line)
 
     def state(self, line):
         entry = self.lines.get(line)
@@ -367,6 +450,7 @@ class PrivateCache(Agent):
                 self.stash_offers[(fields["slice"], fields["handle"] & 0x3F)] = line
             else:
                 answer = SrspKind.STASH_DECLINE
+            self.env.scoreboard.stash_answered(self.index, line, answer == SrspKind.STASH_ACCEPT)
             final = state
         else:
             answer = SrspKind.SNOOP
@@ -387,6 +471,8 @@ class PrivateCache(Agent):
         self.env.scoreboard.snoop_answered(self.index, kind, line, final, data)
         low, high = self.snoop_delay
         due = self.env.cycle + self.rng.randint(low, high)
+        if kind == SnpKind.STASH and self.stash_delay is not None:
+            due = self.env.cycle + self.stash_delay
         srsp = SRSP.pack(kind=answer, slice=fields["slice"], handle=fields["handle"],
                          state=final, data_follows=int(data is not None))
         beats = []
@@ -417,6 +503,7 @@ class PrivateCache(Agent):
             self.env.scoreboard.stash_received(self.index, txn)
             self.lines[txn.line] = [txn.grant, txn.data]
         self.send_comp_ack(txn)
+        self.release_held(txn.line)
 
     def tick(self):
         if self.delayed_srsp:

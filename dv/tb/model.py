@@ -1,17 +1,64 @@
 """Transaction-level model of the LLC: tags, directory and victim selection per slice."""
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from typing import Dict, List, Optional, Tuple
 
 from .address import AddressMap
 from .messages import Err, Op, Priv, SnpKind, Tier, WAYS
 from .victim import Replacement, SliceConfig, WayView
 
-UNSUPPORTED = {Op.WRITE_STASH, Op.CLEAN_SHARED, Op.CLEAN_INVALID, Op.ATOMIC}
+UNSUPPORTED = set()
 ALLOCATING = {Op.READ_SHARED, Op.READ_UNIQUE, Op.CLEAN_UNIQUE, Op.READ_ONCE}
 # A lookup that hits sets the RRPV to 0, whether or not it changes the entry
 PROMOTING = {Op.READ_SHARED, Op.READ_UNIQUE, Op.CLEAN_UNIQUE, Op.READ_ONCE, Op.EVICT_CLEAN,
              Op.WRITE_BACK_DIRTY, Op.ATOMIC, Op.WRITE_STASH}
+CORE_ONLY = {Op.READ_SHARED, Op.READ_UNIQUE, Op.CLEAN_UNIQUE, Op.WRITE_BACK_DIRTY,
+             Op.EVICT_CLEAN}
+
+ATOMIC_ADD, ATOMIC_SWAP, ATOMIC_CAS, ATOMIC_SMAX, ATOMIC_SMIN, ATOMIC_UMAX, ATOMIC_UMIN = range(7)
+ATOMIC_RESERVED = 7
+
+
+def atomic_bytes(size):
+    return 8 if size else 4
+
+
+def atomic_legal(atomic_op, size, offset):
+    return atomic_op != ATOMIC_RESERVED and offset % atomic_bytes(size) == 0
+
+
+def atomic_result(atomic_op, size, old, operand, compare=0):
+    """New memory value of one atomic, all values unsigned integers of the operation's width."""
+    bits = 8 * atomic_bytes(size)
+    mask = (1 << bits) - 1
+    old, operand, compare = old & mask, operand & mask, compare & mask
+
+    def signed(value):
+        return value - (1 << bits) if value >> (bits - 1) else value
+
+    if atomic_op == ATOMIC_ADD:
+        return (old + operand) & mask
+    if atomic_op == ATOMIC_SWAP:
+        return operand
+    if atomic_op == ATOMIC_CAS:
+        return operand if old == compare else old
+    if atomic_op == ATOMIC_SMAX:
+        return old if signed(old) >= signed(operand) else operand
+    if atomic_op == ATOMIC_SMIN:
+        return old if signed(old) <= signed(operand) else operand
+    if atomic_op == ATOMIC_UMAX:
+        return max(old, operand)
+    if atomic_op == ATOMIC_UMIN:
+        return min(old, operand)
+    raise ValueError(f"reserved atomic operation {atomic_op}")
+
+
+def apply_atomic(data, offset, atomic_op, size, operand, compare=0):
+    """(old value, new line) for an atomic on the line data at byte offset."""
+    width = atomic_bytes(size)
+    old = int.from_bytes(data[offset:offset + width], "little")
+    new = atomic_result(atomic_op, size, old, operand, compare)
+    return old, data[:offset] + new.to_bytes(width, "little") + data[offset + width:]
 
 
 @dataclass
@@ -69,10 +116,11 @@ class Outcome:
     snoops: List[Tuple[int, SnpKind, int]] = field(default_factory=list)
     mem_read: Optional[int] = None
     mem_writes: List[int] = field(default_factory=list)
-    response: str = "data"  # data, comp, dbid, comp_state
+    response: str = "data"  # data, comp, dbid, comp_state, atomic
     grant: Priv = Priv.I
     err: Err = Err.NONE
     events: List[dict] = field(default_factory=list)
+    stash_target: Optional[int] = None
 
 
 def bit(core):
@@ -142,8 +190,13 @@ class LlcModel:
                         yield entry
 
     # one request, applied whole
-    def access(self, agent, op, line, cls=0, cores=None):
-        """Apply one request. cores(core, line) gives the CoreView of a private cache."""
+    def access(self, agent, op, line, cls=0, cores=None, stash_target=0, atomic_op=0,
+               atomic_size=0, offset=0, write_fails=False, read_fails=False):
+        """Apply one request. cores(core, line) gives the CoreView of a private cache.
+
+        write_fails and read_fails stand for an SLVERR on the request's own memory write
+        or read. A WriteStash ends with its offer: stash_answer applies the target's reply.
+        """
         if cores is None:
             cores = lambda core, line: CoreView()
         op = Op(op)
@@ -157,8 +210,41 @@ class LlcModel:
             outcome.err = Err.UNSUPPORTED
             return outcome
 
+        # illegal requests change nothing
+        illegal = ((agent >= 16 and op in CORE_ONLY) or (agent < 16 and op == Op.WRITE_STASH)
+                   or (op == Op.ATOMIC and not atomic_legal(atomic_op, atomic_size, offset)))
+        if illegal:
+            outcome.response = "comp"
+            outcome.err = Err.PROTOCOL
+            return outcome
+
         row = slice_model.row(set_index)
         entry = row[way] if way is not None else None
+
+        if op in (Op.CLEAN_SHARED, Op.CLEAN_INVALID):
+            return self._clean(outcome, slice_model, set_index, entry, write_fails, cores)
+        if op == Op.WRITE_STASH and entry is not None:
+            for core in cores_of(entry.core_valid):
+                cores(core, line).answer(SnpKind.INVALIDATE)
+                outcome.snoops.append((core, SnpKind.INVALIDATE, line))
+            entry.dirty = True
+            entry.core_valid = 0
+            entry.owner = None
+            entry.cls = cls
+            entry.rrpv = 0
+            self._offer(outcome, stash_target)
+            return outcome
+        if op == Op.ATOMIC and entry is not None:
+            for core in cores_of(entry.core_valid):
+                _, data = cores(core, line).answer(SnpKind.INVALIDATE)
+                outcome.snoops.append((core, SnpKind.INVALIDATE, line))
+                entry.dirty |= data
+            entry.core_valid = 0
+            entry.owner = None
+            entry.rrpv = 0
+            entry.dirty = True
+            outcome.response = "atomic"
+            return outcome
 
         if op == Op.CLEAN_UNIQUE and entry is not None and entry.core_valid & requester:
             self._snoop_others(outcome, entry, agent, SnpKind.INVALIDATE, cores)
@@ -220,8 +306,10 @@ class LlcModel:
 
         # miss
         ways = [slot.view() if slot is not None else WayView() for slot in row]
-        choice = slice_model.replacement.choose(ways, 0, agent, cls, set_index,
-                                                slice_model.config)
+        config = slice_model.config
+        if op == Op.WRITE_STASH:
+            config = replace(config, masks_on=True)
+        choice = slice_model.replacement.choose(ways, 0, agent, cls, set_index, config)
         assert not choice.park, "nothing is locked in a sequential model"
         victim_entry = row[choice.way]
         if victim_entry is not None:
@@ -252,7 +340,63 @@ class LlcModel:
             outcome.grant = Priv.E
         row[choice.way] = fill
         outcome.way = choice.way
+        if op == Op.WRITE_STASH:
+            fill.dirty = True
+            self._offer(outcome, stash_target)
+            return outcome
         outcome.mem_read = line
+        if read_fails:
+            # a failed fill installs nothing and leaves the way invalid
+            row[choice.way] = None
+        if op == Op.ATOMIC:
+            fill.dirty = not read_fails
+            outcome.response = "atomic"
+            outcome.err = Err.DATA if read_fails else Err.NONE
+        return outcome
+
+    @staticmethod
+    def _offer(outcome, target):
+        outcome.response = "comp"
+        outcome.snoops.append((target, SnpKind.STASH, outcome.line))
+        outcome.stash_target = target
+
+    def stash_answer(self, line, target, accepted):
+        """The target's answer to SnpStash: on accept it owns the line, which stays Dirty."""
+        entry = self.entry(line)
+        if accepted and entry is not None:
+            entry.core_valid = bit(target)
+            entry.owner = target
+
+    def _clean(self, outcome, slice_model, set_index, entry, write_fails, cores):
+        op = outcome.op
+        outcome.response = "comp"
+        if entry is None:
+            return outcome
+        dirty = entry.dirty
+        if op == Op.CLEAN_SHARED:
+            if entry.owner is not None:
+                owner = entry.owner
+                state, data = cores(owner, entry.line).answer(SnpKind.SHARED)
+                outcome.snoops.append((owner, SnpKind.SHARED, entry.line))
+                dirty |= data
+                entry.owner = None
+                if state == Priv.I:
+                    entry.core_valid &= ~bit(owner)
+        else:
+            for core in cores_of(entry.core_valid):
+                _, data = cores(core, entry.line).answer(SnpKind.INVALIDATE)
+                outcome.snoops.append((core, SnpKind.INVALIDATE, entry.line))
+                dirty |= data
+            entry.core_valid = 0
+            entry.owner = None
+        if dirty:
+            outcome.mem_writes.append(entry.line)
+            if write_fails:
+                outcome.err = Err.WRITE
+        if op == Op.CLEAN_INVALID:
+            slice_model.row(set_index)[outcome.way] = None
+        else:
+            entry.dirty = dirty and write_fails
         return outcome
 
     @staticmethod

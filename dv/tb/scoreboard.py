@@ -3,6 +3,7 @@
 import hashlib
 
 from .messages import Op, Priv, Err, SnpKind, LINE_BYTES
+from .model import apply_atomic, atomic_bytes
 
 
 class CheckFailure(AssertionError):
@@ -18,6 +19,8 @@ class Scoreboard:
         self.errors = []
         self.window = None
         self.stashing = set()
+        self.pending = {}
+        self.track_atomics = True
         self.data_errors = []
         self.snoop_log = []
         self.windows = {}
@@ -43,6 +46,129 @@ class Scoreboard:
         self.golden[line] = data
         return data
 
+    def fresh_data(self, line, agent):
+        """A new line value that no copy holds yet."""
+        self.versions += 1
+        return hashlib.blake2b(f"{line}:{agent}:{self.versions}".encode(), digest_size=LINE_BYTES,
+                               person=b"smn-write").digest()
+
+    def set_line(self, line, data):
+        self.history.setdefault(line, [(0, self.current(line))]).append((self.env.cycle, data))
+        self.golden[line] = data
+
+    # writes made inside the cache whose moment the ports do not show
+    def _plan(self, line, data):
+        """Pending writes that data shows as done, or None when data fits no order."""
+        pending = self.pending.get(line, [])
+        for item in pending:
+            if item["kind"] == "stash" and data == item["data"]:
+                return [item]
+        base = self.current(line)
+        atomics = [item for item in pending if item["kind"] == "atomic"]
+        covered = set()
+        done = []
+        for item in atomics:
+            start, width = item["offset"], atomic_bytes(item["size"])
+            if covered & set(range(start, start + width)):
+                return None if data != base else []
+            covered |= set(range(start, start + width))
+            seen = data[start:start + width]
+            if seen == base[start:start + width]:
+                continue
+            _, after = apply_atomic(base, start, item["op"], item["size"], item["operand"],
+                                    item["compare"])
+            if seen != after[start:start + width]:
+                return None
+            done.append(item)
+        for index in range(LINE_BYTES):
+            if index not in covered and data[index] != base[index]:
+                return None
+        return done
+
+    def _resolve(self, line, item):
+        if item["kind"] == "stash":
+            self.set_line(line, item["data"])
+        else:
+            base = self.current(line)
+            old, after = apply_atomic(base, item["offset"], item["op"], item["size"],
+                                      item["operand"], item["compare"])
+            item["before"] = old
+            self.set_line(line, after)
+        item["resolved"] = True
+        self.pending[line].remove(item)
+        if not self.pending[line]:
+            del self.pending[line]
+
+    def matches(self, line, data):
+        """Data is the line's latest value, counting pending writes it shows as done."""
+        if line not in self.pending:
+            return data == self.current(line)
+        plan = self._plan(line, data)
+        if plan is None:
+            return False
+        for item in plan:
+            self._resolve(line, item)
+        return True
+
+    def atomic_sent(self, txn):
+        """The operand is on its way: from now on the slice may perform the atomic."""
+        if not self.track_atomics:
+            return
+        item = dict(kind="atomic", txn=txn, offset=txn.offset, size=txn.atomic_size,
+                    op=txn.atomic_op, operand=txn.operand, compare=txn.compare,
+                    resolved=False, before=None, since=len(self.history.get(txn.line, [])))
+        txn.pending_write = item
+        self.pending.setdefault(txn.line, []).append(item)
+
+    def atomic_done(self, txn):
+        """The RDAT beat of an atomic: its old value against the line it must have seen."""
+        item = getattr(txn, "pending_write", None)
+        if txn.response != "atomic":
+            if item is not None and item in self.pending.get(txn.line, []):
+                self.pending[txn.line].remove(item)
+                if not self.pending[txn.line]:
+                    del self.pending[txn.line]
+            return
+        width = atomic_bytes(txn.atomic_size)
+        if txn.data_word >> (8 * width):
+            self.fail(f"{txn.describe()}: old value {txn.data_word:#x} wider than "
+                      f"{8 * width} bits")
+        if txn.beat_state.get(0) != Priv.I:
+            self.fail(f"{txn.describe()}: atomic RDAT with state {txn.beat_state.get(0)}")
+        if item is None:
+            return
+        if txn.err != Err.NONE:
+            if item["resolved"]:
+                self.fail(f"{txn.describe()}: answered {Err(txn.err).name} but the line "
+                          "already showed its result")
+            self.pending[txn.line].remove(item)
+            if not self.pending[txn.line]:
+                del self.pending[txn.line]
+            return
+        if item["resolved"]:
+            if txn.data_word != item["before"]:
+                self.fail(f"{txn.describe()}: returned {txn.data_word:#x}, but the line showed "
+                          f"its result on {item['before']:#x}")
+            return
+        base = self.current(txn.line)
+        current = int.from_bytes(base[txn.offset:txn.offset + width], "little")
+        if txn.data_word == current:
+            self._resolve(txn.line, item)
+            return
+        # an atomic that left the value unchanged may have run before a later store
+        history = self.history.get(txn.line, [])[max(0, item["since"] - 1):]
+        for _, data in history:
+            seen = int.from_bytes(data[txn.offset:txn.offset + width], "little")
+            if seen == txn.data_word and apply_atomic(data, txn.offset, txn.atomic_op,
+                                                      txn.atomic_size, txn.operand,
+                                                      txn.compare)[1] == data:
+                self.pending[txn.line].remove(item)
+                if not self.pending[txn.line]:
+                    del self.pending[txn.line]
+                return
+        self.fail(f"{txn.describe()}: returned old value {txn.data_word:#x}, the line holds "
+                  f"{current:#x}")
+
     def accept_loss(self, line):
         """The cache may lose this line's data (a failed victim write): memory's copy is latest."""
         self.golden[line] = self.env.memory.store.line(line)
@@ -65,8 +191,13 @@ class Scoreboard:
     def request_issued(self, txn):
         txn.issue_version = len(self.history.get(txn.line, [])) - 1
         if self.env.ordered:
-            txn.expected = self.env.model.access(txn.agent, txn.op, txn.line, txn.cls,
-                                                 self.env.core_view)
+            memory = self.env.memory
+            txn.expected = self.env.model.access(
+                txn.agent, txn.op, txn.line, txn.cls, self.env.core_view,
+                stash_target=txn.stash_target, atomic_op=txn.atomic_op,
+                atomic_size=txn.atomic_size, offset=txn.offset,
+                write_fails=txn.line in memory.write_errors,
+                read_fails=txn.line in memory.read_errors)
             window = dict(txn=txn, snoops=[], reads=[], writes=[], last=self.env.cycle)
             if self.env.ordered == "slice":
                 self.windows[self.env.model.map.slice_of(txn.line)] = window
@@ -114,6 +245,8 @@ class Scoreboard:
         if txn.grant != expected_grant:
             self.fail(f"{txn.describe()}: granted {txn.grant.name}, expected {expected_grant.name}")
         if txn.op == Op.READ_ONCE:
+            if self.matches(txn.line, txn.data):
+                return
             history = self.history.get(txn.line)
             if history is None:
                 allowed = [self.current(txn.line)]
@@ -124,7 +257,7 @@ class Scoreboard:
                 self.fail(f"{txn.describe()}: ReadOnce returned {self._version_name(txn.line, txn.data)}, "
                           "not a version current during the request")
             return
-        if txn.data != self.current(txn.line):
+        if not self.matches(txn.line, txn.data):
             self.fail(f"{txn.describe()}: returned {self._version_name(txn.line, txn.data)}, "
                       f"latest is {self._version_name(txn.line, self.current(txn.line))}")
 
@@ -141,22 +274,37 @@ class Scoreboard:
                           f"holds {state.name}")
 
     def writeback_sent(self, txn):
-        if txn.writeback_data != self.current(txn.line):
+        if not self.matches(txn.line, txn.writeback_data):
             self.fail(f"{txn.describe()}: writeback of a stale copy")
 
     # stash
     def stash_written(self, txn):
-        """The I/O agent's new line; private copies answering now may still hold the old one."""
-        self.stashing.add(txn.line)
-        return self.new_version(txn.line, 16)
+        """The I/O agent's new line. It becomes the latest once a copy or the Comp shows it."""
+        data = self.fresh_data(txn.line, 16)
+        item = dict(kind="stash", data=data, txn=txn, resolved=False)
+        txn.pending_write = item
+        self.pending.setdefault(txn.line, []).append(item)
+        return data
 
     def stash_done(self, txn):
-        self.stashing.discard(txn.line)
+        item = getattr(txn, "pending_write", None)
+        if item is None or item["resolved"]:
+            return
+        if txn.err == Err.NONE:
+            self._resolve(txn.line, item)
+        else:
+            self.pending[txn.line].remove(item)
+            if not self.pending[txn.line]:
+                del self.pending[txn.line]
+
+    def stash_answered(self, core, line, accepted):
+        if self.env.ordered:
+            self.env.model.stash_answer(line, core, accepted)
 
     def stash_received(self, core, txn):
         if txn.grant != Priv.E:
             self.fail(f"core {core}: stash of line {txn.line:#x} granted {txn.grant.name}, not E")
-        if txn.data != self.current(txn.line):
+        if not self.matches(txn.line, txn.data):
             self.fail(f"core {core}: stash of line {txn.line:#x} delivered "
                       f"{self._version_name(txn.line, txn.data)}")
 
@@ -183,7 +331,8 @@ class Scoreboard:
         self.snoop_log.append((core, kind, line))
 
     def snoop_answered(self, core, kind, line, final, data):
-        if data is not None and data != self.current(line) and line not in self.stashing:
+        stash = any(item["kind"] == "stash" for item in self.pending.get(line, []))
+        if data is not None and not stash and not self.matches(line, data):
             self.fail(f"core {core} answered a snoop on line {line:#x} with a stale copy")
 
     # memory
@@ -220,7 +369,7 @@ class Scoreboard:
 
     def memory_write(self, slice_index, awid, line, data):
         self.counts["memory_writes"] += 1
-        if data != self.current(line):
+        if not self.matches(line, data):
             self.fail(f"slice {slice_index} wrote line {line:#x} with "
                       f"{self._version_name(line, data)}, latest is "
                       f"{self._version_name(line, self.current(line))}")

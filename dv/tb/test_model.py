@@ -3,8 +3,8 @@
 import pytest
 
 from tb.address import AddressMap, slice_hash16
-from tb.messages import Op, Priv, SnpKind, Tier
-from tb.model import CoreView, LlcModel
+from tb.messages import Err, Op, Priv, SnpKind, Tier
+from tb.model import CoreView, LlcModel, apply_atomic, atomic_result
 from tb.victim import (PSEL_RESET, Replacement, SliceConfig, WayView, leader_kind,
                        lfsr_next)
 
@@ -270,11 +270,120 @@ def test_victim_back_invalidation_and_writeback():
     assert miss.mem_writes == [lines[miss.victim.way]]
 
 
-@pytest.mark.parametrize("op", [Op.ATOMIC, Op.WRITE_STASH, Op.CLEAN_SHARED, Op.CLEAN_INVALID])
-def test_unsupported_ops(op):
+@pytest.mark.parametrize("agent, op, fields", [
+    (0, Op.ATOMIC, dict(atomic_op=7)),
+    (0, Op.ATOMIC, dict(atomic_size=1, offset=4)),
+    (0, Op.ATOMIC, dict(offset=2)),
+    (3, Op.WRITE_STASH, {}),
+    (16, Op.READ_UNIQUE, {}),
+])
+def test_illegal_requests_change_nothing(agent, op, fields):
     model = LlcModel(4, 256)
-    outcome = model.access(0, op, 0x1234)
-    assert outcome.err == 5 and outcome.response == "comp" and model.entry(0x1234) is None
+    outcome = model.access(agent, op, 0x1234, **fields)
+    assert outcome.err == Err.PROTOCOL and outcome.response == "comp"
+    assert model.entry(0x1234) is None and not outcome.snoops and outcome.mem_read is None
+
+
+# atomic ALU
+@pytest.mark.parametrize("op, size, old, operand, compare, new", [
+    (0, 0, 0xFFFF_FFFF, 2, 0, 1),
+    (0, 1, 0xFFFF_FFFF, 2, 0, 0x1_0000_0001),
+    (1, 0, 7, 9, 0, 9),
+    (2, 1, 5, 6, 5, 6),
+    (2, 1, 5, 6, 4, 5),
+    (3, 0, 0xFFFF_FFFE, 3, 0, 3),
+    (3, 1, 0x7FFF_FFFF_FFFF_FFFF, 0x8000_0000_0000_0000, 0, 0x7FFF_FFFF_FFFF_FFFF),
+    (4, 0, 5, 0xFFFF_FFFE, 0, 0xFFFF_FFFE),
+    (4, 1, 0xFFFF_FFFF_FFFF_FFFF, 1, 0, 0xFFFF_FFFF_FFFF_FFFF),
+    (5, 0, 0xFFFF_FFFE, 3, 0, 0xFFFF_FFFE),
+    (6, 0, 0xFFFF_FFFE, 3, 0, 3),
+    (6, 1, 0x8000_0000_0000_0000, 0x7FFF_FFFF_FFFF_FFFF, 0, 0x7FFF_FFFF_FFFF_FFFF),
+])
+def test_atomic_operations(op, size, old, operand, compare, new):
+    assert atomic_result(op, size, old, operand, compare) == new
+
+
+def test_atomic_changes_only_its_bytes():
+    line = bytes(range(64))
+    old, after = apply_atomic(line, 0x24, 4, 0, 0xFFFF_FFFE)
+    assert old == 0x27262524
+    assert after[0x24:0x28] == bytes([0xFE, 0xFF, 0xFF, 0xFF])
+    assert after[:0x24] == line[:0x24] and after[0x28:] == line[0x28:]
+
+
+# flows of the request types built last
+def test_atomic_hit_invalidates_every_holder_and_dirties():
+    model = LlcModel(4, 256)
+    line = 0x4321
+    model.access(2, Op.READ_SHARED, line)
+    model.access(5, Op.READ_SHARED, line)
+    outcome = model.access(2, Op.ATOMIC, line)
+    assert outcome.response == "atomic" and outcome.hit and outcome.mem_read is None
+    assert sorted(outcome.snoops) == [(2, SnpKind.INVALIDATE, line), (5, SnpKind.INVALIDATE, line)]
+    entry = model.entry(line)
+    assert entry.dirty and entry.core_valid == 0 and entry.owner is None
+
+
+def test_atomic_miss_reads_memory_and_read_error_installs_nothing():
+    model = LlcModel(4, 256)
+    miss = model.access(16, Op.ATOMIC, 0x99, cls=3)
+    assert miss.mem_read == 0x99 and model.entry(0x99).dirty and model.entry(0x99).cls == 3
+    failed = model.access(1, Op.ATOMIC, 0x98, read_fails=True)
+    assert failed.err == Err.DATA and failed.response == "atomic" and model.entry(0x98) is None
+
+
+def test_write_stash_hit_and_accept():
+    model = LlcModel(4, 256)
+    line = 0x77
+    model.access(4, Op.READ_UNIQUE, line)
+    holder = lambda core, l: CoreView(state=Priv.M)
+    outcome = model.access(16, Op.WRITE_STASH, line, cls=2, cores=holder, stash_target=9)
+    assert outcome.response == "comp" and outcome.mem_read is None and not outcome.mem_writes
+    assert outcome.snoops == [(4, SnpKind.INVALIDATE, line), (9, SnpKind.STASH, line)]
+    entry = model.entry(line)
+    assert entry.dirty and entry.core_valid == 0 and entry.cls == 2
+    model.stash_answer(line, 9, True)
+    assert entry.core_valid == 1 << 9 and entry.owner == 9 and entry.dirty
+
+
+def test_write_stash_miss_uses_way_mask_with_masks_off():
+    model = LlcModel(4, 256)
+    model.set_way_mask(1, 0x0100)
+    outcome = model.access(16, Op.WRITE_STASH, 0x55, cls=1, stash_target=0)
+    assert outcome.way == 8 and outcome.mem_read is None and model.entry(0x55).dirty
+
+
+def test_clean_shared_cases():
+    model = LlcModel(4, 256)
+    line = 0x31
+    assert model.access(3, Op.CLEAN_SHARED, line).mem_writes == []
+    model.access(3, Op.READ_UNIQUE, line)
+    modified = lambda core, l: CoreView(state=Priv.M)
+    outcome = model.access(7, Op.CLEAN_SHARED, line, cores=modified)
+    assert outcome.snoops == [(3, SnpKind.SHARED, line)] and outcome.mem_writes == [line]
+    entry = model.entry(line)
+    assert not entry.dirty and entry.owner is None and entry.core_valid == 1 << 3
+    again = model.access(7, Op.CLEAN_SHARED, line)
+    assert again.mem_writes == [] and not again.snoops
+
+
+def test_clean_shared_write_error_keeps_dirty():
+    model = LlcModel(4, 256)
+    line = 0x32
+    model.access(3, Op.READ_UNIQUE, line)
+    modified = lambda core, l: CoreView(state=Priv.M)
+    outcome = model.access(3, Op.CLEAN_SHARED, line, cores=modified, write_fails=True)
+    assert outcome.err == Err.WRITE and model.entry(line).dirty
+
+
+def test_clean_invalid_removes_the_line():
+    model = LlcModel(4, 256)
+    line = 0x33
+    model.access(1, Op.READ_SHARED, line)
+    model.access(2, Op.READ_SHARED, line)
+    outcome = model.access(1, Op.CLEAN_INVALID, line)
+    assert sorted(outcome.snoops) == [(1, SnpKind.INVALIDATE, line), (2, SnpKind.INVALIDATE, line)]
+    assert outcome.mem_writes == [] and model.entry(line) is None
 
 
 def test_lfsr_sequence_from_reset_seed():
@@ -331,5 +440,10 @@ def test_hits_of_every_kind_set_rrpv_zero():
         model.access(agent, op, line)
         assert model.entry(line).rrpv == 0
     model.entry(lines[0]).rrpv = 2
+    model.access(0, Op.ATOMIC, lines[0], atomic_op=7)
+    assert model.entry(lines[0]).rrpv == 2
     model.access(0, Op.ATOMIC, lines[0])
+    assert model.entry(lines[0]).rrpv == 0
+    model.entry(lines[0]).rrpv = 2
+    model.access(0, Op.CLEAN_SHARED, lines[0])
     assert model.entry(lines[0]).rrpv == 2
