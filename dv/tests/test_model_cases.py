@@ -574,3 +574,74 @@ async def test_model_writeback_crossing_snoop(dut):
         assert env.memory.store.line(line) == original
         expect_entry(env, line, True, {0}, None)
         await probe(env, line, first_tag=300)
+
+
+@cocotb.test()
+async def test_model_request_behind_accepted_stash(dut):
+    """Core 1 accepts a stash of X and wants X before the data arrives."""
+    env = await setup(dut, latency=40)
+    target, reader = env.cores[1], env.cores[2]
+    target.stash_accept = 1.0
+    for round_index, (op, delay) in enumerate(((Op.READ_SHARED, 0), (Op.READ_UNIQUE, 6),
+                                               (Op.CLEAN_INVALID, 3))):
+        line = env.lines_in_set(2, 61 + round_index, 1)[0]
+        original = env.memory.store.line(line)
+        target.snoop_delay = (delay, delay)
+        recorder = Recorder(env, [1, 2, 16])
+        open_window(env)
+        started = {}
+
+        def want_on_accept(agent, channel, fields):
+            if (channel == "srsp" and fields["kind"] == SrspKind.STASH_ACCEPT
+                    and "txn" not in started):
+                started["txn"] = target.issue(op, line)
+
+        target.listeners.append(want_on_accept)
+        stash = await env.io.request(Op.WRITE_STASH, line, stash_target=1)
+        assert stash.err == Err.NONE and stash.dbid_received, \
+            f"WriteStash answered {Err(stash.err).name}"
+        while "txn" not in started:
+            await env.cycles(1)
+        held = started["txn"]
+        await held.done.wait()
+        await env.quiesce()
+        target.listeners.remove(want_on_accept)
+
+        outcomes = [env.model.access(16, Op.WRITE_STASH, line, stash_target=1)]
+        env.model.stash_answer(line, 1, True)
+        assert [answer for _, _, answer in recorder.stash_answers] == [SrspKind.STASH_ACCEPT]
+        assert len(recorder.stash_beats) == 2, f"stash beats {recorder.stash_beats}"
+        assert len([ack for ack in recorder.comp_acks if ack[1] == 1]) == 1, \
+            f"core 1 sent CompAcks {recorder.comp_acks}, expected one for the stash"
+        if op == Op.CLEAN_INVALID:
+            # sent after the CompAck, it snoops core 1 itself and writes the stashed data
+            assert held.accept_cycle is not None and held.err == Err.NONE
+            assert recorder.snoop_cycles(1, SnpKind.INVALIDATE, line), \
+                "CleanInvalid did not snoop core 1, which held the stash in E"
+            assert env.memory.store.line(line) == stash.writeback_data
+            assert target.state(line) == Priv.I
+            recorder.close()
+            outcomes.append(serve(env, 1, Op.CLEAN_INVALID, line, {(1, line): CoreView(Priv.E)}))
+            close_window(env, outcomes)
+            answered_as_modelled(env, held, outcomes[-1])
+            expect_entry(env, line)
+            await probe(env, line, first_tag=300)
+            continue
+        assert held.response == "local" and held.accept_cycle is None, \
+            "core 1 sent a request for a line whose stash it had accepted"
+        assert target.state(line) == Priv.E and held.data == stash.writeback_data
+        target.store(line)
+        stored = target.lines[line][1]
+        shared = await reader.request(Op.READ_SHARED, line)
+        await env.quiesce()
+        recorder.close()
+        assert recorder.snoop_cycles(1, SnpKind.SHARED, line), "no SnpShared to the stash owner"
+        assert shared.grant == Priv.S and shared.data == stored
+        assert target.state(line) == Priv.S
+        assert env.memory.store.line(line) == original
+        outcomes.append(serve(env, 2, Op.READ_SHARED, line, {(1, line): CoreView(Priv.M)}))
+        close_window(env, outcomes)
+        answered_as_modelled(env, shared, outcomes[-1])
+        expect_entry(env, line, True, {1, 2}, None)
+        await probe(env, line, first_tag=300)
+    target.snoop_delay = (0, 8)
