@@ -24,7 +24,7 @@ TOPLEVEL = "smn_tb_top"
 GROUPS = {
     "model": ["model"],
     "directed": ["test_flows", "test_races", "test_reset", "test_registers", "test_victim",
-                 "test_errors", "test_model_cases"],
+                 "test_errors", "test_model_cases", "test_atomics", "test_stash", "test_clean"],
     "random": ["test_random"],
     "perf": ["test_performance"],
     "full": ["test_full_size"],

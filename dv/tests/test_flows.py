@@ -125,14 +125,14 @@ async def test_victim_back_invalidates_shared_and_owned(dut):
 
 
 @cocotb.test()
-async def test_unsupported_requests(dut):
+async def test_no_request_unsupported(dut):
     env = await setup(dut, ordered=True)
     line = one_line(env)
     await env.run(0, Op.READ_SHARED, line)
     for agent, op in ((3, Op.ATOMIC), (16, Op.WRITE_STASH), (4, Op.CLEAN_SHARED),
                       (16, Op.CLEAN_INVALID)):
         txn = await env.run(agent, op, line, stash_target=2)
-        assert txn.err == Err.UNSUPPORTED and txn.response == "comp"
+        assert txn.err == Err.NONE, f"{op.name} answered {Err(txn.err).name}"
     await env.run(1, Op.READ_SHARED, line)
 
 

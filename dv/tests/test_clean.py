@@ -1,0 +1,221 @@
+"""CleanShared and CleanInvalid: every directory case, write errors, traffic on the line."""
+
+import cocotb
+
+from tb import regs
+from tb.env import setup
+from tb.messages import Op, Priv, Err, RspKind
+from tb.traffic import ConcurrentCore, final_sweep, run_concurrent
+
+KIND_WRITE = 6
+IRQ_ERROR = 1 << 16
+
+
+def memory_at_comp(env, agent, line):
+    """Memory's copy of the line in the cycle the agent takes its Comp for the line."""
+    seen = {}
+
+    def hear(listener, channel, fields):
+        txn = listener.txns.get(fields.get("txn_id"))
+        if (channel == "rsp" and fields["kind"] == RspKind.COMP and txn is not None
+                and txn.line == line and txn.op in (Op.CLEAN_SHARED, Op.CLEAN_INVALID)):
+            seen["data"] = env.memory.store.line(line)
+            seen["writing"] = env.memory.outstanding_writes(line)
+
+    env.agents[agent].listeners.append(hear)
+    return seen, hear
+
+
+async def make_case(env, case, line, owner):
+    """Bring the line into one directory case; returns the cores expected to hold it."""
+    if case == "clean":
+        await env.run(16, Op.READ_ONCE, line)
+    elif case == "clean shared":
+        for core in (2, 5):
+            await env.run(core, Op.READ_SHARED, line)
+    elif case == "dirty":
+        await env.run(owner, Op.READ_UNIQUE, line)
+        env.cores[owner].store(line)
+        await env.evict(owner, line)
+    elif case == "dirty shared":
+        await env.run(owner, Op.READ_UNIQUE, line)
+        env.cores[owner].store(line)
+        await env.run(11, Op.READ_SHARED, line)
+    elif case == "owned clean":
+        await env.run(owner, Op.READ_UNIQUE, line)
+    elif case == "owned modified":
+        await env.run(owner, Op.READ_UNIQUE, line)
+        env.cores[owner].store(line)
+
+
+CASES = ["miss", "clean", "clean shared", "dirty", "dirty shared", "owned clean",
+         "owned modified"]
+
+
+@cocotb.test()
+async def test_clean_every_directory_case(dut):
+    """Both operations on every case, from a core, from the owner itself and from the I/O agent."""
+    env = await setup(dut, ordered=True, seed=51, ready_probability=0.8)
+    wrong = []
+    index = 0
+    for op in (Op.CLEAN_SHARED, Op.CLEAN_INVALID):
+        for case in CASES:
+            for requester in (16, 3, "owner"):
+                owner = 8
+                agent = owner if requester == "owner" else requester
+                line = env.lines_in_set(index % env.num_slices, 60 + index // 4, 1)[0]
+                await make_case(env, case, line, owner)
+                holders_before = {core.index: core.state(line) for core in env.cores
+                                  if core.state(line) != Priv.I}
+                seen, hear = memory_at_comp(env, agent, line)
+                txn = await env.run(agent, op, line)
+                env.agents[agent].listeners.remove(hear)
+                where = f"{op.name} {case} from agent {agent}"
+                index += 1
+                if txn.response != "comp" or txn.err != Err.NONE:
+                    wrong.append(f"{where}: answered {txn.response} {Err(txn.err).name}")
+                    continue
+                latest = env.scoreboard.current(line)
+                if seen.get("writing") or seen.get("data") != latest:
+                    wrong.append(f"{where}: at the Comp memory did not hold the latest data"
+                                 f"{' (write still open)' if seen.get('writing') else ''}")
+                entry = env.model.entry(line)
+                if op == Op.CLEAN_INVALID:
+                    if entry is not None or any(core.state(line) != Priv.I for core in env.cores):
+                        wrong.append(f"{where}: line still cached")
+                    continue
+                if case == "miss":
+                    continue
+                if entry.dirty or entry.owner is not None:
+                    wrong.append(f"{where}: model line dirty {entry.dirty} owner {entry.owner}")
+                for core, state in holders_before.items():
+                    if env.cores[core].state(line) == Priv.I:
+                        wrong.append(f"{where}: core {core} lost its copy")
+                for core in list(holders_before):
+                    if env.cores[core].state(line) != Priv.I:
+                        await env.evict(core, line)
+    assert not wrong, f"{len(wrong)} cases wrong: " + "; ".join(wrong[:10])
+
+
+@cocotb.test()
+async def test_clean_write_error(dut):
+    """Design review R8: SLVERR on the write gives ErrWrite, a log entry and the interrupt."""
+    env = await setup(dut, ordered=True, seed=52)
+    wrong = []
+    for round_index, op in enumerate((Op.CLEAN_SHARED, Op.CLEAN_INVALID)):
+        line = env.lines_in_set(2, 80 + round_index, 1)[0]
+        await env.run(6, Op.READ_UNIQUE, line)
+        env.cores[6].store(line)
+        written = env.cores[6].lines[line][1]
+        env.memory.write_errors.add(line)
+        txn = await env.run(1, op, line)
+        env.memory.write_errors.clear()
+        if txn.response != "comp" or txn.err != Err.WRITE:
+            wrong.append(f"{op.name}: answered {txn.response} {Err(txn.err).name}, expected ErrWrite")
+        status = await env.apb.read(regs.ERR_STATUS)
+        low = await env.apb.read(regs.ERR_ADDR_LO)
+        high = await env.apb.read(regs.ERR_ADDR_HI)
+        if not status & 1 or (status >> 4) & 0xF != KIND_WRITE:
+            wrong.append(f"{op.name}: error status {status:#x}, expected a memory write error")
+        if (high & 0xFF) << 32 | low != line:
+            wrong.append(f"{op.name}: logged line {(high & 0xFF) << 32 | low:#x}")
+        await env.apb.write(regs.IRQ_ENABLE, IRQ_ERROR)
+        await env.cycles(2)
+        if int(env.dut.irq_error.value) != 1:
+            wrong.append(f"{op.name}: irq_error_o not raised")
+        await env.apb.write(regs.ERR_STATUS, 1)
+        await env.apb.write(regs.IRQ_ENABLE, 0)
+        if op == Op.CLEAN_SHARED:
+            # the line stayed Dirty, so a second CleanShared writes the same data again
+            entry = env.model.entry(line)
+            if entry is None or not entry.dirty:
+                wrong.append("CleanShared: model line not Dirty after the failed write")
+            again = await env.run(1, op, line)
+            if again.err != Err.NONE or env.memory.store.line(line) != written:
+                wrong.append("CleanShared: the retry did not write the kept data")
+        else:
+            once = await env.run(16, Op.READ_ONCE, line)
+            if once.data == written:
+                wrong.append("CleanInvalid: the data survived a failed write in the cache")
+    assert not wrong, "; ".join(wrong)
+
+
+@cocotb.test()
+async def test_clean_miss_waits_for_victim_write(dut):
+    """A CleanShared miss of X, evicted dirty with its B held back, completes after the B."""
+    env = await setup(dut, latency=40, seed=53)
+    await env.set_all_modes(masks=True)
+    await env.set_way_mask(0, 0x0001)
+    env.memory.write_latency = 400
+    wrong = []
+    for round_index, op in enumerate((Op.CLEAN_SHARED, Op.CLEAN_INVALID)):
+        line, other = env.lines_in_set(1, 140 + round_index, 2)
+        writer = env.cores[2]
+        await writer.request(Op.READ_UNIQUE, line)
+        writer.store(line)
+        written = writer.lines[line][1]
+        times = {}
+
+        def watch():
+            pending = env.memory.outstanding_writes(line)
+            if pending and "write" not in times:
+                times["write"] = env.cycle
+                times["txn"] = env.io.issue(op, line)
+            if not pending and "write" in times and "b" not in times:
+                times["b"] = env.cycle
+
+        env.hooks.append(watch)
+        await env.cores[4].request(Op.READ_SHARED, other)
+        while "txn" not in times:
+            await env.cycles(1)
+        clean = times["txn"]
+        await clean.done.wait()
+        await env.quiesce()
+        env.hooks.remove(watch)
+        if clean.err != Err.NONE:
+            wrong.append(f"{op.name}: answered {Err(clean.err).name}")
+        if "b" not in times or clean.done_cycle <= times["b"]:
+            wrong.append(f"{op.name}: Comp in cycle {clean.done_cycle}, the victim's B in "
+                         f"cycle {times.get('b')}")
+        if env.memory.store.line(line) != written:
+            wrong.append(f"{op.name}: memory lost the victim's data")
+        await env.cores[4].wait_evicted(other)
+    env.memory.write_latency = env.latency
+    assert not wrong, "; ".join(wrong)
+
+
+@cocotb.test()
+async def test_clean_with_traffic(dut):
+    """Cleans from the I/O agent and some cores while every core reads and writes the lines."""
+    env = await setup(dut, seed=54, ready_probability=0.7, memory_ready=0.7,
+                      private_capacity=10, store_after_unique=0.7)
+    lines = []
+    for slice_index in range(env.num_slices):
+        lines += env.lines_in_set(slice_index, 150, 6)
+    streams = [ConcurrentCore(env, core, lines, 30, depth=4, cls=core % 2,
+                              mix=dict(read_unique=0.4, evict=0.15)) for core in range(14)]
+    cleans = []
+
+    async def cleaner(agent, count):
+        rng = env.agents[agent].rng
+        for _ in range(count):
+            line = rng.choice(lines)
+            if env.agents[agent].busy(line):
+                await env.cycles(5)
+                continue
+            op = Op.CLEAN_SHARED if rng.random() < 0.5 else Op.CLEAN_INVALID
+            txn = await env.agents[agent].request(op, line)
+            cleans.append(txn)
+            await env.cycles(rng.randint(0, 30))
+
+    tasks = [cocotb.start_soon(cleaner(agent, 25)) for agent in (14, 15, 16)]
+    await run_concurrent(env, streams, settle=False)
+    for task in tasks:
+        await task
+    await env.quiesce()
+    env.scoreboard.check_quiet()
+    wrong = [f"{txn.describe()} {Err(txn.err).name}" for txn in cleans if txn.err != Err.NONE
+             or txn.response != "comp"]
+    assert not wrong, f"cleans answered with errors: {wrong[:5]}"
+    await final_sweep(env, lines)
+    env.report("cleans beside traffic", len(cleans))
