@@ -166,8 +166,11 @@ async def test_clean_miss_waits_for_victim_write(dut):
 
         env.hooks.append(watch)
         await env.cores[4].request(Op.READ_SHARED, other)
-        while "txn" not in times:
+        for _ in range(5000):
+            if "txn" in times:
+                break
             await env.cycles(1)
+        assert "txn" in times, "the victim of X was never written to memory"
         clean = times["txn"]
         await clean.done.wait()
         await env.quiesce()

@@ -600,8 +600,11 @@ async def test_model_request_behind_accepted_stash(dut):
         stash = await env.io.request(Op.WRITE_STASH, line, stash_target=1)
         assert stash.err == Err.NONE and stash.dbid_received, \
             f"WriteStash answered {Err(stash.err).name}"
-        while "txn" not in started:
+        for _ in range(3000):
+            if "txn" in started:
+                break
             await env.cycles(1)
+        assert "txn" in started, "core 1 never accepted the stash"
         held = started["txn"]
         await held.done.wait()
         await env.quiesce()

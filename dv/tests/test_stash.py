@@ -131,8 +131,11 @@ async def test_stash_target_busy_on_the_line(dut):
         target.listeners.append(busy_on_snoop)
         stash = env.io.issue(Op.WRITE_STASH, line, stash_target=9)
         await stash.done.wait()
-        while "txn" not in started:
+        for _ in range(3000):
+            if "txn" in started:
+                break
             await env.cycles(1)
+        assert "txn" in started, f"{kind}: the target was never snooped by the stash"
         own = started["txn"]
         await own.done.wait()
         await env.quiesce()
@@ -182,10 +185,13 @@ async def test_stash_answer_timeout(dut):
     assert stash.err == Err.NONE
     offered = [cycle for cycle, index, channel, fields in seen
                if channel == "snp" and fields["kind"] == SnpKind.STASH]
-    while not offered:
+    for _ in range(3000):
+        if offered:
+            break
         await env.cycles(1)
         offered = [cycle for cycle, index, channel, fields in seen
                    if channel == "snp" and fields["kind"] == SnpKind.STASH]
+    assert offered, "no SnpStash to the target after the Comp"
     read = await reader.request(Op.READ_SHARED, line)
     waited = read.done_cycle - offered[0]
     assert read.data == stash.writeback_data and read.grant == Priv.S
