@@ -208,7 +208,7 @@ async def test_stash_answer_timeout(dut):
     assert status & 1 and (status >> 4) & 0xF == KIND_TIMEOUT, f"error status {status:#x}"
     assert (info >> 9) & 0x1F == 4 and (info >> 14) & 0xF == int(Op.WRITE_STASH), \
         f"timeout logged agent {(info >> 9) & 0x1F} opcode {(info >> 14) & 0xF}"
-    assert status & 2, "the late StashAccept was not counted as a further error (OVERFLOW)"
+    assert status & (1 << 8), "the late StashAccept was not counted as a further error (OVERFLOW)"
     await env.apb.write(regs.ERR_STATUS, 1)
     await env.apb.write(regs.TIMEOUT, regs.TIMEOUT_RESET)
     env.report("cycles a read waited behind an unanswered stash offer", waited)
