@@ -222,3 +222,38 @@ async def test_clean_with_traffic(dut):
     assert not wrong, f"cleans answered with errors: {wrong[:5]}"
     await final_sweep(env, lines)
     env.report("cleans beside traffic", len(cleans))
+
+
+@cocotb.test()
+async def test_clean_racing_requests(dut):
+    """A clean of X and another core's request for X, sent at every small offset."""
+    env = await setup(dut, seed=55, ready_probability=0.8)
+    owner, other = env.cores[5], env.cores[12]
+    wrong = []
+    for delay in range(0, 20, 2):
+        for op in (Op.CLEAN_SHARED, Op.CLEAN_INVALID):
+            line = env.lines_in_set(delay % env.num_slices, 160 + delay, 2)[op == Op.CLEAN_INVALID]
+            await owner.request(Op.READ_UNIQUE, line)
+            owner.store(line)
+            await env.quiesce()
+            clean = env.io.issue(op, line)
+            await env.cycles(delay)
+            request = Op.READ_UNIQUE if delay % 4 == 0 else Op.READ_SHARED
+            racing = await other.request(request, line)
+            if request == Op.READ_UNIQUE:
+                other.store(line)
+            await clean.done.wait()
+            await env.quiesce()
+            if clean.err != Err.NONE or racing.err != Err.NONE:
+                wrong.append(f"{op.name} delay {delay}: {Err(clean.err).name} "
+                             f"{Err(racing.err).name}")
+            # a last CleanShared must leave memory with the latest write whatever the order
+            await env.io.request(Op.CLEAN_SHARED, line)
+            if env.memory.store.line(line) != env.scoreboard.current(line):
+                wrong.append(f"{op.name} delay {delay}: memory is not the latest after a "
+                             "CleanShared")
+            for core in (owner, other):
+                if core.state(line) != Priv.I:
+                    await core.wait_evicted(line)
+    env.scoreboard.check_quiet()
+    assert not wrong, "; ".join(wrong)

@@ -150,7 +150,8 @@ class EveryTypeCore(ConcurrentCore):
             return
         roll = self.rng.random()
         if roll < self.atomic_rate:
-            group = self.rng.randrange(len(self.atomic_lines))
+            # 64-bit words of cores 0 to 7 cover the whole line, so cores 8 to 15 keep to group 0
+            group = self.rng.randrange(len(self.atomic_lines)) if core.index < 8 else 0
             line = self.rng.choice(self.atomic_lines[group])
             if not self._blocked(line):
                 core.issue(Op.ATOMIC, line, self.cls, **atomic_fields(core.index, self.rng, group))
