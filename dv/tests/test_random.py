@@ -3,7 +3,7 @@
 import cocotb
 
 from tb.env import setup
-from tb.messages import Op
+from tb.messages import Op, Err
 from tb.traffic import (ConcurrentCore, SliceOrderedMix, choose_action, final_sweep,
                         run_concurrent, sequential_mix)
 
@@ -138,6 +138,7 @@ class EveryTypeCore(ConcurrentCore):
         super().__init__(env, index, lines, count, **settings)
         self.atomic_lines = atomic_lines
         self.atomic_rate, self.clean_rate = rates
+        self.sent = []
 
     def tick(self):
         core = self.core
@@ -154,20 +155,21 @@ class EveryTypeCore(ConcurrentCore):
             group = self.rng.randrange(len(self.atomic_lines)) if core.index < 8 else 0
             line = self.rng.choice(self.atomic_lines[group])
             if not self._blocked(line):
-                core.issue(Op.ATOMIC, line, self.cls, **atomic_fields(core.index, self.rng, group))
+                self.sent.append(core.issue(Op.ATOMIC, line, self.cls,
+                                            **atomic_fields(core.index, self.rng, group)))
                 self.issued += 1
             return
         if roll < self.atomic_rate + self.clean_rate:
             line = self.rng.choice(self.lines)
             if not self._blocked(line):
                 op = Op.CLEAN_SHARED if self.rng.random() < 0.5 else Op.CLEAN_INVALID
-                core.issue(op, line, self.cls)
+                self.sent.append(core.issue(op, line, self.cls))
                 self.issued += 1
             return
         super().tick()
 
 
-async def io_stream(env, lines, stash_lines, count, depth=3):
+async def io_stream(env, lines, stash_lines, count, sent, depth=3):
     """The I/O agent: WriteStash to random targets, ReadOnce, CleanShared and CleanInvalid."""
     io = env.io
     rng = io.rng
@@ -185,7 +187,7 @@ async def io_stream(env, lines, stash_lines, count, depth=3):
             op = Op.READ_ONCE if roll < 0.75 else rng.choice((Op.CLEAN_SHARED, Op.CLEAN_INVALID))
         if io.busy(line):
             continue
-        io.issue(op, line, cls=rng.randrange(4), stash_target=rng.randrange(16))
+        sent.append(io.issue(op, line, cls=rng.randrange(4), stash_target=rng.randrange(16)))
         issued += 1
     while io.txns:
         await env.cycles(10)
@@ -202,12 +204,24 @@ async def every_type_mix(env, lines, count, io_count, **stream_settings):
                              **stream_settings) for core in range(16)]
     for core in env.cores:
         core.stash_accept = 0.6
-    io_task = cocotb.start_soon(io_stream(env, lines, stash_lines, io_count))
+    sent = []
+    io_task = cocotb.start_soon(io_stream(env, lines, stash_lines, io_count, sent))
     await run_concurrent(env, streams, settle=False)
     await io_task
     await env.quiesce()
     env.scoreboard.check_quiet()
     await final_sweep(env, lines)
+    for stream in streams:
+        sent += stream.sent
+    served = {op: 0 for op in (Op.ATOMIC, Op.WRITE_STASH, Op.CLEAN_SHARED, Op.CLEAN_INVALID)}
+    for txn in sent:
+        if txn.op in served and txn.err == Err.NONE:
+            served[txn.op] += 1
+    wrong = [txn.describe() for txn in sent if txn.err != Err.NONE]
+    assert not wrong, f"{len(wrong)} requests answered with errors, first {wrong[:4]}"
+    assert all(served.values()), f"request types served without error: {served}"
+    env.report("every-type requests served", " ".join(f"{op.name}={count}"
+                                                      for op, count in served.items()))
     env.report("every-type traffic counts", " ".join(f"{key}={value}" for key, value in
                                                    env.scoreboard.counts.items()))
 
