@@ -316,7 +316,31 @@ class Agent:
 
 
 class IoAgent(Agent):
-    pass
+    def __init__(self, env, index):
+        super().__init__(env, index)
+        self.offers_due = {}
+        self.offers_early = set()
+
+    def reset(self):
+        super().reset()
+        self.offers_due = {}
+        self.offers_early = set()
+
+    def offer_seen(self, line):
+        """SnpStash reached the target, possibly before the Comp reached this port."""
+        if self.offers_due.pop(line, None) is None:
+            self.offers_early.add(line)
+
+    def on_rsp(self, fields):
+        txn = self.txns.get(fields["txn_id"])
+        if (txn is not None and txn.op == Op.WRITE_STASH and fields["kind"] == RspKind.COMP
+                and fields["err"] == Err.NONE):
+            # the offer to the target follows the Comp
+            if txn.line in self.offers_early:
+                self.offers_early.discard(txn.line)
+            else:
+                self.offers_due[txn.line] = self.env.cycle
+        super().on_rsp(fields)
 
 
 class PrivateCache(Agent):
@@ -442,6 +466,7 @@ class PrivateCache(Agent):
         state = entry[0] if entry else Priv.I
         data = None
         if kind == SnpKind.STASH:
+            self.env.io.offer_seen(line)
             # rule 8: decline whenever a request of ours for the line is outstanding
             idle = (txn is None and state == Priv.I and line not in self.stash_offers.values()
                     and not any(pending[1] == line for pending in self.pending_snoops))

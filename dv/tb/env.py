@@ -160,6 +160,7 @@ class Env:
             active = (any(agent.txns or agent.req_queue or agent.wdat_queue or agent.srsp_queue
                           for agent in self.agents)
                       or any(core.pending_snoops for core in self.cores)
+                      or self.io.offers_due
                       or self.memory.busy())
             quiet = 0 if active else quiet + 1
             if self.cycle - start > limit:
