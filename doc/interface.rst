@@ -1028,6 +1028,9 @@ line stays Dirty with no holder. A WriteStash answered with an error Comp
 (ErrTag on a miss in a set with an uncorrectable tag way, or ErrProtocol when
 its write data timed out) sends no SnpStash. In the ErrTag case the Comp goes
 out in the lookup instead of the DBIDResp, so the I/O agent sends no data.
+When the I/O agent's data times out, a hit keeps its previous data and Clean
+or Dirty state with every holder invalidated, so data that a modified holder
+returned to the stash is lost. A miss leaves its way invalid.
 
 CleanShared
 ~~~~~~~~~~~
@@ -1142,8 +1145,9 @@ It gets a Comp with ErrProtocol and no DBIDResp, changes nothing and is
 logged as a protocol error (kind 7, opcode 9). A miss in a set with an
 uncorrectable tag way gets a Comp with ErrTag in place of the DBIDResp. When
 the operand does not arrive within the timeout, the RDAT beat carries
-ErrProtocol and the operation is not performed, but data snooped from an
-owner is still written into the line. In every error case the answer is a
+ErrProtocol and the operation is not performed. Data snooped from an owner,
+or read from memory on a miss, is still written into the line, which is left
+Dirty with no holder. In every error case the answer is a
 single message, so the requester can free its transaction ID on the Comp or
 on the RDAT beat.
 

@@ -311,4 +311,20 @@ async def test_atomic_data_errors(dut):
     elif word(once.data, 40, 1) != word(env.memory.store.line(line), 40, 1):
         problems.append("the atomic wrote its operand into an uncorrectable line")
     await env.quiesce()
+
+    # the line was Clean, so pushing it out must not write the damaged copy over memory
+    writes = env.scoreboard.counts["memory_writes"]
+    good = env.memory.store.line(line)
+    others = env.lines_in_set(3, env.model.map.set_of(line), 48, first_tag=400)
+    for other in others:
+        for _ in range(2):
+            await env.io.request(Op.READ_ONCE, other)
+    await env.quiesce()
+    if env.scoreboard.counts["memory_writes"] != writes or env.memory.store.line(line) != good:
+        problems.append("evicting the line after the failed atomic wrote memory, so the "
+                        "failed atomic left a Clean line Dirty")
+    refetched = await env.io.request(Op.READ_ONCE, line)
+    if refetched.err != Err.NONE:
+        problems.append("the damaged line was never evicted by 48 newer lines")
+    await env.apb.write(regs.ERR_STATUS, 1)
     assert not problems, "; ".join(problems)
