@@ -1387,7 +1387,9 @@ choose if nothing were locked:
 
 The parked miss holds the lock of its own line as well. Requests for either
 line that arrive later queue behind it, so the way is free for the miss when
-the holders ahead of it are done. The miss then runs its lookup again, with
+the holders ahead of it are done. Misses parked behind one way take it in
+the order they parked, even when the line in the way changes (see `Where
+requests meet`_). The miss then runs its lookup again, with
 the state of that moment, and takes that way. Falling through
 instead would let misses in flight push the random tier onto shielded lines,
 which is how a set-pinning attacker would defeat the quota.
@@ -1822,6 +1824,16 @@ When events from several slices land in one update, they are taken in
 increasing slice order, and the crossing belongs to the event that brings the
 count to ``T``.
 
+The counts run two cycles behind the slices. An event whose victim choice
+commits in cycle *E* is taken by the update of cycle *E + 2*, and that cycle
+decides its window. A register write, a swap or a window close in cycle *C*
+therefore meets the events committed in cycle *C - 2*. A crossing sets its
+alarm and interrupt bits at the end of the cycle after its update, with
+RegIoIrqCore as it is then. A bit that is set in the cycle of a write that
+clears it stays set. Seen from the ports, the update that takes an event
+comes after the request is accepted and no later than two cycles after the
+first SNP for its victim is offered.
+
 A crossing in the last cycle of a window is reported like any other. The
 alarm and interrupt bits are set, and the count is then cleared with the
 window. Nothing is lost when a window closes on a crossing.
@@ -1829,16 +1841,15 @@ window. Nothing is lost when a window closes on a crossing.
 A write to a threshold applies to updates from the next cycle on and never
 causes a crossing by itself. A plain write to a count replaces the count at
 the end of the access cycle. Events of that same cycle are discarded, and the
-write never causes a crossing. The swap register exists so that save and
-restore lose nothing.
+write never causes a crossing. When the window closes at the end of the
+access cycle, the written value becomes the first count of the new window,
+as with a swap. The swap register exists so that save and restore lose
+nothing.
 
 RegCausedCount and RegReceivedCount are free-running 32-bit counts that
 wrap. They are not windowed and have no thresholds. A write replaces the
 count, and events of the same cycle are discarded. The I/O agent holds no
 lines, so RegReceivedCount for agent 16 only changes when written.
-
-The current RTL does not build these counts, windows or thresholds. Their
-registers read as zero and no core interrupt is raised.
 
 Count save and restore
 ----------------------
@@ -1860,8 +1871,7 @@ closing window's final count and the written value becomes the first count of
 the new window. The swap itself never causes a crossing.
 
 A context switch saves a class's two counts by swapping in the incoming
-process's values, and reads RegWindowSeq to tag what it saved. The current
-RTL reads RegSwapSelect and RegSwapData as zero and ignores their writes.
+process's values, and reads RegWindowSeq to tag what it saved.
 
 Interrupts
 ----------

@@ -24,9 +24,9 @@ TOPLEVEL = "smn_tb_top"
 GROUPS = {
     "model": ["model"],
     "directed": ["test_flows", "test_races", "test_reset", "test_registers", "test_victim",
-                 "test_errors", "test_model_cases"],
+                 "test_errors", "test_model_cases", "test_counts", "test_attacks"],
     "random": ["test_random"],
-    "perf": ["test_performance"],
+    "perf": ["test_performance", "test_mixes"],
     "full": ["test_full_size"],
     "none": [],
 }
@@ -175,7 +175,8 @@ def run_model(build_root, timeout):
     build.mkdir(parents=True, exist_ok=True)
     try:
         result = subprocess.run([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
-                                 str(DV / "tb" / "test_model.py")], cwd=DV,
+                                 str(DV / "tb" / "test_model.py"),
+                                 str(DV / "tb" / "test_counts_model.py")], cwd=DV,
                                 capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "fail", f"timed out after {timeout} s", time.monotonic() - start

@@ -10,6 +10,7 @@ from cocotb.triggers import RisingEdge, Timer
 
 from .agents import PortDriver, PrivateCache, IoAgent
 from .apb import ApbDriver
+from .counts import CountChecker
 from .memory import Memory
 from .messages import NUM_CORES, IO_AGENT, REQ_CREDITS, WDAT_CREDITS, SRSP_CREDITS, Priv, Op
 from .model import CoreView, LlcModel
@@ -74,6 +75,7 @@ class Env:
         self.driver.idle()
         self.apb = ApbDriver(dut)
         self.memory = Memory(self, self.num_slices, latency, memory_ready)
+        self.counts = CountChecker(self)
 
     def _progress(self, txn):
         self.last_progress = self.cycle
@@ -131,6 +133,7 @@ class Env:
         self.scoreboard.window = None
         self.scoreboard.forget_private_data()
         self.model.reset()
+        self.counts.reset()
         for part in self.memory.slices:
             part.reads_outstanding.clear()
             part.writes_outstanding.clear()
@@ -164,6 +167,10 @@ class Env:
             quiet = 0 if active else quiet + 1
             if self.cycle - start > limit:
                 raise Watchdog(f"not quiet after {limit} cycles")
+        if not self.ordered:
+            await self.counts.check_observed()
+        elif self.ordered == "slice":
+            await self.counts.check_touched()
 
     # model view of private caches
     def core_view(self, core, line):
@@ -178,6 +185,7 @@ class Env:
         await self.quiesce()
         self.scoreboard.compare(txn)
         self.scoreboard.check_quiet()
+        await self.counts.check_touched()
         return txn
 
     async def evict(self, core, line):
@@ -196,6 +204,8 @@ class Env:
         value = (regs.SLICE_MODE_SECURE if secure else 0) | (regs.SLICE_MODE_MASKS if masks else 0)
         await self.apb.write(regs.per_slice(regs.SLICE_MODE, slice_index), value)
         self.model.configure(slice_index, secure=secure, masks_on=masks)
+        if secure:
+            self.counts.enable()
         await self.cycles(regs.CONFIG_DELAY + 2)
 
     async def set_all_modes(self, secure=False, masks=False):

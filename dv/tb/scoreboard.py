@@ -190,6 +190,7 @@ class Scoreboard:
     def memory_read(self, slice_index, arid, address, length, size, burst):
         self.counts["memory_reads"] += 1
         line = address // LINE_BYTES
+        self.env.counts.observer.memory_read(line)
         where = f"slice {slice_index} AR {address:#x} id {arid}"
         if address % LINE_BYTES or length != 1 or size != 5 or burst != 1:
             self.fail(f"{where}: expected a 64-byte aligned INCR burst of 2 beats of 32 bytes, "
@@ -274,6 +275,7 @@ class Scoreboard:
             self.fail(f"{where}: granted {txn.grant}, expected {expected.grant.name}")
         if expected.victim is not None:
             self.counts["victims"] += 1
+        self.env.counts.expect(expected)
 
     @staticmethod
     def _snoops(snoops):

@@ -2,6 +2,7 @@
 
 import cocotb
 
+from tb import regs
 from tb.env import setup
 from tb.messages import Op, Priv, Tier
 
@@ -167,3 +168,200 @@ async def test_set_pinning_steady_state(dut):
     env.report("attacker misses in the pinned set", misses)
     assert misses > 20, "the attackers made too few misses to test anything"
     assert min(held) >= 8, f"victim kept only {min(held)} of its 8 lines"
+
+
+@cocotb.test()
+async def test_set_pinning_twelve_lines(dut):
+    """Set pinning with a victim working on 12 lines and its class quota raised to 12."""
+    env = await setup(dut, seed=17, private_capacity=64)
+    await env.set_all_modes(secure=True)
+    await env.set_quota(1, 4)
+    await env.set_quota(2, 12)
+    lines = env.lines_in_set(1, 41, 12 + 15 * 5)
+    victim_lines, attacker_lines = lines[:12], lines[12:]
+    victim = env.cores[0]
+    for line in victim_lines:
+        await victim.request(Op.READ_SHARED, line, 2)
+    pools = {core: attacker_lines[(core - 1) * 5:core * 5] for core in range(1, 16)}
+
+    def attack():
+        for core, pool in pools.items():
+            agent = env.cores[core]
+            if agent.outstanding() >= 2:
+                continue
+            line = agent.rng.choice(pool)
+            if agent.busy(line) or any(p[1] == line for p in agent.pending_snoops):
+                continue
+            if agent.state(line) == Priv.I:
+                agent.issue(Op.READ_SHARED, line, 1)
+            elif agent.rng.random() < 0.2:
+                agent.evict(line)
+        for line in victim_lines:
+            if victim.state(line) == Priv.I and not victim.busy(line):
+                victim.issue(Op.READ_SHARED, line, 2)
+
+    env.hooks.append(attack)
+    await env.cycles(600)
+    held = []
+    misses = env.scoreboard.counts["memory_reads"]
+    for _ in range(30):
+        await env.cycles(50)
+        held.append(sum(1 for line in victim_lines if victim.state(line) != Priv.I))
+    misses = env.scoreboard.counts["memory_reads"] - misses
+    env.hooks.remove(attack)
+    await env.quiesce()
+    env.report("victim lines held under set pinning with 12 lines (minimum over 1500 cycles)",
+               min(held))
+    env.report("victim lines held under set pinning with 12 lines (mean)",
+               f"{sum(held) / len(held):.1f}")
+    env.report("attacker misses in the pinned set", misses)
+    assert misses > 20, "the attackers made too few misses to test anything"
+    assert min(held) >= 8, f"victim kept only {min(held)} of its 12 lines"
+
+
+def row_of(env, slice_index, set_index):
+    return env.model.slices[slice_index].row(set_index)
+
+
+@cocotb.test()
+async def test_random_pick_on_snooped_way(dut):
+    """Every way held by other cores, and the random pick starts on a way whose snoop is out."""
+    env = await setup(dut, ordered=True, seed=18, private_capacity=64)
+    await env.set_all_modes(secure=True)
+    slice_index, set_index = 2, 30
+    lines = env.lines_in_set(slice_index, set_index, 17)
+    for index, line in enumerate(lines[:16]):
+        await env.run(8 + index % 8, Op.READ_SHARED, line, 0)
+    replacement = env.model.slices[slice_index].replacement
+    start = replacement.lfsr & 0xF
+    row = row_of(env, slice_index, set_index)
+    locked_line = row[start].line
+    holder = next(core for core in range(16) if row[start].core_valid >> core & 1)
+    expected_way = (start + 1) % 16
+    expected_line = row[expected_way].line
+    expected_holders = {core for core in range(16) if row[expected_way].core_valid >> core & 1}
+
+    # a ReadUnique hit keeps the way locked while its holder takes 400 cycles to answer
+    env.ordered = False
+    env.cores[holder].snoop_delay = (400, 400)
+    upgrade = env.cores[1].issue(Op.READ_UNIQUE, locked_line, 0)
+    while not any(core == holder and line == locked_line
+                  for core, _, line in env.scoreboard.snoop_log):
+        await env.cycles(1)
+    mark = len(env.scoreboard.snoop_log)
+    miss = env.cores[0].issue(Op.READ_ONCE, lines[16], 3)
+    await miss.done.wait()
+    await upgrade.done.wait()
+    await env.quiesce()
+    victims = {(core, line) for core, kind, line in env.scoreboard.snoop_log[mark:]
+               if line != locked_line}
+    assert victims == {(core, expected_line) for core in expected_holders}, \
+        f"LFSR start way {start} was locked: expected way {expected_way} (line " \
+        f"{expected_line:#x}, holders {sorted(expected_holders)}), snoops {sorted(victims)}"
+    if await env.counts.detect():
+        assert await env.apb.read(regs.per_class(regs.RAND_COUNT, 3)) == 1
+        assert await env.apb.read(regs.per_class(regs.XCORE_COUNT, 3)) == 1
+        assert await env.apb.read(regs.per_agent(regs.CAUSED_COUNT, 0)) == 1
+    else:
+        raise AssertionError("the counts are not built, so the event was not checked")
+
+
+@cocotb.test()
+async def test_tag_error_on_chosen_victim(dut):
+    """A single-bit tag error in the way the random pick takes is corrected, and the pick stands."""
+    env = await setup(dut, ordered=True, seed=19, private_capacity=64)
+    await env.set_all_modes(secure=True)
+    slice_index, set_index = 1, 50
+    # from seed 0x0008 the first pick starts at way 8 and the second at way 0
+    await env.set_seed(slice_index, 0x0008)
+    lines = env.lines_in_set(slice_index, set_index, 18)
+    for index, line in enumerate(lines[:16]):
+        await env.run(8 + index % 8, Op.READ_SHARED, line, 0)
+    await env.apb.write(regs.ERR_INJECT, slice_index | 1 << 4)
+    await env.cycles(regs.CONFIG_DELAY + 2)
+
+    # the first miss's fill writes the row and flips a bit of way 0, which the second miss picks
+    env.ordered = False
+    first = env.model.access(0, Op.READ_SHARED, lines[16], 0, env.core_view)
+    second = env.model.access(16, Op.READ_ONCE, lines[17], 0, env.core_view)
+    assert (first.victim.way, second.victim.way) == (8, 0), (first.victim, second.victim)
+    mark = len(env.scoreboard.snoop_log)
+    one = env.cores[0].issue(Op.READ_SHARED, lines[16], 0)
+    await env.cycles(6)
+    two = env.io.issue(Op.READ_ONCE, lines[17], 0)
+    await one.done.wait()
+    await two.done.wait()
+    await env.quiesce()
+    env.ordered = True
+    expected = sorted(first.snoops + second.snoops)
+    seen = sorted(env.scoreboard.snoop_log[mark:])
+    assert seen == expected, f"snoops {seen}, expected {expected}"
+    assert one.err == two.err == 0
+    corrected = await env.apb.read(regs.TAG_CORR_COUNT)
+    assert corrected >= 1, "the injected tag error was never corrected"
+    assert not (await env.apb.read(regs.ERR_STATUS)) & 1, "a correctable error was logged"
+    await probe(env, lines)
+
+
+@cocotb.test()
+async def test_mask_change_with_misses_in_flight(dut):
+    """Six misses of one class in flight while its way mask moves from ways 0-3 to ways 4-7."""
+    env = await setup(dut, ordered=True, seed=20, private_capacity=64)
+    await env.set_all_modes(secure=False, masks=True)
+    await env.set_way_mask(1, 0x000F)
+    slice_index, set_index = 0, 40
+    lines = env.lines_in_set(slice_index, set_index, 22)
+    for line in lines[:16]:
+        await env.run(16, Op.READ_ONCE, line, 0)
+    row = row_of(env, slice_index, set_index)
+    kept = [row[way].line for way in range(8, 16)]
+    env.ordered = False
+    misses = [env.cores[core].issue(Op.READ_SHARED, line, 1)
+              for core, line in zip(range(6), lines[16:])]
+    await env.cycles(3)
+    await env.apb.write(regs.per_class(regs.WAY_MASK, 1), 0x00F0)
+    for txn in misses:
+        await txn.done.wait()
+    await env.quiesce()
+
+    # ways 8 to 15 were never allowed, and every new line must still be present
+    reads = env.scoreboard.counts["memory_reads"]
+    for line in kept + lines[16:]:
+        await env.io.request(Op.READ_ONCE, line)
+        if env.scoreboard.counts["memory_reads"] != reads:
+            raise AssertionError(f"line {line:#x} was evicted: a miss of class 1 left ways 0 to 7")
+    await env.quiesce()
+
+
+@cocotb.test()
+async def test_quota_change_with_misses_in_flight(dut):
+    """Random-tier misses in flight while the holders' quota drops to 0, which empties tier 4."""
+    env = await setup(dut, seed=25, private_capacity=64)
+    await env.set_all_modes(secure=True)
+    slice_index, set_index = 3, 45
+    lines = env.lines_in_set(slice_index, set_index, 25)
+    for index, line in enumerate(lines[:16]):
+        await env.cores[8 + index % 8].request(Op.READ_SHARED, line, 2)
+    misses = [env.cores[core].issue(Op.READ_SHARED, line, 4)
+              for core, line in zip(range(6), lines[16:])]
+    await env.cycles(3)
+    await env.apb.write(regs.per_class(regs.QUOTA, 2), 0)
+    env.model.set_quota(2, 0)
+    for txn in misses:
+        await txn.done.wait()
+    await env.quiesce()
+    if not await env.counts.detect():
+        raise AssertionError("the counts are not built, so the tiers were not checked")
+    random_count = await env.apb.read(regs.per_class(regs.RAND_COUNT, 4))
+    cross = await env.apb.read(regs.per_class(regs.XCORE_COUNT, 4))
+    env.report("random-tier victims of the six misses across the quota change", random_count)
+    # each miss took tier 4 with the old quota or tier 2 with the new one, and was cross-core
+    assert cross == 6 and 0 <= random_count <= 6, (random_count, cross)
+
+    # later misses see quota 0, so the class 2 lines are tier 2 and nothing is random
+    for core, line in zip((6, 7, 0), lines[22:]):
+        await env.cores[core].request(Op.READ_SHARED, line, 4)
+    await env.quiesce()
+    assert await env.apb.read(regs.per_class(regs.RAND_COUNT, 4)) == random_count
+    assert await env.apb.read(regs.per_class(regs.XCORE_COUNT, 4)) == 9
+
