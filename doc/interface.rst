@@ -1503,6 +1503,32 @@ victim's own lines (at most 8) stay shielded, and attacker misses that find
 tier 2 locked wait instead of taking the random tier. The victim then keeps
 at least 8 of the 16 ways in steady state.
 
+Prime and reprime patterns
+--------------------------
+
+Secure mode does not stop the occupancy attacks of *How Sharp is SHARP?*. It
+changes which lines they evict and makes them visible in the counts.
+
+In Prime+Reprime+Probe (section 3.3) the attackers prime a set from their
+private caches, drop their private copies, let the victim run and then probe
+their lines. Because the dropped lines are unheld, the victim's misses evict
+them through tier 2 in either mode, and the probe sees one extra miss for
+each of them. The modes differ in the prime. In DRRIP mode the prime
+back-invalidates the victim's lines. In secure mode, with the attackers'
+class past its quota and the victim's lines within its own, the priming
+misses evict the attackers' own held lines through tier 2 and never a
+shielded victim line. Every such eviction of another attacker core's line is
+a cross-core back-invalidation of the attackers' class, so its cross-core
+count crosses a threshold set for it and interrupts the core whose miss
+crossed it.
+
+In Prime+Reprime+Reprime (section 4.1) the attackers fill a set with 16 held
+lines and count how many of them survive. In secure mode exactly ``16 - h``
+survive when the victim holds *h* shielded lines in the set, so the attack
+reads the victim's private occupancy of the set, up to its class's quota. In
+DRRIP mode the priming misses back-invalidate some of the victim's lines
+instead, and the number that survive depends on the RRPVs.
+
 
 Registers
 =========

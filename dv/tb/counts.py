@@ -14,8 +14,6 @@ COUNT_BASE = (regs.RAND_COUNT, regs.XCORE_COUNT)
 THRESH_BASE = (regs.RAND_THRESH, regs.XCORE_THRESH)
 ALARM = (regs.RAND_ALARM, regs.XCORE_ALARM)
 IRQ_CORE_MASK = (1 << NUM_CORES) - 1
-# a victim's snoops may leave this many cycles before the miss's own memory read
-READ_SNOOP_SPREAD = 32
 ALLOCATING = {Op.READ_SHARED, Op.READ_UNIQUE, Op.CLEAN_UNIQUE, Op.READ_ONCE, Op.ATOMIC,
               Op.WRITE_STASH}
 
@@ -227,9 +225,8 @@ class EventObserver:
     """Rebuilds victim events from the snoops they cause and the trackers that sent them.
 
     A victim snoop names its tracker, and the tracker's requests show up in the handles of their
-    RDAT and RSP. The snoop belongs to the request answered last on that tracker before it or to
-    the next one. Only a miss in the snooped line's set qualifies, and when both do, the next
-    one's memory read tells them apart.
+    RDAT and RSP. The snoop belongs to the request answered last on that tracker before it while
+    the agent is not done with that request, and to the tracker's next request otherwise.
     """
 
     def __init__(self, env):
@@ -276,27 +273,18 @@ class EventObserver:
                 return cycle
         return None
 
-    def _owner(self, cycle, line, slice_index, tracker):
-        mapping = self.env.model.map
+    def _owner(self, cycle, slice_index, tracker):
+        """The request whose tracker sent a snoop in this cycle."""
         answers = self.answers.get((slice_index, tracker), [])
-        before = [seen for seen in answers if seen.first_answer <= cycle]
-        after = [seen for seen in answers if seen.first_answer > cycle]
-        owners = []
-        for seen in before[-1:] + after[:1]:
-            txn = seen.txn
-            if (txn.op in ALLOCATING and txn.line != line and txn.issue_cycle <= cycle
-                    and mapping.set_of(txn.line) == mapping.set_of(line)
-                    and self._read_of(txn) is not None):
-                owners.append(txn)
-        if len(owners) == 2:
-            # the later request looks up only after the earlier one retired, and its memory
-            # read leaves with its victim's snoops, so that read separates the two
-            later_read = self._read_of(owners[1])
-            if later_read <= cycle:
-                owners = owners[1:]
-            elif later_read > cycle + READ_SNOOP_SPREAD:
-                owners = owners[:1]
-        return owners
+        before = [seen.txn for seen in answers if seen.first_answer <= cycle]
+        after = [seen.txn for seen in answers if seen.first_answer > cycle]
+        # a request's snoops all leave before the agent has finished with it, and the
+        # tracker's next request looks up only after that
+        if before and (before[-1].done_cycle is None or cycle <= before[-1].done_cycle):
+            return before[-1]
+        if after and after[0].issue_cycle <= cycle:
+            return after[0]
+        return None
 
     def events(self):
         """(events, problems): every victim with its requester, holders and cycle bounds."""
@@ -304,19 +292,16 @@ class EventObserver:
         problems = []
         mapping = self.env.model.map
         for cycle, core, line, slice_index, tracker in self.snoops:
-            owners = self._owner(cycle, line, slice_index, tracker)
-            if not owners:
+            txn = self._owner(cycle, slice_index, tracker)
+            if txn is not None and txn.line == line:
                 # a ReadUnique, CleanUnique or Atomic hit snoops its own line
-                if self._is_own_line(cycle, line, slice_index, tracker):
-                    continue
+                continue
+            if (txn is None or txn.op not in ALLOCATING or self._read_of(txn) is None
+                    or mapping.set_of(txn.line) != mapping.set_of(line)):
                 problems.append(f"SnpInvalidate of line {line:#x} to core {core} at cycle {cycle} "
-                                f"(slice {slice_index} tracker {tracker}) matches no request")
+                                f"(slice {slice_index} tracker {tracker}) matches no miss in "
+                                f"its set{'' if txn is None else ', only ' + txn.describe()}")
                 continue
-            if len({(txn.agent, txn.cls) for txn in owners}) > 1:
-                problems.append(f"SnpInvalidate of line {line:#x} at cycle {cycle} may belong to "
-                                f"{', '.join(txn.describe() for txn in owners)}")
-                continue
-            txn = owners[0]
             key = (id(txn), line)
             observed = grouped.get(key)
             if observed is None:
@@ -327,16 +312,6 @@ class EventObserver:
             observed.core_valid |= 1 << core
             observed.latest = min(observed.latest, cycle)
         return list(grouped.values()), problems
-
-    def _is_own_line(self, cycle, line, slice_index, tracker):
-        answers = self.answers.get((slice_index, tracker), [])
-        before = [seen for seen in answers if seen.first_answer <= cycle]
-        after = [seen for seen in answers if seen.first_answer > cycle]
-        for seen in before[-1:] + after[:1]:
-            if seen.txn.line == line:
-                return True
-        # the request may not have been answered yet when it carries an error
-        return any(txn.line == line for agent in self.env.agents for txn in agent.txns.values())
 
 
 class CountChecker:

@@ -254,6 +254,17 @@ def background_traffic(env, count=30):
     return streams
 
 
+@cocotb.test()
+async def test_concurrent_counts(dut):
+    """The counts of concurrent secure traffic, checked at every quiet point by the scoreboard."""
+    env = await setup(dut, seed=38, private_capacity=10)
+    await env.set_all_modes(secure=True)
+    await run_concurrent(env, background_traffic(env))
+    cross = len(observed_cross(env, 1))
+    env.report("cross-core evictions in concurrent secure traffic", cross)
+    assert cross > 20 and env.counts.checked_reads > 0
+
+
 def observed_cross(env, cls):
     events, problems = env.counts.observer.events()
     assert not problems, problems[:3]
@@ -287,12 +298,13 @@ async def test_swap_during_events(dut):
     final = [await env.apb.read(regs.per_class(regs.RAND_COUNT, 1)),
              await env.apb.read(regs.per_class(regs.XCORE_COUNT, 1))]
     cross = len(observed_cross(env, 1))
+    gained = []
     for counter in (0, 1):
-        gained = sum(old - new for old, new in zip(saved[counter], written[counter]))
-        gained += final[counter] - written[counter][-1]
-        # with every quota at 16 each cross-core victim is also a random-tier victim
-        assert gained == cross, f"counter {counter}: swaps account for {gained} events, " \
-                                f"the ports showed {cross}"
+        total = sum(old - new for old, new in zip(saved[counter], written[counter]))
+        gained.append(total + final[counter] - written[counter][-1])
+    # with every quota at 16 each cross-core victim is also a random-tier victim
+    assert gained == [cross, cross], f"swaps account for {gained[0]} random-tier and " \
+                                     f"{gained[1]} cross-core events, the ports showed {cross}"
     assert await env.apb.read(regs.XCORE_ALARM) == 0, "a swap above the threshold crossed it"
     env.report("swaps during evictions", swaps)
     env.report("cross-core evictions during the swaps", cross)

@@ -311,11 +311,13 @@ async def test_mask_change_with_misses_in_flight(dut):
     await env.set_way_mask(1, 0x000F)
     slice_index, set_index = 0, 40
     lines = env.lines_in_set(slice_index, set_index, 22)
-    for line in lines[:16]:
-        await env.run(16, Op.READ_ONCE, line, 0)
+    # every way held, so every eviction shows as a snoop
+    for index, line in enumerate(lines[:16]):
+        await env.run(8 + index % 8, Op.READ_SHARED, line, 0)
     row = row_of(env, slice_index, set_index)
-    kept = [row[way].line for way in range(8, 16)]
+    way_of = {row[way].line: way for way in range(16)}
     env.ordered = False
+    mark = len(env.scoreboard.snoop_log)
     misses = [env.cores[core].issue(Op.READ_SHARED, line, 1)
               for core, line in zip(range(6), lines[16:])]
     await env.cycles(3)
@@ -324,12 +326,15 @@ async def test_mask_change_with_misses_in_flight(dut):
         await txn.done.wait()
     await env.quiesce()
 
-    # ways 8 to 15 were never allowed, and every new line must still be present
+    # each miss evicted one line, old or new, and only from ways 0 to 7
+    evicted = {line for _, kind, line in env.scoreboard.snoop_log[mark:]}
+    assert len(evicted) == 6, f"six misses evicted {len(evicted)} lines"
+    outside = sorted(way_of[line] for line in evicted if way_of.get(line, 0) >= 8)
+    assert not outside, f"misses of class 1 evicted ways {outside}, outside both masks"
     reads = env.scoreboard.counts["memory_reads"]
-    for line in kept + lines[16:]:
+    for line in [row[way].line for way in range(8, 16)]:
         await env.io.request(Op.READ_ONCE, line)
-        if env.scoreboard.counts["memory_reads"] != reads:
-            raise AssertionError(f"line {line:#x} was evicted: a miss of class 1 left ways 0 to 7")
+    assert env.scoreboard.counts["memory_reads"] == reads, "a line of ways 8 to 15 was lost"
     await env.quiesce()
 
 
