@@ -1291,6 +1291,13 @@ A privately held line of class *k* is *shielded* while *P(k)* is at most
 ``RegQuota[k]``. A quota of 16 shields every held line of the class, and a
 quota of 0 shields none.
 
+The class is the ``cls`` field of each request, and the cache does not check
+it against the requesting core. A core that sends another class can fill that
+class past its quota, so that the other class's held lines lose their shield
+and go to tier 2, and its own evictions are counted in that class. Software
+must therefore control which classes each core may use. RegCausedCount still
+charges every cross-core back-invalidation to the agent that caused it.
+
 Tiers
 -----
 
@@ -1873,7 +1880,9 @@ as with a swap. The swap register exists so that save and restore lose
 nothing.
 
 RegCausedCount and RegReceivedCount are free-running 32-bit counts that
-wrap. They are not windowed and have no thresholds. A write replaces the
+wrap. They are not windowed and have no thresholds, so they keep the total
+of an agent that stays below a class threshold in every window (the
+threshold-aware attack of *How Sharp is SHARP?*, section 6.1). A write replaces the
 count, and events of the same cycle are discarded. The I/O agent holds no
 lines, so RegReceivedCount for agent 16 only changes when written.
 

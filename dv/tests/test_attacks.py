@@ -147,3 +147,60 @@ async def test_prime_reprime_reprime(dut):
                 assert hit_victim == 0 and kept == 16 - held, (secure, held, kept, hit_victim)
             elif held:
                 assert hit_victim >= 1, "the attackers never evicted the victim's lines"
+
+
+@cocotb.test()
+async def test_borrowed_class_unshields_victim(dut):
+    """Attackers that send the victim's class push it past its quota, so its lines lose the shield."""
+    env = await setup(dut, ordered=True, seed=44, private_capacity=64)
+    await configure(env, True)
+    lines = env.lines_in_set(2, 57, 6 + 15)
+    victim_lines, attack_lines = lines[:6], lines[6:]
+    for line in victim_lines:
+        await env.run(VICTIM, Op.READ_SHARED, line, VICTIM_CLASS)
+    start = len(env.scoreboard.snoop_log)
+    for index, line in enumerate(attack_lines):
+        await env.run(ATTACKERS[index % 15], Op.READ_SHARED, line, VICTIM_CLASS)
+    hit_victim = snoops_to(env, {VICTIM}, set(victim_lines), start)
+    cross = await env.apb.read(regs.per_class(regs.XCORE_COUNT, VICTIM_CLASS))
+    random_count = await env.apb.read(regs.per_class(regs.RAND_COUNT, VICTIM_CLASS))
+    caused = sum([await env.apb.read(regs.per_agent(regs.CAUSED_COUNT, core)) for core in ATTACKERS])
+    env.report("victim lines back-invalidated by attackers using the victim's class", len(hit_victim))
+    env.report("victim class cross-core / random-tier counts", f"{cross} / {random_count}")
+    assert hit_victim, "the borrowed class did not unshield the victim's lines"
+    assert random_count == 0, "the victim's lines went through the random tier"
+    # the class counts are charged to the victim's class, the agent counts to the attackers
+    assert caused == cross and await env.apb.read(regs.per_agent(regs.CAUSED_COUNT, VICTIM)) == 0
+
+
+@cocotb.test()
+async def test_threshold_aware_attacker(dut):
+    """Section 6.1: staying one event below the threshold in every window never raises an alarm,
+    while the attacker's RegCausedCount keeps the total."""
+    env = await setup(dut, ordered=True, seed=45, private_capacity=64)
+    await configure(env, True)
+    await env.counts.write(regs.per_class(regs.XCORE_THRESH, ATTACKER_CLASS), 4)
+    env.counts.enabled = False
+    lines = env.lines_in_set(1, 23, 16 + 40)
+    holders = [8 + index % 8 for index in range(16)]
+    for line, core in zip(lines[:16], holders):
+        await env.run(core, Op.READ_SHARED, line, 0)
+    await env.apb.write(regs.WINDOW_LENGTH, 3999)
+    attacker = 3
+    spare = iter(lines[16:])
+    for window in range(3):
+        seq = await env.apb.read(regs.WINDOW_SEQ)
+        while await env.apb.read(regs.WINDOW_SEQ) == seq:
+            await env.cycles(20)
+        for index in range(3):
+            line = next(spare)
+            txn = await env.run(attacker, Op.READ_ONCE, line, ATTACKER_CLASS)
+            assert txn.expected.victim.cross_core
+            await env.run(holders[index], Op.READ_SHARED, line, 0)
+        assert await env.apb.read(regs.per_class(regs.XCORE_COUNT, ATTACKER_CLASS)) == 3
+    assert await env.apb.read(regs.XCORE_ALARM) == 0
+    assert (await env.apb.read(regs.IRQ_STATUS)) & 0xFFFF == 0
+    caused = await env.apb.read(regs.per_agent(regs.CAUSED_COUNT, attacker))
+    env.report("threshold-aware attacker: cross-core evictions over three windows, alarms",
+               f"{caused}, 0")
+    assert caused == 9

@@ -22,6 +22,7 @@ class RandomTierSource:
         self.lines = env.lines_in_set(slice_index, set_index, 400)
         self.used = 0
         self.holder = 0
+        self.last_txn = None
 
     def _line(self):
         line = self.lines[self.used]
@@ -40,6 +41,7 @@ class RandomTierSource:
         """One random-tier, cross-core eviction caused by agent in class cls."""
         line = self._line()
         txn = await self.env.run(agent, Op.READ_ONCE, line, cls)
+        self.last_txn = txn
         victim = txn.expected.victim
         assert victim is not None and victim.tier == Tier.RANDOM, \
             f"the model chose {victim} instead of the random tier"
@@ -109,6 +111,15 @@ async def test_thresholds_zero_one_and_max(dut):
     assert (await env.apb.read(regs.IRQ_STATUS)) & 0xFFFF == 1 << 5
     await env.cycles(2)
     assert irq_pins(env) == 1 << 5, f"irq_core_o {irq_pins(env):#06x}"
+
+    # the pin follows the enable while the status bit stays
+    await counts.write(regs.IRQ_ENABLE, 1 << 2)
+    await env.cycles(2)
+    assert irq_pins(env) == 0
+    assert (await env.apb.read(regs.IRQ_STATUS)) & 0xFFFF == 1 << 5
+    await counts.write(regs.IRQ_ENABLE, (1 << 5) | (1 << 2))
+    await env.cycles(2)
+    assert irq_pins(env) == 1 << 5
 
     # a count at or above its threshold does not cross again
     await counts.write(regs.IRQ_STATUS, 0xFFFF)
@@ -199,23 +210,40 @@ async def test_window_closes_on_crossing(dut):
     length = 48
     await env.apb.write(regs.per_class(regs.XCORE_THRESH, 1), 1)
     lost = []
+    decided = 0
     for phase in range(length):
         await env.apb.write(regs.WINDOW_LENGTH, length - 1)
         start = env.cycle
         await env.cycles(phase)
         seq_before = await env.apb.read(regs.WINDOW_SEQ)
-        await source.event(IO, 1)
+        victim = await source.event(IO, 1)
         if not (await env.apb.read(regs.XCORE_ALARM)) >> 1 & 1:
             lost.append(phase)
         seq_after = await env.apb.read(regs.WINDOW_SEQ)
         count = await env.apb.read(regs.per_class(regs.XCORE_COUNT, 1))
+        read_cycle = env.cycle
         seq_last = await env.apb.read(regs.WINDOW_SEQ)
         if seq_before == seq_last:
             assert count == 1, f"phase {phase}: no window closed, count {count}"
         assert count <= 1, f"phase {phase}: count {count} after one event"
+
+        # the update lies between the request's acceptance and two cycles after the victim's
+        # first snoop; the windows' last cycles are start + 48 k
+        txn = source.last_txn
+        snoop = min(cycle for cycle, _, line, _, _ in env.counts.observer.snoops
+                    if line == victim.line and cycle >= txn.issue_cycle)
+        ends = [start + length * k for k in range(1, 40)]
+        if any(snoop + 2 + 1 <= end <= read_cycle - 2 for end in ends):
+            decided += 1
+            assert count == 0, f"phase {phase}: the window closed after the update, count {count}"
+        elif not any(txn.accept_cycle - 2 <= end <= read_cycle + 1 for end in ends):
+            decided += 1
+            assert count == 1, f"phase {phase}: no window closed around the update, count {count}"
         await env.apb.write(regs.XCORE_ALARM, 0xFFFF)
         assert seq_after >= seq_before and env.cycle > start
     assert not lost, f"crossings lost at window phases {lost}"
+    env.report("window phases whose count the event timing decides", decided)
+    assert decided >= length // 2
 
 
 @cocotb.test()
