@@ -1344,6 +1344,13 @@ A privately held line of class *k* is *shielded* while *P(k)* is at most
 ``RegQuota[k]``. A quota of 16 shields every held line of the class, and a
 quota of 0 shields none.
 
+The class is the ``cls`` field of each request, and the cache does not check
+it against the requesting core. A core that sends another class can fill that
+class past its quota, so that the other class's held lines lose their shield
+and go to tier 2, and its own evictions are counted in that class. Software
+must therefore control which classes each core may use. RegCausedCount still
+charges every cross-core back-invalidation to the agent that caused it.
+
 Tiers
 -----
 
@@ -1440,7 +1447,9 @@ choose if nothing were locked:
 
 The parked miss holds the lock of its own line as well. Requests for either
 line that arrive later queue behind it, so the way is free for the miss when
-the holders ahead of it are done. The miss then runs its lookup again, with
+the holders ahead of it are done. Misses parked behind one way take it in
+the order they parked, even when the line in the way changes (see `Where
+requests meet`_). The miss then runs its lookup again, with
 the state of that moment, and takes that way. Falling through
 instead would let misses in flight push the random tier onto shielded lines,
 which is how a set-pinning attacker would defeat the quota.
@@ -1553,6 +1562,32 @@ attackers' held lines beyond their quota are tier 2 for everyone, the
 victim's own lines (at most 8) stay shielded, and attacker misses that find
 tier 2 locked wait instead of taking the random tier. The victim then keeps
 at least 8 of the 16 ways in steady state.
+
+Prime and reprime patterns
+--------------------------
+
+Secure mode does not stop the occupancy attacks of *How Sharp is SHARP?*. It
+changes which lines they evict and makes them visible in the counts.
+
+In Prime+Reprime+Probe (section 3.3) the attackers prime a set from their
+private caches, drop their private copies, let the victim run and then probe
+their lines. Because the dropped lines are unheld, the victim's misses evict
+them through tier 2 in either mode, and the probe sees one extra miss for
+each of them. The modes differ in the prime. In DRRIP mode the prime
+back-invalidates the victim's lines. In secure mode, with the attackers'
+class past its quota and the victim's lines within its own, the priming
+misses evict the attackers' own held lines through tier 2 and never a
+shielded victim line. Every such eviction of another attacker core's line is
+a cross-core back-invalidation of the attackers' class, so its cross-core
+count crosses a threshold set for it and interrupts the core whose miss
+crossed it.
+
+In Prime+Reprime+Reprime (section 4.1) the attackers fill a set with 16 held
+lines and count how many of them survive. In secure mode exactly ``16 - h``
+survive when the victim holds *h* shielded lines in the set, so the attack
+reads the victim's private occupancy of the set, up to its class's quota. In
+DRRIP mode the priming misses back-invalidate some of the victim's lines
+instead, and the number that survive depends on the RRPVs.
 
 
 Registers
@@ -1880,6 +1915,16 @@ When events from several slices land in one update, they are taken in
 increasing slice order, and the crossing belongs to the event that brings the
 count to ``T``.
 
+The counts run two cycles behind the slices. An event whose victim choice
+commits in cycle *E* is taken by the update of cycle *E + 2*, and that cycle
+decides its window. A register write, a swap or a window close in cycle *C*
+therefore meets the events committed in cycle *C - 2*. A crossing sets its
+alarm and interrupt bits at the end of the cycle after its update, with
+RegIoIrqCore as it is then. A bit that is set in the cycle of a write that
+clears it stays set. Seen from the ports, the update that takes an event
+comes after the request is accepted and no later than two cycles after the
+first SNP for its victim is offered.
+
 A crossing in the last cycle of a window is reported like any other. The
 alarm and interrupt bits are set, and the count is then cleared with the
 window. Nothing is lost when a window closes on a crossing.
@@ -1887,16 +1932,17 @@ window. Nothing is lost when a window closes on a crossing.
 A write to a threshold applies to updates from the next cycle on and never
 causes a crossing by itself. A plain write to a count replaces the count at
 the end of the access cycle. Events of that same cycle are discarded, and the
-write never causes a crossing. The swap register exists so that save and
-restore lose nothing.
+write never causes a crossing. When the window closes at the end of the
+access cycle, the written value becomes the first count of the new window,
+as with a swap. The swap register exists so that save and restore lose
+nothing.
 
 RegCausedCount and RegReceivedCount are free-running 32-bit counts that
-wrap. They are not windowed and have no thresholds. A write replaces the
+wrap. They are not windowed and have no thresholds, so they keep the total
+of an agent that stays below a class threshold in every window (the
+threshold-aware attack of *How Sharp is SHARP?*, section 6.1). A write replaces the
 count, and events of the same cycle are discarded. The I/O agent holds no
 lines, so RegReceivedCount for agent 16 only changes when written.
-
-The current RTL does not build these counts, windows or thresholds. Their
-registers read as zero and no core interrupt is raised.
 
 Count save and restore
 ----------------------
@@ -1918,8 +1964,7 @@ closing window's final count and the written value becomes the first count of
 the new window. The swap itself never causes a crossing.
 
 A context switch saves a class's two counts by swapping in the incoming
-process's values, and reads RegWindowSeq to tag what it saved. The current
-RTL reads RegSwapSelect and RegSwapData as zero and ignores their writes.
+process's values, and reads RegWindowSeq to tag what it saved.
 
 Interrupts
 ----------
