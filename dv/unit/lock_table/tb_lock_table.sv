@@ -517,6 +517,7 @@ module tb_lock_table;
   int                          taken_entry     [ TRACKERS];
   int                          force_victim    [ TRACKERS];
   int                          force_park      [ TRACKERS];
+  int                          only_way        [ TRACKERS];
   logic                        random_mode;
   int unsigned                 seen               [string];
   logic                        trace;
@@ -553,6 +554,7 @@ module tb_lock_table;
       tr_wake_cycle[t] = -1;
       force_victim[t] = -1;
       force_park[t] = -1;
+      only_way[t] = -1;
       taken_entry[t] = -1;
     end
     for (int s = 0; s < NumSets; s++) begin
@@ -668,6 +670,22 @@ module tb_lock_table;
       return;
     end
     if (random_mode && $urandom_range(99) < 5) begin
+      return;
+    end
+
+    // A miss limited to one way, as with a way mask of one bit
+    if (only_way[t] >= 0) begin
+      choice = only_way[t];
+      if (p.answer.way_locked[WayNumber[choice]]) begin
+        p.outcome = OutcomeParkWay;
+        p.park_line = c_line[p.set_slot][choice];
+        p.park_holder = '0;
+      end else begin
+        p.allocate = 1;
+        p.way_slot = choice;
+        p.victim_valid = c_valid[p.set_slot][choice];
+        p.victim_line = c_line[p.set_slot][choice];
+      end
       return;
     end
 
@@ -1440,6 +1458,77 @@ module tb_lock_table;
     end_test(evict_it ? "park_way_evicts_line" : "park_way_passes_line_on");
   endtask
 
+
+  // Misses that may use only one way take it in the order they arrived, also
+  // when one new miss arrives during every fill and the line in the way
+  // changes each time
+  task automatic test_way_order(int rounds, logic with_hit);
+    int order[$];
+    int expected[$];
+    int holder;
+    int next_miss;
+    line_addr_t hit_line;
+    begin_test();
+    for (int t = 1; t <= rounds + 3; t++) only_way[t] = 0;
+
+    // Miss 1 fills the way, misses 2 and 3 park on it
+    issue(1, 0, line_of(0, 1));
+    settle();
+    expect_state(1, TrActive, "first fill");
+    order.push_back(1);
+    issue(2, 0, line_of(0, 2));
+    settle();
+    issue(3, 0, line_of(0, 3));
+    settle();
+    expect_state(2, TrParked, "second miss");
+    expect_state(3, TrParked, "third miss");
+    for (int t = 2; t <= rounds + 3; t++) expected.push_back(t);
+    expected.push_front(1);
+
+    // Each round the holder leaves with its line in the way, and one new
+    // miss has arrived during its fill
+    holder = 1;
+    next_miss = 4;
+    for (int round = 0; round < rounds + 2; round++) begin
+      if (with_hit && round == 1) begin
+        // A hit on the line in the way arrives after the misses parked
+        hit_line = c_line[0][0];
+        issue(40, 0, hit_line);
+        settle();
+        expect_state(40, TrParked, "hit behind the fill");
+      end
+      give_up(holder, 1);
+      settle();
+      if (with_hit && round == 1) begin
+        for (int i = 0; i < 16 && tr_state[40] != TrActive; i++) cycle();
+        if (tr_state[40] == TrActive) begin
+          give_up(40, 1);
+          settle();
+        end
+      end
+      holder = -1;
+      for (int t = 1; t <= rounds + 3; t++) begin
+        if (tr_state[t] == TrActive && tr_dones[t] == 1 && t != order[$]) holder = t;
+      end
+      if (holder < 0) begin
+        fail($sformatf("round %0d: no miss took the way", round));
+        break;
+      end
+      order.push_back(holder);
+      if (next_miss <= rounds + 3) begin
+        issue(next_miss, 0, line_of(0, next_miss));
+        settle();
+        next_miss++;
+      end
+    end
+    give_up(holder, 1);
+    settle();
+    if (order != expected[0:order.size()-1]) begin
+      fail($sformatf("way taken in order %p, arrival order %p", order, expected));
+    end
+    end_test(with_hit ? "way_order_with_hit" : "way_order");
+  endtask
+
   // A writeback entry released and taken again by the next T5
   task automatic test_wb_reuse();
     begin_test();
@@ -1697,6 +1786,8 @@ module tb_lock_table;
       test_chain();
       test_park_way(1);
       test_park_way(0);
+      test_way_order(6, 0);
+      test_way_order(6, 1);
       test_wb_reuse();
       test_flush_way();
       for (int offset = 0; offset <= 5; offset++) begin
