@@ -1,12 +1,13 @@
-// Line locks and retry chains of one slice
+// Line locks, way queues and retry chains of one slice
 //
-// Every tracker can lock two lines, its requested line in slot A and a victim
-// or parked-on line in slot B, and every writeback entry locks its line until
-// AXI B. The holders of one line form a FIFO kept as successor links, so a
-// lookup that finds its line locked parks behind the newest holder and is woken
-// when that holder lets go. Releases are registered and applied one cycle after
-// they arrive, and a park at T5 is checked against the table as it is then, so
-// a pass whose holder left after its T2 lookup replays instead of parking.
+// Every tracker can lock two lines, its requested line in slot A and in slot B
+// a victim or the line in a way it was handed, and every writeback entry locks
+// its line until AXI B. The holders of one line form a FIFO of successor links,
+// and so do the misses waiting for one way, behind the tracker that holds it. A
+// waiting miss gets the way together with the line in it, ahead of that line's
+// waiters. Releases are applied a cycle late, and a park at T5 is checked
+// against the table as it is then, so a pass whose holder left meanwhile
+// replays.
 
 `include "smn_assert.svh"
 
@@ -65,6 +66,23 @@ module smn_lock_table
     way_t way;
   } way_lock_t;
 
+  // Next miss in the queue of the way a tracker holds or waits for
+  typedef struct packed {
+    logic        valid;
+    tracker_id_t id;
+  } way_link_t;
+
+  // A way handed to the head of its queue, with the line in it when that
+  // line stays cached, so the head holds the line ahead of its other waiters
+  typedef struct packed {
+    logic        valid;
+    tracker_id_t to;
+    way_lock_t   way;
+    logic        line_valid;
+    line_addr_t  line;
+    link_t       next;
+  } way_pass_t;
+
   // A successor that becomes the head of its line, with the way lock it gets
   typedef struct packed {
     link_t     link;
@@ -85,17 +103,21 @@ module smn_lock_table
   way_lock_t [TRACKERS-1:0] way_b_q, way_b_d;
   set_index_t [TRACKERS-1:0] set_q, set_d;
   tracker_vec_t parked_q, parked_d;
+  tracker_vec_t wait_q, wait_d;
+  way_t [TRACKERS-1:0] wait_way_q, wait_way_d;
+  way_link_t [TRACKERS-1:0] way_next_q, way_next_d;
   wb_vec_t wb_valid_q, wb_valid_d;
   line_addr_t [WbEntries-1:0] wb_line_q, wb_line_d;
   link_t [WbEntries-1:0] wb_next_q, wb_next_d;
 
-  tracker_vec_t a_linked, b_linked;
+  tracker_vec_t a_linked, b_linked, way_linked;
   wb_vec_t wb_linked;
 
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      a_linked[t] = a_next_q[t].valid;
-      b_linked[t] = b_next_q[t].valid;
+      a_linked[t]   = a_next_q[t].valid;
+      b_linked[t]   = b_next_q[t].valid;
+      way_linked[t] = way_next_q[t].valid;
     end
     for (int unsigned w = 0; w < WbEntries; w++) begin
       wb_linked[w] = wb_next_q[w].valid;
@@ -149,6 +171,16 @@ module smn_lock_table
     return way_lock_t'(value);
   endfunction
 
+  function automatic way_link_t select_way_link(way_link_t [TRACKERS-1:0] links,
+                                                tracker_vec_t onehot);
+    logic [$bits(way_link_t)-1:0] value;
+    value = '0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      value |= {links[t]} & {$bits(way_link_t) {onehot[t]}};
+    end
+    return way_link_t'(value);
+  endfunction
+
   function automatic link_t select_wb_link(link_t [WbEntries-1:0] links, wb_vec_t onehot);
     logic [$bits(link_t)-1:0] value;
     value = '0;
@@ -191,21 +223,25 @@ module smn_lock_table
   assign leaving_wb = wb_release_q ? wb_vec_t'(1) << wb_release_id_q : '0;
 
   // Locks of the tracker and the entry that are let go this cycle
-  logic      leave_a_valid;
-  logic      leave_b_valid;
-  link_t     leave_a_next;
-  link_t     leave_b_next;
-  way_lock_t leave_way_a;
-  way_lock_t leave_way_b;
-  link_t     leave_wb_next;
+  logic       leave_a_valid;
+  logic       leave_b_valid;
+  link_t      leave_a_next;
+  link_t      leave_b_next;
+  way_lock_t  leave_way_a;
+  way_lock_t  leave_way_b;
+  link_t      leave_wb_next;
+  line_addr_t leave_a_line;
+  way_link_t  leave_way_next;
 
   assign leave_a_valid = |(a_valid_q & leaving_tracker);
   assign leave_b_valid = |(b_valid_q & leaving_tracker);
-  assign leave_a_next  = select_link(a_next_q, leaving_tracker);
-  assign leave_b_next  = select_link(b_next_q, leaving_tracker);
-  assign leave_way_a   = select_way(way_a_q, leaving_tracker);
-  assign leave_way_b   = select_way(way_b_q, leaving_tracker);
+  assign leave_a_next = select_link(a_next_q, leaving_tracker);
+  assign leave_b_next = select_link(b_next_q, leaving_tracker);
+  assign leave_way_a = select_way(way_a_q, leaving_tracker);
+  assign leave_way_b = select_way(way_b_q, leaving_tracker);
   assign leave_wb_next = select_wb_link(wb_next_q, leaving_wb);
+  assign leave_a_line = select_line(a_line_q, leaving_tracker);
+  assign leave_way_next = select_way_link(way_next_q, leaving_tracker);
 
   // ---------------------------------------------------------------------
   // T2 lookup, answer registered into T3
@@ -323,7 +359,25 @@ module smn_lock_table
     end
   end
 
-  assign link = result_park && (|link_a || |link_b || |link_wb);
+  // A miss waiting for a way links behind the last waiter of that way, or
+  // behind the tracker holding it when nobody waits
+  tracker_vec_t way_holder, way_waiter, way_open, way_tail;
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      logic same_set;
+      same_set = set_q[t] == result_i.set[SetW-1:0];
+      way_holder[t] = same_set &&
+          ((way_a_q[t].valid && way_a_q[t].way == result_i.way) ||
+           (way_b_q[t].valid && way_b_q[t].way == result_i.way));
+      way_waiter[t] = wait_q[t] && same_set && wait_way_q[t] == result_i.way;
+    end
+  end
+
+  assign way_open = ~way_linked & ~result_own & ~leaving_tracker;
+  assign way_tail = |(way_waiter & way_open) ? way_waiter & way_open : way_holder & way_open;
+
+  assign link = result_park && (result_park_way ? |way_tail : (|link_a || |link_b || |link_wb));
   assign replay_o = result_park && !link;
 
   // ---------------------------------------------------------------------
@@ -341,18 +395,22 @@ module smn_lock_table
   line_addr_t own_b_line;
   link_t      own_a_next;
   link_t      own_b_next;
+  way_lock_t  own_way_a;
   way_lock_t  own_way_b;
+  way_link_t  own_way_next;
 
   assign own_a_valid = |(a_valid_q & result_own);
   assign own_b_valid = |(b_valid_q & result_own);
-  assign own_a_line  = select_line(a_line_q, result_own);
-  assign own_b_line  = select_line(b_line_q, result_own);
-  assign own_a_next  = select_link(a_next_q, result_own);
-  assign own_b_next  = select_link(b_next_q, result_own);
-  assign own_way_b   = select_way(way_b_q, result_own);
+  assign own_a_line = select_line(a_line_q, result_own);
+  assign own_b_line = select_line(b_line_q, result_own);
+  assign own_a_next = select_link(a_next_q, result_own);
+  assign own_b_next = select_link(b_next_q, result_own);
+  assign own_way_a = select_way(way_a_q, result_own);
+  assign own_way_b = select_way(way_b_q, result_own);
+  assign own_way_next = select_way_link(way_next_q, result_own);
 
   // A flush of one way has no line of its own, so when it waits for a locked
-  // way it takes only slot B
+  // way it only joins the way's queue
   logic installs_a;
 
   assign installs_a = takes_way || (link && (!result_park_way || result_i.kind == PassLookup));
@@ -360,13 +418,20 @@ module smn_lock_table
   assign takes_way = done && (result_i.hit || result_i.action.allocate);
   assign evicts = done && result_i.action.allocate && result_i.victim_valid;
 
-  // A tracker woken from OutcomeParkWay still heads the parked-on line in
-  // slot B. It keeps that lock if it now evicts that very line, and otherwise
-  // passes it to its successor as soon as its pass settles
+  // A tracker handed a way from its queue holds the line in it in slot B. It
+  // keeps that lock if it now evicts that very line, and otherwise passes the
+  // line and the way on as soon as its pass settles, to the next miss of the
+  // way's queue or else to the line's successor
+  logic settles;
+  logic keeps_way_b;
+  logic leaves_way_b;
+
+  assign settles = done || (result_pass && result_i.outcome == OutcomeError) ||
+                   (link && result_park_way);
   assign keeps_b = own_b_valid && evicts && own_b_line == result_i.victim_line;
-  assign moves_b = own_b_valid && !keeps_b &&
-                   (done || (result_pass && result_i.outcome == OutcomeError) ||
-                    (link && result_park_way));
+  assign moves_b = own_b_valid && !keeps_b && settles;
+  assign keeps_way_b = own_way_b.valid && takes_way && result_i.way == own_way_b.way;
+  assign leaves_way_b = own_way_b.valid && !keeps_way_b && settles;
 
   // The tracker's two slots as this result leaves them, for the writeback
   // entry that queues behind one of them
@@ -378,18 +443,19 @@ module smn_lock_table
   link_t      b_after_next;
 
   assign a_after_valid = own_a_valid || installs_a;
-  assign a_after_line = own_a_valid ? own_a_line : result_i.line_addr;
-  assign a_after_next = own_a_valid ? own_a_next : '0;
-  assign b_after_valid = evicts || (link && result_park_way) || (own_b_valid && !moves_b);
-  assign b_after_line = (evicts && !keeps_b) ? result_i.victim_line :
-                        (link && result_park_way) ? result_i.park_line : own_b_line;
-  assign b_after_next = (own_b_valid && !moves_b && !(evicts && !keeps_b)) ? own_b_next : '0;
+  assign a_after_line  = own_a_valid ? own_a_line : result_i.line_addr;
+  assign a_after_next  = own_a_valid ? own_a_next : '0;
+  assign b_after_valid = evicts || (own_b_valid && !moves_b);
+  assign b_after_line  = (evicts && !keeps_b) ? result_i.victim_line : own_b_line;
+  assign b_after_next  = (own_b_valid && !moves_b && !(evicts && !keeps_b)) ? own_b_next : '0;
 
   // ---------------------------------------------------------------------
   // Next state
   // ---------------------------------------------------------------------
 
   handover_t [Handovers-1:0] handover;
+  way_pass_t release_pass;
+  way_pass_t result_pass_on;
   tracker_vec_t wake_d, wake_q;
   tracker_vec_t wb_pred_a, wb_pred_b;
 
@@ -418,14 +484,30 @@ module smn_lock_table
     wb_valid_d = wb_valid_q;
     wb_line_d = wb_line_q;
     wb_next_d = wb_next_q;
+    wait_d = wait_q;
+    wait_way_d = wait_way_q;
+    way_next_d = way_next_q;
     handover = '0;
+    release_pass = '0;
+    result_pass_on = '0;
     wake_d = '0;
 
-    // Tracker release
+    // Tracker release. A miss queued on the way comes before the waiters on
+    // the line kept in it, which then queue behind that miss.
     if (release_q) begin
-      if (leave_a_valid) begin
+      if (leave_way_next.valid) begin
+        release_pass.valid = 1'b1;
+        release_pass.to = leave_way_next.id;
+        release_pass.way = leave_way_a;
+        if (leave_a_valid && release_data_q.keep_way && leave_way_a.valid) begin
+          release_pass.line_valid = 1'b1;
+          release_pass.line = leave_a_line;
+          release_pass.next = leave_a_next;
+        end
+      end
+      if (leave_a_valid && !release_pass.line_valid) begin
         handover[0].link = leave_a_next;
-        if (release_data_q.keep_way) begin
+        if (release_data_q.keep_way && !leave_way_next.valid) begin
           handover[0].way = leave_way_a;
         end
       end
@@ -434,12 +516,13 @@ module smn_lock_table
         handover[1].way  = leave_way_b;
       end
       a_valid_d[release_data_q.tracker] = 1'b0;
-      a_next_d[release_data_q.tracker]  = '0;
+      a_next_d[release_data_q.tracker] = '0;
       b_valid_d[release_data_q.tracker] = 1'b0;
-      b_next_d[release_data_q.tracker]  = '0;
-      way_a_d[release_data_q.tracker]   = '0;
-      way_b_d[release_data_q.tracker]   = '0;
-      parked_d[release_data_q.tracker]  = 1'b0;
+      b_next_d[release_data_q.tracker] = '0;
+      way_a_d[release_data_q.tracker] = '0;
+      way_b_d[release_data_q.tracker] = '0;
+      parked_d[release_data_q.tracker] = 1'b0;
+      way_next_d[release_data_q.tracker] = '0;
     end
 
     // Writeback release: behind a tracker still evicting the line, the entry
@@ -473,14 +556,24 @@ module smn_lock_table
     if (takes_way) begin
       way_a_d[result_tracker] = '{valid: 1'b1, way: result_i.way};
     end
-    if (moves_b) begin
-      handover[3].link = own_b_next;
-      handover[3].way = own_way_b;
-      b_valid_d[result_tracker] = 1'b0;
-      b_next_d[result_tracker] = '0;
-      way_b_d[result_tracker] = '0;
+    if (leaves_way_b && own_way_next.valid) begin
+      result_pass_on.valid = 1'b1;
+      result_pass_on.to = own_way_next.id;
+      result_pass_on.way = own_way_b;
+      result_pass_on.line_valid = moves_b;
+      result_pass_on.line = own_b_line;
+      result_pass_on.next = own_b_next;
+      way_next_d[result_tracker] = '0;
     end
-    if (keeps_b) begin
+    if (moves_b) begin
+      if (!result_pass_on.valid) begin
+        handover[3].link = own_b_next;
+        handover[3].way  = own_way_b;
+      end
+      b_valid_d[result_tracker] = 1'b0;
+      b_next_d[result_tracker]  = '0;
+    end
+    if (keeps_b || keeps_way_b || leaves_way_b) begin
       way_b_d[result_tracker] = '0;
     end
     if (evicts && !keeps_b) begin
@@ -491,9 +584,8 @@ module smn_lock_table
     if (link) begin
       parked_d[result_tracker] = 1'b1;
       if (result_park_way) begin
-        b_valid_d[result_tracker] = 1'b1;
-        b_line_d[result_tracker]  = result_i.park_line;
-        b_next_d[result_tracker]  = '0;
+        wait_d[result_tracker] = 1'b1;
+        wait_way_d[result_tracker] = result_i.way;
       end
     end
 
@@ -521,30 +613,42 @@ module smn_lock_table
     end
 
     // Link behind the tail
-    if (link) begin
+    if (link && result_park_way) begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if (way_tail[t]) begin
+          way_next_d[t] = '{valid: 1'b1, id: result_tracker};
+        end
+      end
+    end
+    if (link && !result_park_way) begin
       for (int unsigned t = 0; t < TRACKERS; t++) begin
         if (link_a[t]) begin
-          a_next_d[t] = '{
-              valid: 1'b1,
-              holder: '{wb: 1'b0, id: result_tracker},
-              in_b: result_park_way
-          };
+          a_next_d[t] = '{valid: 1'b1, holder: '{wb: 1'b0, id: result_tracker}, in_b: 1'b0};
         end
         if (link_b[t]) begin
-          b_next_d[t] = '{
-              valid: 1'b1,
-              holder: '{wb: 1'b0, id: result_tracker},
-              in_b: result_park_way
-          };
+          b_next_d[t] = '{valid: 1'b1, holder: '{wb: 1'b0, id: result_tracker}, in_b: 1'b0};
         end
       end
       for (int unsigned w = 0; w < WbEntries; w++) begin
         if (link_wb[w]) begin
-          wb_next_d[w] = '{
-              valid: 1'b1,
-              holder: '{wb: 1'b0, id: result_tracker},
-              in_b: result_park_way
-          };
+          wb_next_d[w] = '{valid: 1'b1, holder: '{wb: 1'b0, id: result_tracker}, in_b: 1'b0};
+        end
+      end
+    end
+
+    // Heads of way queues: wake them with the way and the line in it
+    for (int unsigned i = 0; i < 2; i++) begin
+      way_pass_t pass;
+      pass = (i == 0) ? release_pass : result_pass_on;
+      if (pass.valid) begin
+        wake_d[pass.to]   = 1'b1;
+        parked_d[pass.to] = 1'b0;
+        wait_d[pass.to]   = 1'b0;
+        way_b_d[pass.to]  = pass.way;
+        if (pass.line_valid) begin
+          b_valid_d[pass.to] = 1'b1;
+          b_line_d[pass.to]  = pass.line;
+          b_next_d[pass.to]  = pass.next;
         end
       end
     end
@@ -579,6 +683,9 @@ module smn_lock_table
       way_b_q <= '0;
       set_q <= '0;
       parked_q <= '0;
+      wait_q <= '0;
+      wait_way_q <= '0;
+      way_next_q <= '0;
       wb_valid_q <= '0;
       wb_next_q <= '0;
       wake_q <= '0;
@@ -591,6 +698,9 @@ module smn_lock_table
       way_b_q <= way_b_d;
       set_q <= set_d;
       parked_q <= parked_d;
+      wait_q <= wait_d;
+      wait_way_q <= wait_way_d;
+      way_next_q <= way_next_d;
       wb_valid_q <= wb_valid_d;
       wb_next_q <= wb_next_d;
       wake_q <= wake_d;
@@ -635,8 +745,20 @@ module smn_lock_table
   `SMN_ASSERT(ParkedTrackerHasNoPass, result_pass |-> !parked_q[result_tracker])
   `SMN_ASSERT(ParkOnlyWithoutLineLock,
               result_park && !result_park_way |-> !a_valid_q[result_tracker])
-  `SMN_ASSERT(ParkWayNotOnOwnLine,
-              result_park && result_park_way |-> !(own_b_valid && own_b_line == result_i.park_line))
+  `SMN_ASSERT(WaiterHoldsNoLineB, (wait_q & b_valid_q) == '0)
+  `SMN_ASSERT(WaiterIsParked, (wait_q & ~parked_q) == '0)
+  `SMN_ASSERT(OneWayHolder, result_park && result_park_way |-> $onehot0(way_holder))
+  `SMN_ASSERT(OneWayTail, result_park && result_park_way |-> $onehot0(way_tail))
+  `SMN_ASSERT(QueueOnlyBehindWay,
+              result_pass && own_way_next.valid |-> own_way_b.valid || own_way_a.valid)
+  `SMN_ASSERT(
+      QueuedWayKept,
+      result_pass && own_way_next.valid && own_way_a.valid && takes_way |-> result_i.way == own_way_a.way)
+  `SMN_ASSERT(
+      ParkWayNotOnHeldWay,
+      result_park && result_park_way |-> !(own_way_b.valid && own_way_b.way == result_i.way))
+  `SMN_ASSERT(KeptLineNotBehindEntry,
+              release_pass.line_valid |-> !(leave_a_next.valid && leave_a_next.holder.wb))
   `SMN_ASSERT(PassNotFromLeavingTracker, result_pass |-> !leaving_tracker[result_tracker])
   `SMN_ASSERT(WbLockWithEviction, wb_lock_valid_i |-> done && result_i.victim_wb)
   `SMN_ASSERT(WbLockEntryFree,
@@ -658,6 +780,9 @@ module smn_lock_table
   `SMN_COVER(CoverMoveB, moves_b && handover[3].link.valid)
   `SMN_COVER(CoverKeepB, keeps_b)
   `SMN_COVER(CoverWayHandedDown, handover[0].link.valid && handover[0].way.valid)
+  `SMN_COVER(CoverWayQueueOnRelease, release_pass.valid && release_pass.line_valid)
+  `SMN_COVER(CoverWayQueueAtT5, result_pass_on.valid)
+  `SMN_COVER(CoverWayQueueBehindWaiter, link && result_park_way && |(way_waiter & way_open))
 
 `ifndef SYNTHESIS
   // Chain invariants, checked on the whole table every cycle: every link
@@ -669,6 +794,7 @@ module smn_lock_table
 
   logic chains_ok;
   logic parked_ok;
+  logic queues_ok;
 
   function automatic int unsigned link_index(holder_t holder, logic in_b);
     if (holder.wb) begin
@@ -757,8 +883,27 @@ module smn_lock_table
       chains_ok = 1'b0;
     end
 
+    // Way queues: every waiter has exactly one predecessor, a holder of its
+    // way or an earlier waiter of it
+    queues_ok = 1'b1;
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      if ((preds[t] != 0 || preds[TRACKERS+t] != 0) != parked_q[t]) begin
+      int unsigned way_preds;
+      way_preds = 0;
+      for (int unsigned u = 0; u < TRACKERS; u++) begin
+        if (way_next_q[u].valid && 32'(way_next_q[u].id) == t) begin
+          way_preds++;
+          if (32'(way_next_q[u].id) >= TRACKERS || set_q[u] != set_q[t] ||
+              !(wait_q[u] && wait_way_q[u] == wait_way_q[t] ||
+                way_a_q[u].valid && way_a_q[u].way == wait_way_q[t] ||
+                way_b_q[u].valid && way_b_q[u].way == wait_way_q[t])) begin
+            queues_ok = 1'b0;
+          end
+        end
+      end
+      if (way_preds != 32'(wait_q[t])) begin
+        queues_ok = 1'b0;
+      end
+      if ((preds[t] != 0 || preds[TRACKERS+t] != 0 || wait_q[t]) != parked_q[t]) begin
         parked_ok = 1'b0;
       end
     end
@@ -771,6 +916,7 @@ module smn_lock_table
   `SMN_ASSERT(WbLockOfVictim, wb_lock_valid_i |-> wb_lock_of_victim)
   `SMN_ASSERT(ChainsConsistent, chains_ok)
   `SMN_ASSERT(ParkedExactlyWhenQueued, parked_ok)
+  `SMN_ASSERT(WayQueuesConsistent, queues_ok)
 `endif
 
 endmodule

@@ -188,6 +188,8 @@ module tb_lock_table;
   way_t                         m_way_b         [   TRACKERS];
   int unsigned                  m_set           [   TRACKERS];
   logic                         m_parked        [   TRACKERS];
+  logic                         m_wait          [   TRACKERS];
+  int                           m_wayq          [int]         [$];
   logic                         m_wb_valid      [  WbEntries];
   line_addr_t                   m_wb_line       [  WbEntries];
   logic                         m_rel_pending;
@@ -205,8 +207,10 @@ module tb_lock_table;
       m_way_a_valid[t] = 0;
       m_way_b_valid[t] = 0;
       m_parked[t] = 0;
+      m_wait[t] = 0;
       m_set[t] = 0;
     end
+    m_wayq.delete();
     for (int w = 0; w < WbEntries; w++) begin
       m_wb_valid[w] = 0;
     end
@@ -279,6 +283,35 @@ module tb_lock_table;
     end
   endfunction
 
+  function automatic int way_key(int set, way_t way);
+    return set * 16 + int'(way);
+  endfunction
+
+  // The head of a way's queue takes the way and, when the line in it stays,
+  // that line's lock in front of the line's other waiters
+  function automatic void m_pass_way(int set, way_t way, logic with_line, line_addr_t line,
+                                     int key);
+    int c;
+    int pos;
+    c = m_wayq[way_key(set, way)].pop_front();
+    if (m_wayq[way_key(set, way)].size() == 0) m_wayq.delete(way_key(set, way));
+    m_wake_tracker(c);
+    m_wait[c] = 0;
+    m_way_b_valid[c] = 1;
+    m_way_b[c] = way;
+    if (with_line) begin
+      pos = key_pos(line, key);
+      if (pos != 0) fail($sformatf("model: key %0d passes line %h from place %0d", key, line, pos));
+      else m_chain[line][0] = KeyB + c;
+      m_b_valid[c] = 1;
+      m_b_line[c]  = line;
+    end
+  endfunction
+
+  function automatic logic m_way_queued(int set, way_t way);
+    return m_wayq.exists(way_key(set, way)) && m_wayq[way_key(set, way)].size() != 0;
+  endfunction
+
   function automatic void m_push(line_addr_t line, int key, logic must_be_free);
     if (must_be_free && m_chain.exists(line) && m_chain[line].size() != 0) begin
       fail($sformatf("model: key %0d installs on line %h that is already held", key, line));
@@ -313,6 +346,7 @@ module tb_lock_table;
                                   wb_id_t wblid, line_addr_t wblline, logic relv,
                                   lock_release_t rel, logic wbrelv, wb_id_t wbrel);
     logic pass, park, park_way, linked, replayed, done, takes_way, evicts, keeps_b, moves_b;
+    logic settles, keeps_way_b, leaves_way_b;
     int t, last, leaving_t, leaving_w, pos;
     line_addr_t old_b;
     way_t old_way_b;
@@ -332,7 +366,20 @@ module tb_lock_table;
     park = pass && (r.outcome == OutcomePark || r.outcome == OutcomeParkWay);
     park_way = r.outcome == OutcomeParkWay;
     linked = 0;
-    if (park && m_chain.exists(r.park_line)) begin
+    if (park && park_way) begin
+      // Behind the last waiter of the way, or its holder when nobody waits
+      if (m_way_queued(int'(r.set), r.way)) begin
+        linked = 1;
+      end else begin
+        for (int u = 0; u < TRACKERS; u++) begin
+          if (u != t && u != leaving_t && m_set[u] == int'(r.set) &&
+              (m_way_a_valid[u] && m_way_a[u] == r.way ||
+               m_way_b_valid[u] && m_way_b[u] == r.way)) begin
+            linked = 1;
+          end
+        end
+      end
+    end else if (park && m_chain.exists(r.park_line)) begin
       last   = m_chain[r.park_line][$];
       linked = 1;
       if (last >= KeyWb && int'(last - KeyWb) == leaving_w) linked = 0;
@@ -345,6 +392,15 @@ module tb_lock_table;
     // Tracker release
     if (m_rel_pending) begin
       if (m_parked[leaving_t]) fail($sformatf("model: parked tracker %0d released", leaving_t));
+      if (m_way_a_valid[leaving_t] && m_way_queued(m_set[leaving_t], m_way_a[leaving_t])) begin
+        if (m_a_valid[leaving_t] && m_rel.keep_way) begin
+          m_pass_way(m_set[leaving_t], m_way_a[leaving_t], 1, m_a_line[leaving_t], leaving_t);
+          m_a_valid[leaving_t] = 0;
+        end else begin
+          m_pass_way(m_set[leaving_t], m_way_a[leaving_t], 0, '0, 0);
+          m_way_a_valid[leaving_t] = 0;
+        end
+      end
       if (m_a_valid[leaving_t]) begin
         m_leave(m_a_line[leaving_t], leaving_t, m_rel.keep_way && m_way_a_valid[leaving_t],
                 m_way_a[leaving_t]);
@@ -374,8 +430,10 @@ module tb_lock_table;
     takes_way = done && (r.hit || r.action.allocate);
     evicts = done && r.action.allocate && r.victim_valid;
     keeps_b = pass && m_b_valid[t] && evicts && m_b_line[t] == r.victim_line;
-    moves_b = pass && m_b_valid[t] && !keeps_b &&
-              (done || r.outcome == OutcomeError || (linked && park_way));
+    settles = done || (pass && r.outcome == OutcomeError) || (linked && park_way);
+    moves_b = pass && m_b_valid[t] && !keeps_b && settles;
+    keeps_way_b = pass && m_way_b_valid[t] && takes_way && r.way == m_way_b[t];
+    leaves_way_b = pass && m_way_b_valid[t] && !keeps_way_b && settles;
     if (pass && (takes_way || linked)) begin
       m_set[t] = r.set;
     end
@@ -390,7 +448,12 @@ module tb_lock_table;
       m_way_a_valid[t] = 1;
       m_way_a[t] = r.way;
     end
-    if (moves_b) begin
+    if (leaves_way_b && m_way_queued(m_set[t], m_way_b[t])) begin
+      m_pass_way(m_set[t], m_way_b[t], moves_b, m_b_line[t], KeyB + t);
+      m_way_b_valid[t] = 0;
+      if (moves_b) m_b_valid[t] = 0;
+    end
+    if (moves_b && m_b_valid[t]) begin
       old_b = m_b_line[t];
       old_way_b = m_way_b[t];
       old_way_b_valid = m_way_b_valid[t];
@@ -398,7 +461,7 @@ module tb_lock_table;
       m_way_b_valid[t] = 0;
       m_leave(old_b, KeyB + t, old_way_b_valid, old_way_b);
     end
-    if (keeps_b) begin
+    if (keeps_b || keeps_way_b || leaves_way_b) begin
       m_way_b_valid[t] = 0;
     end
     if (evicts && !keeps_b) begin
@@ -409,9 +472,8 @@ module tb_lock_table;
     if (linked) begin
       m_parked[t] = 1;
       if (park_way) begin
-        m_b_valid[t] = 1;
-        m_b_line[t]  = r.park_line;
-        m_push(r.park_line, KeyB + t, 0);
+        m_wait[t] = 1;
+        m_wayq[way_key(int'(r.set), r.way)].push_back(t);
       end
     end
     // An entry may be taken again from the cycle after its release reached
@@ -643,6 +705,7 @@ module tb_lock_table;
     if (tr_flush[t]) begin
       if (p.answer.way_locked[WayNumber[force_park[t]]]) begin
         p.outcome = OutcomeParkWay;
+        p.way_slot = force_park[t];
         p.park_line = c_line[p.set_slot][force_park[t]];
         p.park_holder = '0;
       end
@@ -678,6 +741,7 @@ module tb_lock_table;
       choice = only_way[t];
       if (p.answer.way_locked[WayNumber[choice]]) begin
         p.outcome = OutcomeParkWay;
+        p.way_slot = choice;
         p.park_line = c_line[p.set_slot][choice];
         p.park_holder = '0;
       end else begin
@@ -733,6 +797,7 @@ module tb_lock_table;
     choice = random_mode ? int'($urandom_range(NumWays - 1)) : 0;
     if (force_park[t] >= 0) choice = force_park[t];
     p.outcome = OutcomeParkWay;
+    p.way_slot = choice;
     p.park_line = c_line[p.set_slot][choice];
     p.park_holder = '0;
   endfunction
@@ -1094,6 +1159,8 @@ module tb_lock_table;
       if (wb_release_valid) $display("%0d wb release %0d", cycle_count, wb_release_id);
       if (|wake) $display("%0d wake %h", cycle_count, wake);
     end
+    if (dut.release_pass.valid) seen["way passed on release"]++;
+    if (dut.result_pass_on.valid) seen["way passed at T5"]++;
     if (wb_release_valid) seen["writeback release"]++;
     if (|wake) seen["wake"]++;
 
@@ -1392,8 +1459,9 @@ module tb_lock_table;
     end_test("chain_of_three");
   endtask
 
-  // A miss whose ways are all locked parks behind a way's line, takes it in
-  // its turn, and queues later requests for both lines behind itself
+  // A miss whose ways are all locked queues on one way, gets that way and
+  // the line in it ahead of the line's other waiters, and keeps later
+  // requests for its own line behind itself
   task automatic test_park_way(logic evict_it);
     line_addr_t miss;
     begin_test();
@@ -1422,42 +1490,44 @@ module tb_lock_table;
     settle();
     issue(7, 0, line_of(0, 12));
     run_to_stage(7, 3);
-    if (answer.tail != holder_t'{wb: 1'b0, id: 6'd5})
-      fail("way's line tail is not the parked miss");
+    if (answer.tail != holder_t'{wb: 1'b0, id: 6'd4})
+      fail("way's line tail is not its last waiter");
     settle();
 
-    // Way 2's holder leaves with the line in place: its waiter gets the way
-    give_up(2, 1);
-    settle();
-    expect_state(4, TrActive, "queued hit");
-    expect_state(5, TrParked, "miss still behind the hit");
     if (!evict_it) begin
       // Way 0 is freed for good, so the miss fills it instead of way 2
       give_up(0, 0);
       settle();
     end
     force_victim[5] = 2;
-    give_up(4, 1);
+
+    // Way 2's holder leaves with the line in place: the miss gets the way
+    // and the line before the hit that waited on it
+    give_up(2, 1);
     settle();
     expect_state(5, TrActive, "miss filled");
     if (evict_it) begin
       if (c_line[0][2] != miss) fail("miss did not take way 2");
-      expect_state(7, TrParked, "waiter on the evicted line");
+      expect_state(4, TrParked, "waiter on the evicted line");
     end else begin
       if (c_line[0][0] != miss) fail("miss did not take the free way");
-      expect_state(7, TrActive, "waiter on the kept line");
+      expect_state(4, TrActive, "waiter on the kept line");
     end
     expect_state(6, TrParked, "waiter on the miss line");
+    expect_state(7, TrParked, "later waiter on the way's line");
     give_up(1, 1);
     give_up(3, 1);
     settle();
     give_up(5, 1);
     settle();
     expect_state(6, TrActive, "miss line waiter");
-    if (evict_it) expect_state(7, TrActive, "evicted line waiter");
+    expect_state(4, TrActive, "first waiter on the way's line");
+    expect_state(7, TrParked, "second waiter on the way's line");
+    give_up(4, 1);
+    settle();
+    expect_state(7, TrActive, "second waiter on the way's line");
     end_test(evict_it ? "park_way_evicts_line" : "park_way_passes_line_on");
   endtask
-
 
   // Misses that may use only one way take it in the order they arrived, also
   // when one new miss arrives during every fill and the line in the way
@@ -1468,7 +1538,9 @@ module tb_lock_table;
     int holder;
     int next_miss;
     line_addr_t hit_line;
+    logic hit_waiting;
     begin_test();
+    hit_waiting = 0;
     for (int t = 1; t <= rounds + 3; t++) only_way[t] = 0;
 
     // Miss 1 fills the way, misses 2 and 3 park on it
@@ -1494,17 +1566,16 @@ module tb_lock_table;
         // A hit on the line in the way arrives after the misses parked
         hit_line = c_line[0][0];
         issue(40, 0, hit_line);
+        hit_waiting = 1;
         settle();
         expect_state(40, TrParked, "hit behind the fill");
       end
       give_up(holder, 1);
       settle();
-      if (with_hit && round == 1) begin
-        for (int i = 0; i < 16 && tr_state[40] != TrActive; i++) cycle();
-        if (tr_state[40] == TrActive) begin
-          give_up(40, 1);
-          settle();
-        end
+      if (hit_waiting && tr_state[40] == TrActive) begin
+        give_up(40, 1);
+        hit_waiting = 0;
+        settle();
       end
       holder = -1;
       for (int t = 1; t <= rounds + 3; t++) begin
@@ -1521,8 +1592,11 @@ module tb_lock_table;
         next_miss++;
       end
     end
-    give_up(holder, 1);
-    settle();
+    if (holder >= 0) begin
+      give_up(holder, 1);
+      settle();
+    end
+    if (hit_waiting) fail("the hit never ran");
     if (order != expected[0:order.size()-1]) begin
       fail($sformatf("way taken in order %p, arrival order %p", order, expected));
     end
@@ -1562,8 +1636,8 @@ module tb_lock_table;
     end_test("wb_entry_reuse");
   endtask
 
-  // A flush of a locked way waits behind its line in slot B only, and is
-  // woken when the line's holder leaves
+  // A flush of a locked way queues on the way with no line of its own, and
+  // takes the way and its line ahead of a later request for the line
   task automatic test_flush_way();
     line_addr_t line;
     begin_test();
@@ -1578,8 +1652,7 @@ module tb_lock_table;
     expect_state(6, TrParked, "flush behind the locked way");
     issue(7, 2, line);
     run_to_stage(7, 3);
-    if (answer.tail != holder_t'{wb: 1'b0, id: 6'd6})
-      fail("flush is not the tail of its way's line");
+    if (answer.tail != holder_t'{wb: 1'b0, id: 6'd1}) fail("way's line not held by its hit");
     settle();
     issue(8, 2, '0);
     run_to_stage(8, 3);
@@ -1588,6 +1661,8 @@ module tb_lock_table;
     give_up(1, 1);
     settle();
     if (tr_wakes[6] != 1) fail("flush not woken");
+    if (tr_wakes[7] != 1 || tr_wake_cycle[7] <= tr_wake_cycle[6])
+      fail("request not after the flush");
     expect_state(6, TrActive, "flush done");
     expect_state(7, TrActive, "request behind the flush");
     end_test("flush_way_parks");
