@@ -11,7 +11,8 @@
 // and two trackers are kept back for maintenance. Per agent we also tell the
 // router how many more requests we can take (its tracker limit less what it
 // holds and has buffered here), so requests of an agent at its limit wait in
-// that agent's own port buffer and never fill ours.
+// that agent's own port buffer. A buffered request is never held back by its
+// agent's limit, so it cannot block the buffer even after the limit drops.
 
 `include "smn_assert.svh"
 
@@ -186,26 +187,6 @@ module smn_slice_arb
   assign free_for_request = free_count > 3'(ReservedTrackers);
   assign free_for_maint = free_count != '0;
 
-  // Busy trackers per agent. The count leaves out last cycle's pick, and the
-  // limit is tested with and without it, to keep the pick off the path into
-  // the compare.
-  count_t     [NumAgents-1:0] busy_q;
-  count_t     [NumAgents-1:0] busy_d;
-  agent_vec_t                 picked_agent_q;
-  agent_vec_t                 picked_agent_d;
-  agent_vec_t                 full_with;
-  agent_vec_t                 full_without;
-  agent_vec_t                 at_limit;
-
-  always_comb begin
-    for (int unsigned a = 0; a < NumAgents; a++) begin
-      full_without[a] = busy_q[a] >= cfg_i.agent_tracker_limit;
-      full_with[a] = {1'b0, busy_q[a]} + 1'b1 >= {1'b0, cfg_i.agent_tracker_limit};
-    end
-  end
-
-  assign at_limit = (picked_agent_q & full_with) | (~picked_agent_q & full_without);
-
   // ---------------------------------------------------------------------
   // Input buffer
   // ---------------------------------------------------------------------
@@ -263,7 +244,6 @@ module smn_slice_arb
   logic       [              ClassW:0] class_ptr_q;
   logic                                buffer_empty;
   logic                                arrival_ok;
-  logic                                arrival_limited;
   logic                                arrival_blocked;
   entry_vec_t                          cand_waits;
   entry_vec_t                          cand_blocked;
@@ -276,17 +256,15 @@ module smn_slice_arb
   logic       [$bits(slice_req_t)-1:0] picked_bits;
 
   assign buffer_empty = !(|valid_q);
-  assign arrival_limited = |(agent_onehot(req_i.agent) & at_limit);
   assign arrival_blocked = set_blocked(set_of(req_i.req.addr), flight_valid_q, flight_set_q);
-  assign arrival_ok = accept && buffer_empty && !arrival_limited && !arrival_blocked;
+  assign arrival_ok = accept && buffer_empty && !arrival_blocked;
 
   always_comb begin
     for (int unsigned i = 0; i < Entries; i++) begin
       cand_waits[i] = |(depends_q[i] & valid_q);
       cand_blocked[i] = blocked_next_q[i] ||
           (flight_valid_q[0] && flight_set_q[0] == set_of(entry_q[i].req.addr));
-      cand_ok[i] = valid_q[i] && !cand_waits[i] && !cand_blocked[i] &&
-                   !(|(entry_agent_q[i] & at_limit));
+      cand_ok[i] = valid_q[i] && !cand_waits[i] && !cand_blocked[i];
       rank[i] = {
         !old_q[i],
         entry_q[i].agent < agent_ptr_q,
@@ -475,26 +453,8 @@ module smn_slice_arb
   // Counters and pipeline registers
   // ---------------------------------------------------------------------
 
-  always_comb begin
-    for (int unsigned a = 0; a < NumAgents; a++) begin
-      busy_d[a] = busy_q[a] + count_t'(picked_agent_q[a]);
-      if (tracker_retire_valid_i && tracker_retire_agent_i == agent_id_t'(a)) begin
-        busy_d[a] = busy_d[a] - 1'b1;
-      end
-    end
-    picked_agent_d = '0;
-    if (take_new) begin
-      picked_agent_d = buffer_empty ? agent_onehot(req_i.agent) : '0;
-      for (int unsigned i = 0; i < Entries; i++) begin
-        picked_agent_d |= entry_agent_q[i] & {NumAgents{pick[i]}};
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= '0;
-      picked_agent_q <= '0;
       free_count_q <= '0;
       maint_wait_q <= '0;
       flight_valid_q <= '0;
@@ -505,8 +465,6 @@ module smn_slice_arb
       alloc_q <= '0;
       alloc_mask_q <= '0;
     end else begin
-      busy_q <= busy_d;
-      picked_agent_q <= picked_agent_d;
       free_count_q <= free_count_d;
       if (take_maint || !maint_valid_i) begin
         maint_wait_q <= '0;
@@ -638,6 +596,44 @@ module smn_slice_arb
   `SMN_COVER(CoverTrackerBlocked, pass_request_valid_i && init_done_i && !track_ok)
 
 `ifndef SYNTHESIS
+  // Busy trackers per agent, kept for the checks only
+  count_t     [NumAgents-1:0] busy_q;
+  count_t     [NumAgents-1:0] busy_d;
+  agent_vec_t                 picked_agent_q;
+  agent_vec_t                 picked_agent_d;
+
+  always_comb begin
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      busy_d[a] = busy_q[a] + count_t'(picked_agent_q[a]);
+      if (tracker_retire_valid_i && tracker_retire_agent_i == agent_id_t'(a)) begin
+        busy_d[a] = busy_d[a] - 1'b1;
+      end
+    end
+    picked_agent_d = '0;
+    if (take_new) begin
+      picked_agent_d = buffer_empty ? agent_onehot(req_i.agent) : '0;
+      for (int unsigned i = 0; i < Entries; i++) begin
+        picked_agent_d |= entry_agent_q[i] & {NumAgents{pick[i]}};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      picked_agent_q <= '0;
+    end else begin
+      busy_q <= busy_d;
+      picked_agent_q <= picked_agent_d;
+    end
+  end
+
+  // A buffered request waits only for a tracker, its set or bank, or an
+  // older request for its line, never for its agent's limit
+  `SMN_ASSERT(
+      BufferedPassesWhenFree,
+      init_done_i && hit_read_ready_i && free_for_request && !track_ok && !maint_ok && |cand_ok |-> take_new)
+
   // Same-line order and the per-entry copies, from the entries themselves
   logic line_order_ok;
   logic copies_ok;

@@ -113,31 +113,37 @@ module tb_slice_arb #(
   // Tracker unit stand-in
   // ---------------------------------------------------------------------
 
-  logic        tr_busy        [ TRACKERS];
-  logic        tr_new         [ TRACKERS];
-  logic        tr_maint       [ TRACKERS];
-  agent_id_t   tr_agent       [ TRACKERS];
-  int          tr_timer       [ TRACKERS];
-  int          retire_queue   [        $];
-  int          busy_agent     [NumAgents];
-  int          held_agent     [NumAgents];
+  logic        tr_busy                [ TRACKERS];
+  logic        tr_new                 [ TRACKERS];
+  logic        tr_maint               [ TRACKERS];
+  agent_id_t   tr_agent               [ TRACKERS];
+  int          tr_timer               [ TRACKERS];
+  int          retire_queue           [        $];
+  int          busy_agent             [NumAgents];
+  int          held_agent             [NumAgents];
   int          hold_min;
   int          hold_max;
   logic        hold_forever;
+  logic        hold_agent             [NumAgents];
+
+  // Router stand-in: requests waiting at their ports, each sent only while
+  // its agent has an allowance
+  slice_req_t  port_queue             [        $];
+  int unsigned sent_without_allowance;
 
   // Passes seen at T1, newest first
-  logic        seen_valid     [        5];
-  int unsigned seen_set       [        5];
+  logic        seen_valid             [        5];
+  int unsigned seen_set               [        5];
 
   // Requests accepted and not yet issued, oldest first
-  slice_req_t  waiting        [        $];
-  longint      waiting_since  [        $];
-  txn_id_t     next_txn       [NumAgents];
+  slice_req_t  waiting                [        $];
+  longint      waiting_since          [        $];
+  txn_id_t     next_txn               [NumAgents];
   longint      max_wait;
   int unsigned issued_new;
   int unsigned issued_track;
   int unsigned issued_maint;
-  int unsigned issued_order   [        $];
+  int unsigned issued_order           [        $];
   longint      maint_since;
   longint      maint_max_wait;
 
@@ -160,7 +166,10 @@ module tb_slice_arb #(
       busy_agent[a] = 0;
       held_agent[a] = 0;
       next_txn[a]   = '0;
+      hold_agent[a] = 0;
     end
+    port_queue.delete();
+    sent_without_allowance = 0;
     for (int k = 0; k < 5; k++) seen_valid[k] = 0;
     retire_queue.delete();
     waiting.delete();
@@ -269,9 +278,6 @@ module tb_slice_arb #(
     if (alloc.maint || pass.kind != PassLookup) fail("request pass wrong kind");
     if (free_before <= 2)
       fail($sformatf("request took one of the last trackers (%0d free)", free_before));
-    if (busy_agent[alloc.request.agent] >= limit_was) begin
-      fail($sformatf("agent %0d over its limit", alloc.request.agent));
-    end
     found = -1;
     for (int i = 0; i < waiting.size(); i++) begin
       if (waiting[i].agent == alloc.request.agent && waiting[i].req.txn_id == alloc.request.req.txn_id) begin
@@ -399,7 +405,17 @@ module tb_slice_arb #(
         maint_since = cycle_count;
       end
     end
-    req_valid = have_req;
+    if (!have_req) begin
+      for (int i = 0; i < port_queue.size(); i++) begin
+        if (allowance[port_queue[i].agent] != 0) begin
+          next_req = port_queue[i];
+          have_req = 1;
+          port_queue.delete(i);
+          break;
+        end
+      end
+    end
+    req_valid = have_req && allowance[next_req.agent] != 0;
     req = next_req;
 
     #1;
@@ -439,9 +455,10 @@ module tb_slice_arb #(
                   limit_was);
     check_allowance(limit_was);
     if (alloc_valid && pass_valid && !tr_busy[alloc.tracker]) begin
-      tr_busy[alloc.tracker]  = 1;
-      tr_new[alloc.tracker]   = 1;
-      tr_timer[alloc.tracker] = hold_forever ? -1 : int'($urandom_range(hold_max, hold_min));
+      tr_busy[alloc.tracker] = 1;
+      tr_new[alloc.tracker] = 1;
+      tr_timer[alloc.tracker] = (hold_forever || !alloc.maint && hold_agent[alloc.request.agent]) ?
+          -1 : int'($urandom_range(hold_max, hold_min));
       if (!alloc.maint) busy_agent[alloc.request.agent]++;
     end
     for (int k = 4; k > 0; k--) begin
@@ -613,6 +630,8 @@ module tb_slice_arb #(
     end_test("same_line_order");
   endtask
 
+  // Requests of an agent at its limit stay at its port, and another agent's
+  // request passes them
   task automatic test_agent_limit();
     slice_req_t r1, r2, r3, s1;
     int expected[$];
@@ -623,13 +642,11 @@ module tb_slice_arb #(
     r2 = make_req(5, addr_in_set(401, 2), 0);
     r3 = make_req(5, addr_in_set(402, 3), 0);
     s1 = make_req(6, addr_in_set(403, 4), 0);
-    send(r1);
-    send(r2);
-    send(r3);
-    send(s1);
+    port_queue = '{r1, r2, r3, s1};
     run(10);
     expected = '{tag(r1), tag(r2), tag(s1)};
     expect_order(expected, "limit");
+    if (held_agent[5] != 2) fail($sformatf("agent 5 has %0d requests in the slice", held_agent[5]));
     // One of agent 5's trackers retires
     for (int t = 0; t < TRACKERS; t++) begin
       if (tr_busy[t] && tr_agent[t] == 5) begin
@@ -637,10 +654,72 @@ module tb_slice_arb #(
         break;
       end
     end
-    run(6);
+    run(8);
     expected.push_back(tag(r3));
     expect_order(expected, "limit after a retire");
     end_test("agent_limit");
+  endtask
+
+  // An agent holding all its trackers (its CompAcks withheld) keeps sending:
+  // none of those requests enters the buffer, and the other agents' requests
+  // all pass within a short wait
+  task automatic test_limit_keeps_buffer_free();
+    slice_req_t r;
+    int others;
+    begin_test();
+    cfg.agent_tracker_limit = 6'd8;
+    hold_agent[3] = 1;
+    for (int k = 0; k < 8; k++) port_queue.push_back(make_req(3, addr_in_set(700 + k, k), 0));
+    run(30);
+    if (held_agent[3] != 8 || busy_agent[3] != 8) fail("agent 3 did not reach its limit");
+    for (int k = 0; k < 12; k++) port_queue.push_back(make_req(3, addr_in_set(720 + k, k), 0));
+    others = 0;
+    for (int k = 0; k < 24; k++) begin
+      r = make_req(1 + k % 2, addr_in_set(760 + k, 40 + k), k % 16);
+      port_queue.push_back(r);
+      others++;
+    end
+    max_wait = 0;
+    run(80);
+    if (held_agent[3] != 8) fail($sformatf("agent 3 has %0d requests in the slice", held_agent[3]));
+    if (issued_new != 8 + others)
+      fail($sformatf("%0d of %0d other requests issued", issued_new - 8, others));
+    if (max_wait > 8) fail($sformatf("another agent waited %0d cycles", max_wait));
+    if (allowance[3] != 0) fail("agent at its limit shows an allowance");
+    end_test("limit_keeps_buffer_free");
+  endtask
+
+  // The limit is lowered while the buffer is full of one agent's requests:
+  // they were admitted, so they take trackers as these come free, and the
+  // other agents get in behind them. The agent gets no allowance until it is
+  // below the new limit.
+  task automatic test_lowered_limit();
+    int others;
+    begin_test();
+    cfg.agent_tracker_limit = 6'd16;
+    hold_agent[3] = 1;
+    port_queue.push_back(make_req(3, addr_in_set(800, 1), 0));
+    port_queue.push_back(make_req(3, addr_in_set(801, 2), 0));
+    run(12);
+    if (busy_agent[3] != 2) fail("agent 3 does not hold two trackers");
+    hold_trackers(2);
+    for (int k = 0; k < 8; k++) port_queue.push_back(make_req(3, addr_in_set(810 + k, k), 0));
+    run(16);
+    if (req_ready) fail("buffer not full");
+    cfg.agent_tracker_limit = 6'd2;
+    others = 0;
+    for (int k = 0; k < 6; k++) begin
+      port_queue.push_back(make_req(4 + k % 2, addr_in_set(830 + k, 50 + k), 0));
+      others++;
+    end
+    run(4);
+    release_trackers();
+    run(60);
+    if (issued_new != 10 + others)
+      fail($sformatf("%0d of %0d requests issued", issued_new, 10 + others));
+    if (busy_agent[3] != 10) fail($sformatf("agent 3 holds %0d trackers", busy_agent[3]));
+    if (allowance[3] != 0) fail("allowance above a lowered limit");
+    end_test("lowered_limit");
   endtask
 
   // The allowance counts buffered requests as well as busy trackers, is
@@ -804,6 +883,8 @@ module tb_slice_arb #(
       test_class_round_robin();
       test_same_line();
       test_agent_limit();
+      test_limit_keeps_buffer_free();
+      test_lowered_limit();
       test_allowance();
       test_reserve();
       test_priority();
