@@ -52,12 +52,14 @@ module smn_slice_arb
     // Room for a hit's array read four cycles on; completion passes never read
     input logic hit_read_ready_i,
 
-    // Agents at their response-line cap in the data array admit nothing new
-    input agent_vec_t rdat_full_i,
+    // Response lines each agent holds in the data array, and the agents at the cap
+    input resp_lines_t [NumAgents-1:0] rdat_lines_i,
+    input agent_vec_t                  rdat_full_i,
 
     // Trackers
     input  logic           [TRACKERS-1:0] tracker_free_i,
     input  logic                          tracker_retire_valid_i,
+    input  tracker_id_t                   tracker_retire_tracker_i,
     input  agent_id_t                     tracker_retire_agent_i,
     output logic                          alloc_valid_o,
     output tracker_alloc_t                alloc_o,
@@ -494,10 +496,11 @@ module smn_slice_arb
   // ---------------------------------------------------------------------
 
   // An agent's requests here are those accepted and not yet retired: busy,
-  // just picked or buffered. The allowance in cycle t counts every request
-  // accepted before t, which the router relies on to stay exact. It is
-  // capped at AllowanceMax, which is more than the router ever holds in
-  // flight toward one slice, so the cap never holds a request back.
+  // just picked or buffered. Its claims are those of them that can take a
+  // response line. The allowance in cycle t counts every request accepted
+  // before t, which the router relies on to stay exact. It is capped at
+  // AllowanceMax, which is more than the router ever holds in flight toward
+  // one slice, so the cap never holds a request back.
   localparam int unsigned HeldNeed = unsigned'($clog2(TRACKERS + Entries + 1));
   localparam int unsigned HeldW = (HeldNeed > TrackerIdW) ? HeldNeed : TrackerIdW;
   localparam int unsigned AllowanceMax = (1 << AllowanceW) - 1;
@@ -505,22 +508,75 @@ module smn_slice_arb
   typedef logic [HeldW-1:0] held_t;
   typedef logic [AllowanceW-1:0] allowance_t;
 
+  function automatic logic takes_line(opcode_e opcode);
+    return opcode inside {OpReadShared, OpReadUnique, OpCleanUnique, OpReadOnce, OpAtomic};
+  endfunction
+
+  // Owner of every tracker, written when a request takes it. Maintenance
+  // trackers count for no agent.
+  tracker_vec_t counted_q;
+  tracker_vec_t claim_q;
+  agent_id_t [TRACKERS-1:0] owner_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counted_q <= '0;
+      claim_q   <= '0;
+    end else begin
+      if (tracker_retire_valid_i) begin
+        counted_q[tracker_retire_tracker_i] <= 1'b0;
+        claim_q[tracker_retire_tracker_i]   <= 1'b0;
+      end
+      if (take_new || take_maint) begin
+        counted_q[free_index] <= take_new;
+        claim_q[free_index]   <= take_new && takes_line(picked.req.opcode);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_new) begin
+      owner_q[free_index] <= picked.agent;
+    end
+  end
+
+  logic       retire_counted;
+  logic       retire_claim;
+  agent_id_t  retire_owner;
+  agent_vec_t accept_onehot;
+  agent_vec_t accept_claim;
+  agent_vec_t retire_onehot;
+  agent_vec_t retire_claims;
+
+  assign retire_counted = tracker_retire_valid_i && counted_q[tracker_retire_tracker_i];
+  assign retire_claim   = retire_counted && claim_q[tracker_retire_tracker_i];
+  assign retire_owner   = owner_q[tracker_retire_tracker_i];
+  assign accept_onehot  = accept ? agent_onehot(req_i.agent) : '0;
+  assign accept_claim   = takes_line(req_i.req.opcode) ? accept_onehot : '0;
+  assign retire_onehot  = retire_counted ? agent_onehot(retire_owner) : '0;
+  assign retire_claims  = retire_claim ? retire_onehot : '0;
+
   held_t      [NumAgents-1:0] held_q;
   held_t      [NumAgents-1:0] held_d;
+  held_t      [NumAgents-1:0] claims_q;
+  held_t      [NumAgents-1:0] claims_d;
   allowance_t [NumAgents-1:0] allowance_q;
   allowance_t [NumAgents-1:0] allowance_d;
-  agent_vec_t                 accept_onehot;
-  agent_vec_t                 retire_onehot;
 
-  assign accept_onehot = accept ? agent_onehot(req_i.agent) : '0;
-  assign retire_onehot = tracker_retire_valid_i ? agent_onehot(tracker_retire_agent_i) : '0;
-
+  // Room for requests under the tracker limit, and for lines under the cap
+  // if every request in flight were a read
   always_comb begin
     for (int unsigned a = 0; a < NumAgents; a++) begin
+      logic [HeldW:0] limit_room;
+      logic [HeldW:0] line_room;
       logic [HeldW:0] room;
       held_d[a] = held_q[a] + held_t'(accept_onehot[a]) - held_t'(retire_onehot[a]);
-      room = {1'b0, HeldW'(cfg_i.agent_tracker_limit)} - {1'b0, held_d[a]};
-      if (room[HeldW] || rdat_full_i[a]) begin
+      claims_d[a] = claims_q[a] + held_t'(accept_claim[a]) - held_t'(retire_claims[a]);
+      limit_room = {1'b0, HeldW'(cfg_i.agent_tracker_limit)} - {1'b0, held_d[a]};
+      line_room = (HeldW + 1)'(RespAgentLines) - (HeldW + 1)'(rdat_lines_i[a]) -
+          {1'b0, claims_d[a]};
+      room = (line_room < limit_room) ? line_room : limit_room;
+      if (limit_room[HeldW] || line_room[HeldW] || rdat_full_i[a]) begin
         allowance_d[a] = '0;
       end else if (room > (HeldW + 1)'(AllowanceMax)) begin
         allowance_d[a] = allowance_t'(AllowanceMax);
@@ -533,9 +589,11 @@ module smn_slice_arb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
+      claims_q <= '0;
       allowance_q <= '0;
     end else begin
       held_q <= held_d;
+      claims_q <= claims_d;
       allowance_q <= allowance_d;
     end
   end
@@ -554,7 +612,9 @@ module smn_slice_arb
   `SMN_ASSERT_VALID_KNOWN(MaintKnown, maint_valid_i, maint_i)
   `SMN_ASSERT_KNOWN(FreeKnown, tracker_free_i)
   `SMN_ASSERT_KNOWN(RetireValidKnown, tracker_retire_valid_i)
-  `SMN_ASSERT_VALID_KNOWN(RetireKnown, tracker_retire_valid_i, tracker_retire_agent_i)
+  `SMN_ASSERT_VALID_KNOWN(RetireKnown, tracker_retire_valid_i, {tracker_retire_tracker_i,
+                                                                tracker_retire_agent_i})
+  `SMN_ASSERT_KNOWN(LinesKnown, rdat_lines_i)
   `SMN_ASSERT_KNOWN(InitDoneKnown, init_done_i)
   `SMN_ASSERT_KNOWN(PassValidKnown, pass_valid_o)
   `SMN_ASSERT_VALID_KNOWN(PassKnown, pass_valid_o, pass_o)
@@ -564,6 +624,9 @@ module smn_slice_arb
   `SMN_ASSERT(ReqAgentInRange, req_valid_i |-> 32'(req_i.agent) < NumAgents)
   `SMN_ASSERT(RetireAgentInRange,
               tracker_retire_valid_i |-> 32'(tracker_retire_agent_i) < NumAgents)
+  `SMN_ASSERT(RetireTrackerInRange,
+              tracker_retire_valid_i |-> 32'(tracker_retire_tracker_i) < TRACKERS)
+  `SMN_ASSERT(RetireOfOwner, retire_counted |-> tracker_retire_agent_i == retire_owner)
   `SMN_ASSERT(OneCandidate, $onehot0(pick))
   `SMN_ASSERT(OnePassSource, $onehot0({take_track, take_maint, take_new}))
   `SMN_ASSERT(WriteIntoFreeSlot, (written & valid_q) == '0)
@@ -605,7 +668,7 @@ module smn_slice_arb
   always_comb begin
     for (int unsigned a = 0; a < NumAgents; a++) begin
       busy_d[a] = busy_q[a] + count_t'(picked_agent_q[a]);
-      if (tracker_retire_valid_i && tracker_retire_agent_i == agent_id_t'(a)) begin
+      if (retire_counted && retire_owner == agent_id_t'(a)) begin
         busy_d[a] = busy_d[a] - 1'b1;
       end
     end
@@ -673,9 +736,8 @@ module smn_slice_arb
       busy_nonzero[a] = busy_q[a] != '0;
       total += 32'(busy_q[a]) + 32'(picked_agent_q[a]);
     end
-    busy_ok = total <= TRACKERS;
-    retire_ok = !tracker_retire_valid_i ||
-        |(agent_onehot(tracker_retire_agent_i) & (picked_agent_q | busy_nonzero));
+    busy_ok   = total <= TRACKERS;
+    retire_ok = !retire_counted || |(agent_onehot(retire_owner) & (picked_agent_q | busy_nonzero));
   end
 
   `SMN_ASSERT(BufferedSameLineInOrder, line_order_ok)
@@ -683,27 +745,40 @@ module smn_slice_arb
   `SMN_ASSERT(BusyWithinTrackers, busy_ok)
   `SMN_ASSERT(RetireOfBusyAgent, retire_ok)
 
-  // The held count is the busy, picked and buffered requests of the agent
+  // The held count is the busy, picked and buffered requests of the agent,
+  // and the claims are those of them that can take a response line
   logic held_ok;
+  logic claims_ok;
   agent_vec_t allowance_spent;
 
   always_comb begin
     held_ok = 1'b1;
+    claims_ok = 1'b1;
     allowance_spent = '0;
     for (int unsigned a = 0; a < NumAgents; a++) begin
       int unsigned queued;
-      queued = 0;
+      int unsigned claimed;
+      queued  = 0;
+      claimed = 0;
       for (int unsigned i = 0; i < Entries; i++) begin
         queued += 32'(valid_q[i] && entry_agent_q[i][a]);
+        claimed += 32'(valid_q[i] && entry_agent_q[i][a] && takes_line(entry_q[i].req.opcode));
+      end
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        claimed += 32'(counted_q[t] && claim_q[t] && owner_q[t] == agent_id_t'(a));
       end
       if (32'(held_q[a]) != 32'(busy_q[a]) + 32'(picked_agent_q[a]) + queued) begin
         held_ok = 1'b0;
+      end
+      if (32'(claims_q[a]) != claimed || 32'(claims_q[a]) > RespAgentLines) begin
+        claims_ok = 1'b0;
       end
       allowance_spent[a] = (allowance_q[a] == '0) && (held_q[a] != '0);
     end
   end
 
   `SMN_ASSERT(HeldMatchesBusyAndBuffered, held_ok)
+  `SMN_ASSERT(ClaimsMatchAndStayUnderCap, claims_ok)
   `SMN_COVER(CoverAllowanceSpent, |allowance_spent)
 `endif
 

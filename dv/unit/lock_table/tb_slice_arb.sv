@@ -37,7 +37,9 @@ module tb_slice_arb #(
   logic                                           maint_ready;
   logic           [ TRACKERS-1:0]                 free;
   logic                                           retire_valid;
+  tracker_id_t                                    retire_tracker;
   agent_id_t                                      retire_agent;
+  resp_lines_t    [NumAgents-1:0]                 lines;
   logic                                           alloc_valid;
   tracker_alloc_t                                 alloc;
   logic                                           pass_valid;
@@ -53,29 +55,31 @@ module tb_slice_arb #(
       .SETS      (SETS),
       .TRACKERS  (TRACKERS)
   ) dut (
-      .clk_i                 (clk),
-      .rst_ni                (rst_n),
-      .init_done_i           (init_done),
-      .cfg_i                 (cfg),
-      .req_valid_i           (req_valid),
-      .req_i                 (req),
-      .req_ready_o           (req_ready),
-      .req_allowance_o       (allowance),
-      .pass_request_valid_i  (pr_valid),
-      .pass_request_i        (pr),
-      .pass_request_ready_o  (pr_ready),
-      .maint_valid_i         (maint_valid),
-      .maint_i               (maint),
-      .maint_ready_o         (maint_ready),
-      .rdat_full_i           ('0),
-      .hit_read_ready_i      (1'b1),
-      .tracker_free_i        (free),
-      .tracker_retire_valid_i(retire_valid),
-      .tracker_retire_agent_i(retire_agent),
-      .alloc_valid_o         (alloc_valid),
-      .alloc_o               (alloc),
-      .pass_valid_o          (pass_valid),
-      .pass_o                (pass)
+      .clk_i                   (clk),
+      .rst_ni                  (rst_n),
+      .init_done_i             (init_done),
+      .cfg_i                   (cfg),
+      .req_valid_i             (req_valid),
+      .req_i                   (req),
+      .req_ready_o             (req_ready),
+      .req_allowance_o         (allowance),
+      .pass_request_valid_i    (pr_valid),
+      .pass_request_i          (pr),
+      .pass_request_ready_o    (pr_ready),
+      .maint_valid_i           (maint_valid),
+      .maint_i                 (maint),
+      .maint_ready_o           (maint_ready),
+      .rdat_lines_i            (lines),
+      .rdat_full_i             ('0),
+      .hit_read_ready_i        (1'b1),
+      .tracker_free_i          (free),
+      .tracker_retire_valid_i  (retire_valid),
+      .tracker_retire_tracker_i(retire_tracker),
+      .tracker_retire_agent_i  (retire_agent),
+      .alloc_valid_o           (alloc_valid),
+      .alloc_o                 (alloc),
+      .pass_valid_o            (pass_valid),
+      .pass_o                  (pass)
   );
 
   // ---------------------------------------------------------------------
@@ -90,6 +94,9 @@ module tb_slice_arb #(
   function automatic void fail(string what);
     test_errors++;
     if (test_errors <= 10) $display("ERROR cycle %0d: %s", cycle_count, what);
+  endfunction
+  function automatic logic takes_line(opcode_e opcode);
+    return opcode inside {OpReadShared, OpReadUnique, OpCleanUnique, OpReadOnce, OpAtomic};
   endfunction
 
   function automatic line_addr_t line_of(addr_t addr);
@@ -121,6 +128,8 @@ module tb_slice_arb #(
   int          retire_queue           [        $];
   int          busy_agent             [NumAgents];
   int          held_agent             [NumAgents];
+  int          claims_agent           [NumAgents];
+  logic        tr_claim               [ TRACKERS];
   int          hold_min;
   int          hold_max;
   logic        hold_forever;
@@ -165,7 +174,9 @@ module tb_slice_arb #(
     for (int a = 0; a < NumAgents; a++) begin
       busy_agent[a] = 0;
       held_agent[a] = 0;
-      next_txn[a]   = '0;
+      claims_agent[a] = 0;
+      lines[a] = '0;
+      next_txn[a] = '0;
       hold_agent[a] = 0;
     end
     port_queue.delete();
@@ -189,6 +200,7 @@ module tb_slice_arb #(
     maint_valid = 0;
     maint = '0;
     retire_valid = 0;
+    retire_tracker = '0;
     retire_agent = '0;
     hold_min = 10;
     hold_max = 30;
@@ -307,16 +319,21 @@ module tb_slice_arb #(
     issued_order.push_back(int'(alloc.request.req.txn_id) + 256 * int'(alloc.request.agent));
     tr_agent[alloc.tracker] = alloc.request.agent;
     tr_maint[alloc.tracker] = 0;
+    tr_claim[alloc.tracker] = takes_line(alloc.request.req.opcode);
     waiting.delete(found);
     waiting_since.delete(found);
   endtask
 
   // The allowance after a clock edge is the limit less every request taken
   // and not yet retired, counting those taken in the cycle before the edge,
-  // from 0 up to what the port can show
+  // from 0 up to what the port can show, and less again so that the lines
+  // and claims of the agent stay under the response-line cap
   function automatic int expected_allowance(int limit, int agent);
     int left;
+    int line_left;
     left = limit - held_agent[agent];
+    line_left = int'(RespAgentLines) - int'(lines[agent]) - claims_agent[agent];
+    if (line_left < left) left = line_left;
     if (left < 0) left = 0;
     if (left > int'(AllowanceMax)) left = AllowanceMax;
     return left;
@@ -362,11 +379,13 @@ module tb_slice_arb #(
     if (retire_queue.size() != 0) begin
       t = retire_queue.pop_front();
       tr_busy[t] = 0;
+      retire_valid = 1;
+      retire_tracker = tracker_id_t'(t);
+      retire_agent = tr_maint[t] ? agent_id_t'($urandom_range(NumAgents - 1)) : tr_agent[t];
       if (!tr_maint[t]) begin
-        retire_valid = 1;
-        retire_agent = tr_agent[t];
         busy_agent[tr_agent[t]]--;
         held_agent[tr_agent[t]]--;
+        if (tr_claim[t]) claims_agent[tr_agent[t]]--;
       end
     end
     // A tracker taken shows busy from the cycle after alloc_valid_o
@@ -441,6 +460,7 @@ module tb_slice_arb #(
       waiting_since.push_back(cycle_count);
       have_req = 0;
       held_agent[req.agent]++;
+      if (takes_line(req.req.opcode)) claims_agent[req.agent]++;
     end
     if (maint_was_taken && cycle_count - maint_since > maint_max_wait) begin
       maint_max_wait = cycle_count - maint_since;
@@ -722,9 +742,56 @@ module tb_slice_arb #(
     end_test("lowered_limit");
   endtask
 
+  // Reads are admitted only while the agent's response lines and its reads
+  // in the slice stay under the cap, and writes are held back with them
+  task automatic test_line_cap();
+    int issued_before;
+    begin_test();
+    hold_agent[2] = 1;
+    lines[2] = resp_lines_t'(5);
+    run(2);
+    if (allowance[2] != 3)
+      fail($sformatf("allowance %0d with five lines, 3 expected", allowance[2]));
+    for (int k = 0; k < 6; k++) begin
+      port_queue.push_back(make_req(2, addr_in_set(900 + k, k), 0));
+      port_queue[$].req.opcode = OpReadOnce;
+    end
+    port_queue.push_back(make_req(2, addr_in_set(910, 9), 0));
+    port_queue[$].req.opcode = OpWriteBackDirty;
+    run(20);
+    if (held_agent[2] != 3 || claims_agent[2] != 3) begin
+      fail($sformatf(
+           "%0d requests and %0d reads admitted, 3 expected", held_agent[2], claims_agent[2]));
+    end
+    if (allowance[2] != 0) fail("allowance at the cap");
+
+    // Two lines leave the queue
+    issued_before = issued_new;
+    lines[2] = resp_lines_t'(3);
+    run(20);
+    if (claims_agent[2] != 5 || issued_new != issued_before + 2) begin
+      fail($sformatf("%0d reads after two lines left, 5 expected", claims_agent[2]));
+    end
+
+    // The reads retire and the write gets in
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (tr_busy[t] && !tr_maint[t] && tr_agent[t] == 2) tr_timer[t] = 1;
+    end
+    run(20);
+    if (held_agent[2] != 2 || claims_agent[2] != 1) begin
+      fail($sformatf(
+           "after the retirements %0d held, %0d reads, 2 and 1 expected",
+           held_agent[2],
+           claims_agent[2]
+           ));
+    end
+    end_test("line_cap");
+  endtask
+
   // The allowance counts buffered requests as well as busy trackers, is
   // capped, and stays at zero when the limit drops below what is held
   task automatic test_allowance();
+    test_line_cap();
     slice_req_t r[5];
     begin_test();
     cfg.agent_tracker_limit = 6'd5;
@@ -840,13 +907,17 @@ module tb_slice_arb #(
              max_wait);
     if (rate < 0.9) fail($sformatf("pass rate %0.3f below 0.9", rate));
 
-    // Everything mixed, a tight agent limit and a reset in mid-traffic
+    // Everything mixed, a tight agent limit, response lines held by the
+    // agents and a reset in mid-traffic
     cfg.agent_tracker_limit = 6'($urandom_range(16, 1));
     track_percent = 20;
     maint_percent = 50;
     hold_min = 5;
     hold_max = 120;
-    run(cycles / 2);
+    for (int part = 0; part < 10; part++) begin
+      for (int a = 0; a < NumAgents; a++) lines[a] = resp_lines_t'($urandom_range(9));
+      run(cycles / 20);
+    end
     reset_all();
     random_mode = 1;
     run(cycles / 2);
