@@ -142,53 +142,34 @@ module smn_lock_table
     return index;
   endfunction
 
-  // One-hot reads; a tracker or entry number past the table reads as empty
-  function automatic line_addr_t select_line(line_addr_t [TRACKERS-1:0] lines,
-                                             tracker_vec_t onehot);
-    line_addr_t value;
-    value = '0;
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      value |= lines[t] & {LineAddrW{onehot[t]}};
-    end
-    return value;
-  endfunction
+  // A tracker's locks as one word, read through the one-hot of the leaving
+  // tracker and of the tracker in T5. A tracker or entry number past the
+  // table gives an empty select and reads as empty.
+  typedef struct packed {
+    line_addr_t a_line;
+    line_addr_t b_line;
+    link_t      a_next;
+    link_t      b_next;
+    way_lock_t  way_a;
+    way_lock_t  way_b;
+    way_link_t  way_next;
+  } tracker_locks_t;
 
-  function automatic link_t select_link(link_t [TRACKERS-1:0] links, tracker_vec_t onehot);
-    logic [$bits(link_t)-1:0] value;
-    value = '0;
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      value |= {links[t]} & {$bits(link_t) {onehot[t]}};
-    end
-    return link_t'(value);
-  endfunction
+  tracker_locks_t [TRACKERS-1:0] locks;
 
-  function automatic way_lock_t select_way(way_lock_t [TRACKERS-1:0] ways, tracker_vec_t onehot);
-    logic [$bits(way_lock_t)-1:0] value;
-    value = '0;
+  always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      value |= {ways[t]} & {$bits(way_lock_t) {onehot[t]}};
+      locks[t] = '{
+          a_line: a_line_q[t],
+          b_line: b_line_q[t],
+          a_next: a_next_q[t],
+          b_next: b_next_q[t],
+          way_a: way_a_q[t],
+          way_b: way_b_q[t],
+          way_next: way_next_q[t]
+      };
     end
-    return way_lock_t'(value);
-  endfunction
-
-  function automatic way_link_t select_way_link(way_link_t [TRACKERS-1:0] links,
-                                                tracker_vec_t onehot);
-    logic [$bits(way_link_t)-1:0] value;
-    value = '0;
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      value |= {links[t]} & {$bits(way_link_t) {onehot[t]}};
-    end
-    return way_link_t'(value);
-  endfunction
-
-  function automatic link_t select_wb_link(link_t [WbEntries-1:0] links, wb_vec_t onehot);
-    logic [$bits(link_t)-1:0] value;
-    value = '0;
-    for (int unsigned w = 0; w < WbEntries; w++) begin
-      value |= {links[w]} & {$bits(link_t) {onehot[w]}};
-    end
-    return link_t'(value);
-  endfunction
+  end
 
   // ---------------------------------------------------------------------
   // Registered releases
@@ -235,13 +216,39 @@ module smn_lock_table
 
   assign leave_a_valid = |(a_valid_q & leaving_tracker);
   assign leave_b_valid = |(b_valid_q & leaving_tracker);
-  assign leave_a_next = select_link(a_next_q, leaving_tracker);
-  assign leave_b_next = select_link(b_next_q, leaving_tracker);
-  assign leave_way_a = select_way(way_a_q, leaving_tracker);
-  assign leave_way_b = select_way(way_b_q, leaving_tracker);
-  assign leave_wb_next = select_wb_link(wb_next_q, leaving_wb);
-  assign leave_a_line = select_line(a_line_q, leaving_tracker);
-  assign leave_way_next = select_way_link(way_next_q, leaving_tracker);
+  // The leaving tracker's victim line is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  tracker_locks_t leave_locks;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  smn_onehot_mux #(
+      .N(TRACKERS),
+      .T(tracker_locks_t)
+  ) u_leave_locks (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .in_i    (locks),
+      .select_i(leaving_tracker),
+      .out_o   (leave_locks)
+  );
+
+  smn_onehot_mux #(
+      .N(WbEntries),
+      .T(link_t)
+  ) u_leave_wb_next (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .in_i    (wb_next_q),
+      .select_i(leaving_wb),
+      .out_o   (leave_wb_next)
+  );
+
+  assign leave_a_next = leave_locks.a_next;
+  assign leave_b_next = leave_locks.b_next;
+  assign leave_way_a = leave_locks.way_a;
+  assign leave_way_b = leave_locks.way_b;
+  assign leave_a_line = leave_locks.a_line;
+  assign leave_way_next = leave_locks.way_next;
 
   // ---------------------------------------------------------------------
   // T2 lookup, answer registered into T3
@@ -401,13 +408,26 @@ module smn_lock_table
 
   assign own_a_valid = |(a_valid_q & result_own);
   assign own_b_valid = |(b_valid_q & result_own);
-  assign own_a_line = select_line(a_line_q, result_own);
-  assign own_b_line = select_line(b_line_q, result_own);
-  assign own_a_next = select_link(a_next_q, result_own);
-  assign own_b_next = select_link(b_next_q, result_own);
-  assign own_way_a = select_way(way_a_q, result_own);
-  assign own_way_b = select_way(way_b_q, result_own);
-  assign own_way_next = select_way_link(way_next_q, result_own);
+  tracker_locks_t own_locks;
+
+  smn_onehot_mux #(
+      .N(TRACKERS),
+      .T(tracker_locks_t)
+  ) u_own_locks (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .in_i    (locks),
+      .select_i(result_own),
+      .out_o   (own_locks)
+  );
+
+  assign own_a_line = own_locks.a_line;
+  assign own_b_line = own_locks.b_line;
+  assign own_a_next = own_locks.a_next;
+  assign own_b_next = own_locks.b_next;
+  assign own_way_a = own_locks.way_a;
+  assign own_way_b = own_locks.way_b;
+  assign own_way_next = own_locks.way_next;
 
   // A flush of one way has no line of its own, so when it waits for a locked
   // way it only joins the way's queue
