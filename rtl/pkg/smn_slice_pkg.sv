@@ -9,12 +9,6 @@ package smn_slice_pkg;
   localparam int unsigned DataBanks = 4;
   localparam int unsigned ReservedTrackers = 2;
 
-  // Response queue lines in a slice, and the most one agent may hold
-  localparam int unsigned RespQueueLines = 32;
-  localparam int unsigned RespAgentLines = 8;
-
-  typedef logic [$clog2(RespQueueLines + 1)-1:0] resp_lines_t;
-
   typedef logic [SetMaxW-1:0] set_t;
 
   // A holder of a line lock: a tracker or a writeback buffer entry

@@ -169,7 +169,7 @@ module smn_slice
       .maint_valid_i         (maint_valid_i),
       .maint_i               (maint_i),
       .maint_ready_o         (maint_ready_o),
-      .rdat_lines_i          ('0),
+      .rdat_room_i           ({NumAgents{4'd8}}),
       .rdat_full_i           (rdat_agent_full),
       .hit_read_ready_i      (data_read_ready[0]),
       .tracker_free_i        (tracker_free),

@@ -22,7 +22,9 @@ module smn_slice_arb
 #(
     parameter int unsigned NUM_SLICES = 16,
     parameter int unsigned SETS = 2048,
-    parameter int unsigned TRACKERS = 48
+    parameter int unsigned TRACKERS = 48,
+    parameter int unsigned AGENT_LINES = 8,
+    localparam int unsigned RoomW = $clog2(AGENT_LINES + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -52,9 +54,10 @@ module smn_slice_arb
     // Room for a hit's array read four cycles on; completion passes never read
     input logic hit_read_ready_i,
 
-    // Response lines each agent holds in the data array, and the agents at the cap
-    input resp_lines_t [NumAgents-1:0] rdat_lines_i,
-    input agent_vec_t                  rdat_full_i,
+    // Room under each agent's response-line cap in the data array, and the
+    // agents at the cap
+    input logic       [NumAgents-1:0][RoomW-1:0] rdat_room_i,
+    input agent_vec_t                            rdat_full_i,
 
     // Trackers
     input  logic           [TRACKERS-1:0] tracker_free_i,
@@ -496,11 +499,10 @@ module smn_slice_arb
   // ---------------------------------------------------------------------
 
   // An agent's requests here are those accepted and not yet retired: busy,
-  // just picked or buffered. Its claims are those of them that can take a
-  // response line. The allowance in cycle t counts every request accepted
-  // before t, which the router relies on to stay exact. It is capped at
-  // AllowanceMax, which is more than the router ever holds in flight toward
-  // one slice, so the cap never holds a request back.
+  // just picked or buffered. The allowance in cycle t counts every request
+  // accepted before t, which the router relies on to stay exact. It is
+  // capped at AllowanceMax, which is more than the router ever holds in
+  // flight toward one slice, so the cap never holds a request back.
   localparam int unsigned HeldNeed = unsigned'($clog2(TRACKERS + Entries + 1));
   localparam int unsigned HeldW = (HeldNeed > TrackerIdW) ? HeldNeed : TrackerIdW;
   localparam int unsigned AllowanceMax = (1 << AllowanceW) - 1;
@@ -508,28 +510,20 @@ module smn_slice_arb
   typedef logic [HeldW-1:0] held_t;
   typedef logic [AllowanceW-1:0] allowance_t;
 
-  function automatic logic takes_line(opcode_e opcode);
-    return opcode inside {OpReadShared, OpReadUnique, OpCleanUnique, OpReadOnce, OpAtomic};
-  endfunction
-
   // Owner of every tracker, written when a request takes it. Maintenance
   // trackers count for no agent.
   tracker_vec_t counted_q;
-  tracker_vec_t claim_q;
   agent_id_t [TRACKERS-1:0] owner_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       counted_q <= '0;
-      claim_q   <= '0;
     end else begin
       if (tracker_retire_valid_i) begin
         counted_q[tracker_retire_tracker_i] <= 1'b0;
-        claim_q[tracker_retire_tracker_i]   <= 1'b0;
       end
       if (take_new || take_maint) begin
         counted_q[free_index] <= take_new;
-        claim_q[free_index]   <= take_new && takes_line(picked.req.opcode);
       end
     end
   end
@@ -541,40 +535,67 @@ module smn_slice_arb
   end
 
   logic       retire_counted;
-  logic       retire_claim;
   agent_id_t  retire_owner;
   agent_vec_t accept_onehot;
-  agent_vec_t accept_claim;
   agent_vec_t retire_onehot;
-  agent_vec_t retire_claims;
 
   assign retire_counted = tracker_retire_valid_i && counted_q[tracker_retire_tracker_i];
-  assign retire_claim   = retire_counted && claim_q[tracker_retire_tracker_i];
   assign retire_owner   = owner_q[tracker_retire_tracker_i];
   assign accept_onehot  = accept ? agent_onehot(req_i.agent) : '0;
-  assign accept_claim   = takes_line(req_i.req.opcode) ? accept_onehot : '0;
   assign retire_onehot  = retire_counted ? agent_onehot(retire_owner) : '0;
-  assign retire_claims  = retire_claim ? retire_onehot : '0;
+
+  // Requests that the data array's line room does not count yet: accepted,
+  // and picked less than two cycles ago, since the array counts a request
+  // from the cycle after its allocation. Each counts for its agent and a
+  // WriteStash also for its target, whatever the opcode, because the router
+  // cannot tell which of the requests it holds will return data.
+  function automatic agent_vec_t line_agents(slice_req_t request);
+    agent_vec_t agents;
+    agents = agent_onehot(request.agent);
+    if (request.req.opcode == OpWriteStash) begin
+      agents |= agent_onehot(agent_id_t'(request.req.stash_target));
+    end
+    return agents;
+  endfunction
+
+  typedef logic [$clog2(Entries + 4)-1:0] unseen_t;
+
+  agent_vec_t                 accept_lines;
+  agent_vec_t                 pick_lines;
+  agent_vec_t                 pick_lines_q;
+  agent_vec_t                 pick_lines_qq;
+  unseen_t    [NumAgents-1:0] unseen_q;
+  unseen_t    [NumAgents-1:0] unseen_d;
+
+  assign accept_lines = accept ? line_agents(req_i) : '0;
+  assign pick_lines   = take_new ? line_agents(picked) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_lines_q  <= '0;
+      pick_lines_qq <= '0;
+    end else begin
+      pick_lines_q  <= pick_lines;
+      pick_lines_qq <= pick_lines_q;
+    end
+  end
 
   held_t      [NumAgents-1:0] held_q;
   held_t      [NumAgents-1:0] held_d;
-  held_t      [NumAgents-1:0] claims_q;
-  held_t      [NumAgents-1:0] claims_d;
   allowance_t [NumAgents-1:0] allowance_q;
   allowance_t [NumAgents-1:0] allowance_d;
 
-  // Room for requests under the tracker limit, and for lines under the cap
-  // if every request in flight were a read
+  // Room under the tracker limit, and under the response-line cap as if
+  // every request in flight would return data
   always_comb begin
     for (int unsigned a = 0; a < NumAgents; a++) begin
       logic [HeldW:0] limit_room;
       logic [HeldW:0] line_room;
       logic [HeldW:0] room;
       held_d[a] = held_q[a] + held_t'(accept_onehot[a]) - held_t'(retire_onehot[a]);
-      claims_d[a] = claims_q[a] + held_t'(accept_claim[a]) - held_t'(retire_claims[a]);
+      unseen_d[a] = unseen_q[a] + unseen_t'(accept_lines[a]) - unseen_t'(pick_lines_qq[a]);
       limit_room = {1'b0, HeldW'(cfg_i.agent_tracker_limit)} - {1'b0, held_d[a]};
-      line_room = (HeldW + 1)'(RespAgentLines) - (HeldW + 1)'(rdat_lines_i[a]) -
-          {1'b0, claims_d[a]};
+      line_room = (HeldW + 1)'(rdat_room_i[a]) - (HeldW + 1)'(unseen_d[a]);
       room = (line_room < limit_room) ? line_room : limit_room;
       if (limit_room[HeldW] || line_room[HeldW] || rdat_full_i[a]) begin
         allowance_d[a] = '0;
@@ -589,11 +610,11 @@ module smn_slice_arb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
-      claims_q <= '0;
+      unseen_q <= '0;
       allowance_q <= '0;
     end else begin
       held_q <= held_d;
-      claims_q <= claims_d;
+      unseen_q <= unseen_d;
       allowance_q <= allowance_d;
     end
   end
@@ -614,7 +635,7 @@ module smn_slice_arb
   `SMN_ASSERT_KNOWN(RetireValidKnown, tracker_retire_valid_i)
   `SMN_ASSERT_VALID_KNOWN(RetireKnown, tracker_retire_valid_i, {tracker_retire_tracker_i,
                                                                 tracker_retire_agent_i})
-  `SMN_ASSERT_KNOWN(LinesKnown, rdat_lines_i)
+  `SMN_ASSERT_KNOWN(RoomKnown, rdat_room_i)
   `SMN_ASSERT_KNOWN(InitDoneKnown, init_done_i)
   `SMN_ASSERT_KNOWN(PassValidKnown, pass_valid_o)
   `SMN_ASSERT_VALID_KNOWN(PassKnown, pass_valid_o, pass_o)
@@ -746,39 +767,36 @@ module smn_slice_arb
   `SMN_ASSERT(RetireOfBusyAgent, retire_ok)
 
   // The held count is the busy, picked and buffered requests of the agent,
-  // and the claims are those of them that can take a response line
+  // and the unseen count those buffered or picked in the last two cycles
   logic held_ok;
-  logic claims_ok;
+  logic unseen_ok;
   agent_vec_t allowance_spent;
 
   always_comb begin
     held_ok = 1'b1;
-    claims_ok = 1'b1;
+    unseen_ok = 1'b1;
     allowance_spent = '0;
     for (int unsigned a = 0; a < NumAgents; a++) begin
       int unsigned queued;
-      int unsigned claimed;
-      queued  = 0;
-      claimed = 0;
+      int unsigned unseen;
+      queued = 0;
+      unseen = 32'(pick_lines_q[a]) + 32'(pick_lines_qq[a]);
       for (int unsigned i = 0; i < Entries; i++) begin
         queued += 32'(valid_q[i] && entry_agent_q[i][a]);
-        claimed += 32'(valid_q[i] && entry_agent_q[i][a] && takes_line(entry_q[i].req.opcode));
-      end
-      for (int unsigned t = 0; t < TRACKERS; t++) begin
-        claimed += 32'(counted_q[t] && claim_q[t] && owner_q[t] == agent_id_t'(a));
+        unseen += 32'(valid_q[i] && line_agents(entry_q[i]) [a]);
       end
       if (32'(held_q[a]) != 32'(busy_q[a]) + 32'(picked_agent_q[a]) + queued) begin
         held_ok = 1'b0;
       end
-      if (32'(claims_q[a]) != claimed || 32'(claims_q[a]) > RespAgentLines) begin
-        claims_ok = 1'b0;
+      if (32'(unseen_q[a]) != unseen) begin
+        unseen_ok = 1'b0;
       end
       allowance_spent[a] = (allowance_q[a] == '0) && (held_q[a] != '0);
     end
   end
 
   `SMN_ASSERT(HeldMatchesBusyAndBuffered, held_ok)
-  `SMN_ASSERT(ClaimsMatchAndStayUnderCap, claims_ok)
+  `SMN_ASSERT(UnseenMatchesBufferedAndPicked, unseen_ok)
   `SMN_COVER(CoverAllowanceSpent, |allowance_spent)
 `endif
 

@@ -39,7 +39,7 @@ module tb_slice_arb #(
   logic                                           retire_valid;
   tracker_id_t                                    retire_tracker;
   agent_id_t                                      retire_agent;
-  resp_lines_t    [NumAgents-1:0]                 lines;
+  logic           [NumAgents-1:0][           3:0] room;
   logic                                           alloc_valid;
   tracker_alloc_t                                 alloc;
   logic                                           pass_valid;
@@ -69,7 +69,7 @@ module tb_slice_arb #(
       .maint_valid_i           (maint_valid),
       .maint_i                 (maint),
       .maint_ready_o           (maint_ready),
-      .rdat_lines_i            (lines),
+      .rdat_room_i             (room),
       .rdat_full_i             ('0),
       .hit_read_ready_i        (1'b1),
       .tracker_free_i          (free),
@@ -95,8 +95,22 @@ module tb_slice_arb #(
     test_errors++;
     if (test_errors <= 10) $display("ERROR cycle %0d: %s", cycle_count, what);
   endfunction
-  function automatic logic takes_line(opcode_e opcode);
-    return opcode inside {OpReadShared, OpReadUnique, OpCleanUnique, OpReadOnce, OpAtomic};
+
+  // Requests that can return data, and the agent whose line they take
+  function automatic int line_owner(slice_req_t r);
+    if (r.req.opcode inside {OpReadShared, OpReadUnique, OpCleanUnique, OpReadOnce, OpAtomic})
+      return int'(r.agent);
+    if (r.req.opcode == OpWriteStash) return int'(r.req.stash_target);
+    return -1;
+  endfunction
+
+  // Agents a request counts for until the data array sees it
+  function automatic agent_vec_t line_agents(slice_req_t r);
+    agent_vec_t agents;
+    agents = '0;
+    agents[r.agent] = 1'b1;
+    if (r.req.opcode == OpWriteStash) agents[r.req.stash_target] = 1'b1;
+    return agents;
   endfunction
 
   function automatic line_addr_t line_of(addr_t addr);
@@ -120,16 +134,31 @@ module tb_slice_arb #(
   // Tracker unit stand-in
   // ---------------------------------------------------------------------
 
-  logic        tr_busy                [ TRACKERS];
-  logic        tr_new                 [ TRACKERS];
-  logic        tr_maint               [ TRACKERS];
-  agent_id_t   tr_agent               [ TRACKERS];
-  int          tr_timer               [ TRACKERS];
-  int          retire_queue           [        $];
-  int          busy_agent             [NumAgents];
-  int          held_agent             [NumAgents];
-  int          claims_agent           [NumAgents];
-  logic        tr_claim               [ TRACKERS];
+  logic      tr_busy     [ TRACKERS];
+  logic      tr_new      [ TRACKERS];
+  logic      tr_maint    [ TRACKERS];
+  agent_id_t tr_agent    [ TRACKERS];
+  int        tr_timer    [ TRACKERS];
+  int        retire_queue[        $];
+  int        busy_agent  [NumAgents];
+  int        held_agent  [NumAgents];
+  // Data array stand-in: each agent's room under the response-line cap,
+  // from lines held in the queue (set by the tests) and requests that can
+  // return data, counted from the second cycle after their pick until they
+  // retire
+  typedef struct {
+    longint     due;
+    agent_vec_t agents;
+    int         owner;
+  } admit_t;
+
+  int          lines                  [NumAgents];
+  int          admitted               [NumAgents];
+  int          accepted_lines         [NumAgents];
+  int          seen_lines             [NumAgents];
+  int          room_was               [NumAgents];
+  int          tr_owner               [ TRACKERS];
+  admit_t      admit_queue            [        $];
   int          hold_min;
   int          hold_max;
   logic        hold_forever;
@@ -174,8 +203,11 @@ module tb_slice_arb #(
     for (int a = 0; a < NumAgents; a++) begin
       busy_agent[a] = 0;
       held_agent[a] = 0;
-      claims_agent[a] = 0;
-      lines[a] = '0;
+      lines[a] = 0;
+      admitted[a] = 0;
+      accepted_lines[a] = 0;
+      seen_lines[a] = 0;
+      room[a] = 4'd8;
       next_txn[a] = '0;
       hold_agent[a] = 0;
     end
@@ -319,7 +351,9 @@ module tb_slice_arb #(
     issued_order.push_back(int'(alloc.request.req.txn_id) + 256 * int'(alloc.request.agent));
     tr_agent[alloc.tracker] = alloc.request.agent;
     tr_maint[alloc.tracker] = 0;
-    tr_claim[alloc.tracker] = takes_line(alloc.request.req.opcode);
+    tr_owner[alloc.tracker] = line_owner(alloc.request);
+    admit_queue.push_back('{due: longint'(cycle_count) + 1, agents: line_agents(alloc.request),
+                          owner: line_owner(alloc.request)});
     waiting.delete(found);
     waiting_since.delete(found);
   endtask
@@ -332,7 +366,7 @@ module tb_slice_arb #(
     int left;
     int line_left;
     left = limit - held_agent[agent];
-    line_left = int'(RespAgentLines) - int'(lines[agent]) - claims_agent[agent];
+    line_left = room_was[agent] - (accepted_lines[agent] - seen_lines[agent]);
     if (line_left < left) left = line_left;
     if (left < 0) left = 0;
     if (left > int'(AllowanceMax)) left = AllowanceMax;
@@ -368,6 +402,21 @@ module tb_slice_arb #(
     int         limit_was;
     int         t;
 
+    // Room of this cycle, from the picks of two cycles ago and the
+    // retirements before this cycle
+    while (admit_queue.size() != 0 && admit_queue[0].due <= longint'(cycle_count)) begin
+      for (int a = 0; a < NumAgents; a++) seen_lines[a] += int'(admit_queue[0].agents[a]);
+      if (admit_queue[0].owner >= 0) admitted[admit_queue[0].owner]++;
+      void'(admit_queue.pop_front());
+    end
+    for (int a = 0; a < NumAgents; a++) begin
+      int left;
+      left = 8 - lines[a] - admitted[a];
+      if (left < 0) left = 0;
+      room[a] = 4'(left);
+      room_was[a] = left;
+    end
+
     // Inputs of this cycle
     retire_valid = 0;
     for (int u = 0; u < TRACKERS; u++) begin
@@ -385,7 +434,7 @@ module tb_slice_arb #(
       if (!tr_maint[t]) begin
         busy_agent[tr_agent[t]]--;
         held_agent[tr_agent[t]]--;
-        if (tr_claim[t]) claims_agent[tr_agent[t]]--;
+        if (tr_owner[t] >= 0) admitted[tr_owner[t]]--;
       end
     end
     // A tracker taken shows busy from the cycle after alloc_valid_o
@@ -460,7 +509,7 @@ module tb_slice_arb #(
       waiting_since.push_back(cycle_count);
       have_req = 0;
       held_agent[req.agent]++;
-      if (takes_line(req.req.opcode)) claims_agent[req.agent]++;
+      for (int a = 0; a < NumAgents; a++) accepted_lines[a] += int'(line_agents(req) [a]);
     end
     if (maint_was_taken && cycle_count - maint_since > maint_max_wait) begin
       maint_max_wait = cycle_count - maint_since;
@@ -531,10 +580,15 @@ module tb_slice_arb #(
 
   // Keeps all but n trackers busy until release_trackers
   task automatic hold_trackers(int n);
-    for (int t = 0; t < TRACKERS - n; t++) begin
-      tr_busy[TRACKERS-1-t]  = 1;
-      tr_maint[TRACKERS-1-t] = 1;
-      tr_timer[TRACKERS-1-t] = -1;
+    int left;
+    left = free_count() - n;
+    for (int t = TRACKERS - 1; t >= 0 && left > 0; t--) begin
+      if (!tr_busy[t]) begin
+        tr_busy[t]  = 1;
+        tr_maint[t] = 1;
+        tr_timer[t] = -1;
+        left--;
+      end
     end
     // The arbiter counts free trackers a cycle late
     run(2);
@@ -716,14 +770,20 @@ module tb_slice_arb #(
   task automatic test_lowered_limit();
     int others;
     begin_test();
-    cfg.agent_tracker_limit = 6'd16;
+    cfg.agent_tracker_limit = 6'd24;
     hold_agent[3] = 1;
-    port_queue.push_back(make_req(3, addr_in_set(800, 1), 0));
-    port_queue.push_back(make_req(3, addr_in_set(801, 2), 0));
+    // Writebacks, so the response-line cap leaves the agent the whole buffer
+    for (int k = 0; k < 10; k++) begin
+      port_queue.push_back(make_req(3, addr_in_set(800 + k, k), 0));
+      port_queue[$].req.opcode = OpWriteBackDirty;
+    end
     run(12);
-    if (busy_agent[3] != 2) fail("agent 3 does not hold two trackers");
+    if (busy_agent[3] != 10) fail("agent 3 does not hold ten trackers");
     hold_trackers(2);
-    for (int k = 0; k < 8; k++) port_queue.push_back(make_req(3, addr_in_set(810 + k, k), 0));
+    for (int k = 0; k < 8; k++) begin
+      port_queue.push_back(make_req(3, addr_in_set(810 + k, k), 0));
+      port_queue[$].req.opcode = OpWriteBackDirty;
+    end
     run(16);
     if (req_ready) fail("buffer not full");
     cfg.agent_tracker_limit = 6'd2;
@@ -735,9 +795,9 @@ module tb_slice_arb #(
     run(4);
     release_trackers();
     run(60);
-    if (issued_new != 10 + others)
-      fail($sformatf("%0d of %0d requests issued", issued_new, 10 + others));
-    if (busy_agent[3] != 10) fail($sformatf("agent 3 holds %0d trackers", busy_agent[3]));
+    if (issued_new != 18 + others)
+      fail($sformatf("%0d of %0d requests issued", issued_new, 18 + others));
+    if (busy_agent[3] != 18) fail($sformatf("agent 3 holds %0d trackers", busy_agent[3]));
     if (allowance[3] != 0) fail("allowance above a lowered limit");
     end_test("lowered_limit");
   endtask
@@ -748,7 +808,7 @@ module tb_slice_arb #(
     int issued_before;
     begin_test();
     hold_agent[2] = 1;
-    lines[2] = resp_lines_t'(5);
+    lines[2] = 5;
     run(2);
     if (allowance[2] != 3)
       fail($sformatf("allowance %0d with five lines, 3 expected", allowance[2]));
@@ -759,18 +819,18 @@ module tb_slice_arb #(
     port_queue.push_back(make_req(2, addr_in_set(910, 9), 0));
     port_queue[$].req.opcode = OpWriteBackDirty;
     run(20);
-    if (held_agent[2] != 3 || claims_agent[2] != 3) begin
-      fail($sformatf(
-           "%0d requests and %0d reads admitted, 3 expected", held_agent[2], claims_agent[2]));
+    if (held_agent[2] != 3 || admitted[2] != 3) begin
+      fail($sformatf("%0d requests and %0d reads admitted, 3 expected", held_agent[2], admitted[2]
+           ));
     end
     if (allowance[2] != 0) fail("allowance at the cap");
 
     // Two lines leave the queue
     issued_before = issued_new;
-    lines[2] = resp_lines_t'(3);
+    lines[2] = 3;
     run(20);
-    if (claims_agent[2] != 5 || issued_new != issued_before + 2) begin
-      fail($sformatf("%0d reads after two lines left, 5 expected", claims_agent[2]));
+    if (admitted[2] != 5 || issued_new != issued_before + 2) begin
+      fail($sformatf("%0d reads after two lines left, 5 expected", admitted[2]));
     end
 
     // The reads retire and the write gets in
@@ -778,11 +838,9 @@ module tb_slice_arb #(
       if (tr_busy[t] && !tr_maint[t] && tr_agent[t] == 2) tr_timer[t] = 1;
     end
     run(20);
-    if (held_agent[2] != 2 || claims_agent[2] != 1) begin
+    if (held_agent[2] != 2 || admitted[2] != 1) begin
       fail($sformatf(
-           "after the retirements %0d held, %0d reads, 2 and 1 expected",
-           held_agent[2],
-           claims_agent[2]
+           "after the retirements %0d held, %0d reads, 2 and 1 expected", held_agent[2], admitted[2]
            ));
     end
     end_test("line_cap");
@@ -915,7 +973,7 @@ module tb_slice_arb #(
     hold_min = 5;
     hold_max = 120;
     for (int part = 0; part < 10; part++) begin
-      for (int a = 0; a < NumAgents; a++) lines[a] = resp_lines_t'($urandom_range(9));
+      for (int a = 0; a < NumAgents; a++) lines[a] = $urandom_range(9);
       run(cycles / 20);
     end
     reset_all();
