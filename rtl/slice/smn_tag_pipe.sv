@@ -472,6 +472,7 @@ module smn_tag_pipe
       .locked_i    (answer_i.way_locked),
       .agent_i     (t3_pass_q.agent),
       .cls_i       (t3_pass_q.cls),
+      .stash_i     (t3_pass_q.opcode == OpWriteStash),
       .set_i       (t3_pass_q.set),
       .found_o     (t4_found),
       .park_o      (t4_victim_park),

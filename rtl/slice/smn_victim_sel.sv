@@ -34,6 +34,9 @@ module smn_victim_sel
     input way_mask_t            locked_i,
     input agent_id_t            agent_i,
     input class_id_t            cls_i,
+    // A WriteStash keeps to its class's way mask whatever MASKS is. The
+    // default serves benches that drive no opcode.
+    input logic                 stash_i = 1'b0,
     // Sets above SETS are never addressed
     /* verilator lint_off UNUSEDSIGNAL */
     input set_t                 set_i,
@@ -111,7 +114,7 @@ module smn_victim_sel
 
   assign requester_is_core = (agent_i < AgentW'(NumCores));
   assign requester_bit = requester_is_core ? core_vec_t'(1) << agent_i[CoreW-1:0] : '0;
-  assign allowed = masks_on_q ? way_mask_q[cls_i] : '1;
+  assign allowed = (masks_on_q || stash_i) ? way_mask_q[cls_i] : '1;
 
   for (genvar w = 0; w < Ways; w++) begin : g_held
     assign held[w] = valid_i[w] && (core_valid_i[w] != '0);

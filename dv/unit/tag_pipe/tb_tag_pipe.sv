@@ -388,7 +388,7 @@ module tb_tag_pipe
   } choice_t;
 
   function automatic choice_t choose(int unsigned set, int unsigned agent, int unsigned cls,
-                                     logic [15:0] locked, slice_cfg_t cfg);
+                                     opcode_e op, logic [15:0] locked, slice_cfg_t cfg);
     choice_t            c;
     logic        [15:0] allowed;
     logic        [15:0] usable;
@@ -406,7 +406,7 @@ module tb_tag_pipe
 
     c = '{default: 0};
     me = (agent < 16) ? 16'(1) << agent : '0;
-    allowed = cfg.masks_on ? cfg.way_mask[cls] : 16'hFFFF;
+    allowed = (cfg.masks_on || op == OpWriteStash) ? cfg.way_mask[cls] : 16'hFFFF;
     for (int w = 0; w < 16; w++) begin
       usable[w] = !model_uncorr[set][w] && model_row[set][w].state != 0;
       free[w]   = !model_uncorr[set][w] && model_row[set][w].state == 0;
@@ -816,7 +816,7 @@ module tb_tag_pipe
             data_read_expected = d.read_array;
             if (set_error) cover_hit_beside_error++;
           end else if (d.allocate) begin
-            c = choose(set, p.agent, p.cls, a.way_locked, r.cfg);
+            c = choose(set, p.agent, p.cls, p.opcode, a.way_locked, r.cfg);
             if (!c.any) begin
               fail("model: allocation with no candidate");
             end else if (!c.found) begin
