@@ -330,7 +330,7 @@ module smn_lock_table
   assign result_park = result_pass &&
                        (result_i.outcome == OutcomePark || result_i.outcome == OutcomeParkWay);
   assign result_park_way = result_i.outcome == OutcomeParkWay;
-  assign result_own = tracker_vec_t'(1) << result_tracker;
+  assign result_own = result_i.valid ? tracker_vec_t'(1) << result_tracker : '0;
 
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
