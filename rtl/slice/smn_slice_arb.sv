@@ -515,13 +515,16 @@ module smn_slice_arb
   tracker_vec_t counted_q;
   agent_id_t [TRACKERS-1:0] owner_q;
 
+  tracker_vec_t retire_tracker;
+
+  assign retire_tracker = tracker_retire_valid_i ? tracker_vec_t'(1) << tracker_retire_tracker_i :
+      '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       counted_q <= '0;
     end else begin
-      if (tracker_retire_valid_i) begin
-        counted_q[tracker_retire_tracker_i] <= 1'b0;
-      end
+      counted_q <= counted_q & ~retire_tracker;
       if (take_new || take_maint) begin
         counted_q[free_index] <= take_new;
       end
@@ -539,10 +542,20 @@ module smn_slice_arb
   agent_vec_t accept_onehot;
   agent_vec_t retire_onehot;
 
-  assign retire_counted = tracker_retire_valid_i && counted_q[tracker_retire_tracker_i];
-  assign retire_owner   = owner_q[tracker_retire_tracker_i];
-  assign accept_onehot  = accept ? agent_onehot(req_i.agent) : '0;
-  assign retire_onehot  = retire_counted ? agent_onehot(retire_owner) : '0;
+  assign retire_counted = |(counted_q & retire_tracker);
+
+  smn_onehot_mux #(
+      .N(TRACKERS),
+      .T(agent_id_t)
+  ) u_retire_owner (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .in_i    (owner_q),
+      .select_i(retire_tracker),
+      .out_o   (retire_owner)
+  );
+  assign accept_onehot = accept ? agent_onehot(req_i.agent) : '0;
+  assign retire_onehot = retire_counted ? agent_onehot(retire_owner) : '0;
 
   // Requests that the data array's line room does not count yet: accepted,
   // and picked less than two cycles ago, since the array counts a request
