@@ -131,11 +131,13 @@ class Env:
         self.scoreboard.window = None
         self.scoreboard.forget_private_data()
         self.model.reset()
+        self.apb.idle()
+        await self.cycles(cycles)
+        # An AR or AW taken at the edge that started the reset is only recorded after this
+        # coroutine resumed there, so the memory's records are cleared at the end of the reset.
         for part in self.memory.slices:
             part.reads_outstanding.clear()
             part.writes_outstanding.clear()
-        self.apb.idle()
-        await self.cycles(cycles)
         self.dut.rst_n.value = 1
         self.in_reset = False
         self.last_progress = self.cycle
@@ -163,7 +165,20 @@ class Env:
                       or self.memory.busy())
             quiet = 0 if active else quiet + 1
             if self.cycle - start > limit:
-                raise Watchdog(f"not quiet after {limit} cycles")
+                raise Watchdog(f"not quiet after {limit} cycles: {self.describe_activity()}")
+
+    def describe_activity(self):
+        busy = [txn.describe() for agent in self.agents for txn in agent.txns.values()]
+        queued = [f"agent {agent.index} queues {len(agent.req_queue)}/{len(agent.wdat_queue)}/"
+                  f"{len(agent.srsp_queue)}" for agent in self.agents
+                  if agent.req_queue or agent.wdat_queue or agent.srsp_queue]
+        snoops = [f"core {core.index} owes {len(core.pending_snoops)} snoop answers"
+                  for core in self.cores if core.pending_snoops]
+        memory = [f"slice {part.slice_index} memory reads {sorted(map(hex, part.reads_outstanding))} "
+                  f"writes {sorted(map(hex, part.writes_outstanding))}"
+                  for part in self.memory.slices if part.reads_outstanding or part.writes_outstanding]
+        parts = busy[:8] + queued + snoops + memory
+        return "; ".join(parts) if parts else "nothing outstanding"
 
     # model view of private caches
     def core_view(self, core, line):
