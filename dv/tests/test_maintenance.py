@@ -233,7 +233,10 @@ async def test_flush_invalid_values(dut):
     await env.apb.write(regs.FLUSH_WAY, way_value(1, 0x7FF, 3), expect_error=True)
     assert await env.apb.read(regs.FLUSH_WAY) == good, "a refused RegFlushWay write changed it"
 
+    await env.apb.write(regs.FLUSH_CTRL, FLUSH_CLEAN_SHARED << 1)
     await env.apb.write(regs.FLUSH_CTRL, START | 3 << 1, expect_error=True)
+    await env.apb.write(regs.FLUSH_CTRL, 3 << 1, expect_error=True)
+    assert await env.apb.read(regs.FLUSH_CTRL) == FLUSH_CLEAN_SHARED << 1, "KIND 3 was taken"
     assert await env.apb.read(regs.FLUSH_STATUS) == 0, "a refused start changed the status"
 
     await set_range(env, 0x5000, 0x4FFF)

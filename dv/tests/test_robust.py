@@ -4,7 +4,7 @@ import cocotb
 
 from tb import regs
 from tb.env import setup
-from tb.messages import Op, Priv, Err, SRSP, SrspKind, SnpKind, RspKind
+from tb.messages import Op, Priv, Err, SRSP, WDAT, SrspKind, SnpKind, RspKind
 from tb.traffic import ConcurrentCore, final_sweep
 from test_errors import KIND_PROTOCOL, KIND_TIMEOUT, expect_log, log_problems
 
@@ -380,14 +380,17 @@ async def test_limit_lowered_under_load(dut):
 
 @cocotb.test()
 async def test_error_burst_not_lost(dut):
-    """Sixteen unexpected answers reach one slice in one cycle: one logged, the rest counted."""
+    """Bursts of unexpected answers and data in one slice and cycle: one logged, the rest counted."""
     env = await setup(dut)
     slice_index = 1
 
-    def burst(handle):
+    def burst(handle, with_data=False):
         for core in env.cores:
             core.srsp_queue.append(SRSP.pack(kind=SrspKind.COMP_ACK, slice=slice_index,
                                              handle=handle, state=0, data_follows=0))
+            if with_data:
+                core.wdat_queue.append(WDAT.pack(data=core.index, beat=0, slice=slice_index,
+                                                 handle=handle))
 
     assert await env.apb.read(ERR_DROP_COUNT) == 0
     burst(5)
@@ -399,9 +402,11 @@ async def test_error_burst_not_lost(dut):
     assert (status >> 8) & 1, "OVERFLOW clear after 16 errors"
     assert lost == 15, f"{lost} of 15 errors beyond the logged one were counted"
 
-    burst(9)
+    # 16 stray CompAcks and 16 stray data beats in one cycle, with the log still full
+    burst(9, with_data=True)
     await env.quiesce()
-    assert await env.apb.read(ERR_DROP_COUNT) == 31, "a burst while the log is full was not counted"
+    lost = await env.apb.read(ERR_DROP_COUNT)
+    assert lost == 47, f"{lost - 15} of 32 errors of a burst on a full log were counted"
     info = await env.apb.read(regs.ERR_INFO)
     assert info & 0xF == slice_index and (info >> 14) & 0xF == 0, hex(info)
 
@@ -457,6 +462,21 @@ async def test_snoop_answer_with_illegal_state(dut):
         await env.quiesce()
         await env.evict(7, line)
         await env.evict(5, line)
+
+    # a CompAck with its state field set is still the CompAck, and is logged
+    line = env.lines_in_set(3, 80, 1)[0]
+    answerer.withhold_comp_ack = True
+    txn = await answerer.request(Op.READ_SHARED, line)
+    answerer.withhold_comp_ack = False
+    answerer.srsp_queue.append(SRSP.pack(kind=SrspKind.COMP_ACK, slice=txn.rsp_slice,
+                                         handle=txn.rsp_handle, state=Priv.S, data_follows=0))
+    start = env.cycle
+    after = await env.cores[5].request(Op.READ_UNIQUE, line)
+    if after.done_cycle - start > 1000:
+        wrong.append(f"CompAck with state S: the line stayed locked {after.done_cycle - start} cycles")
+    await env.quiesce()
+    for problem in await log_problems(env, KIND_PROTOCOL, agent=3, opcode=0):
+        wrong.append(f"CompAck with state S: {problem}")
     assert not wrong, "; ".join(wrong)
 
 
