@@ -1912,7 +1912,10 @@ busy. A step for a line that is not in the cache completes at once, after any
 outstanding memory write of that line. RegFlushStatus shows ``BUSY`` from the
 start until every step has completed, then ``DONE``. ``ERROR`` is set if any
 step had a memory write error, and each such error is also logged. A start
-clears ``DONE`` and ``ERROR``.
+clears ``DONE`` and ``ERROR``. ``START`` reads as zero and ``KIND`` reads back
+the last value written. A start copies RegFlushWay or the range, so writes to
+those registers while ``BUSY`` do not change the running flush. A ``DONE`` or
+``ERROR`` bit that is set in the cycle of a write that clears it stays set.
 
 ``BUSY`` is set from the end of the start's access cycle, so a read of
 RegFlushStatus right after the start sees it unless the flush has already
@@ -1922,10 +1925,10 @@ and every flush register, the status included, returns to its reset value. A
 start is accepted from the first cycle after reset, and its steps wait at the
 maintenance inputs until the slices have finished initialization.
 
-Invalid values, answered with ``PSLVERR``: a start while ``BUSY``, ``KIND``
-3, a RegFlushWay write with ``SLICE`` at or above ``NUM_SLICES`` or ``SET``
-at or above ``SETS``, and a range start whose end line is below its start
-line.
+Invalid values, answered with ``PSLVERR``: a start while ``BUSY``, a
+RegFlushCtrl write with ``KIND`` 3 (with or without ``START``), a RegFlushWay
+write with ``SLICE`` at or above ``NUM_SLICES`` or ``SET`` at or above
+``SETS``, and a range start whose end line is below its start line.
 
 The current RTL has no flush engine. Its registers read as zero and accept
 and ignore every write, so none of the values above is refused yet (see the
@@ -2082,9 +2085,9 @@ each request behaving as if it had run alone.
      - Their lookups never overlap in the pipeline, so the second sees the
        first's fill as a valid, locked way.
    * - A miss whose winning tier is all locked
-     - The miss waits behind the line in the way the order would choose
-       (see `Locked ways`_), and runs its lookup again when that line's
-       earlier holders are done.
+     - The miss waits for the way the order would choose, behind the misses
+       that began to wait for it earlier (see `Locked ways`_), and runs its
+       lookup again when the way's holder has finished.
    * - A configuration write during misses
      - Each miss uses the old or the new configuration as a whole, by the
        cycle it enters T3 (see `Configuration timing`_). Way masks and
@@ -2323,11 +2326,10 @@ within ::
 
    R = N * H + E * (LW + 2 * E)
 
-cycles of its allocation. A miss that parks behind a way is in that line's
-chain like any waiter, and later requests for the line queue behind it, so
-the same bound holds for it. Misses parked behind one way take it in the order
-they parked, even when the line in the way changes while they wait, so no
-miss is overtaken by one that parked after it.
+cycles of its allocation. A miss that waits for a way has at most N - 1
+trackers ahead of it, the way's holder and the misses that began to wait
+earlier, and later misses and later requests for the line in the way queue
+behind it, so the same bound holds for it.
 
 The bound assumes nothing about ``rsp_ready_i`` and ``rdat_ready_i`` for a
 request's final message, the last Comp or RDAT that is answered by no
