@@ -127,11 +127,15 @@ async def test_fill_then_read_by_another_core(dut):
 # Plan review case 3: answers that arrive after their timeout
 
 class HeldAnswer:
-    """Keeps one of a core's answers back and releases it when its handle is reused."""
+    """Keeps one of a core's answers back and releases it when its handle is asked for again."""
 
-    def __init__(self, env, core):
+    # Write data answers a DBIDResp, which names a write buffer, and a CompAck answers the
+    # RDAT or the CleanUnique Comp of a tracker, so each kind only matches its own messages.
+
+    def __init__(self, env, core, kind):
         self.env = env
         self.core = core
+        self.kind = kind
         self.handle = None
         self.slice = None
         self.messages = None
@@ -142,13 +146,20 @@ class HeldAnswer:
     def watch(self, agent, channel, fields):
         if self.messages is None or self.released:
             return
-        if channel == "snp" and (fields["slice"], fields["handle"]) == (self.slice, self.handle):
+        if (fields.get("slice"), fields.get("handle")) != (self.slice, self.handle):
+            return
+        if self.kind == "snoop" and channel == "snp":
             self.reused.append(f"SNP {SnpKind(fields['kind']).name} line {fields['line_addr']:#x}")
-            self.release()
-        if (channel == "rsp" and fields["kind"] == RspKind.DBID_RESP
-                and (fields["slice"], fields["handle"]) == (self.slice, self.handle)):
+        elif self.kind == "data" and channel == "rsp" and fields["kind"] == RspKind.DBID_RESP:
             self.reused.append(f"DBIDResp txn {fields['txn_id']}")
-            self.release()
+        elif self.kind == "ack" and channel == "rdat" and fields["beat"] == 0:
+            self.reused.append(f"RDAT txn {fields['txn_id']}")
+        elif (self.kind == "ack" and channel == "rsp" and fields["kind"] == RspKind.COMP
+              and fields["state"] == Priv.E):
+            self.reused.append(f"Comp txn {fields['txn_id']}")
+        else:
+            return
+        self.release()
 
     def release(self):
         """Send the held message now, ahead of anything the core sends for a later request."""
@@ -176,7 +187,7 @@ async def test_late_snoop_answer_after_timeout(dut):
     owner.store(line)
     await env.quiesce()
 
-    held = HeldAnswer(env, owner)
+    held = HeldAnswer(env, owner, "snoop")
 
     def catch(agent, channel, fields):
         if channel == "snp" and fields["line_addr"] == line and held.handle is None:
@@ -239,7 +250,7 @@ async def test_late_write_data_after_timeout(dut):
     writer.store(line)
     await env.quiesce()
 
-    held = HeldAnswer(env, writer)
+    held = HeldAnswer(env, writer, "data")
     plain_on_rsp = writer.on_rsp
 
     def on_rsp(fields):
@@ -280,6 +291,43 @@ async def test_late_write_data_after_timeout(dut):
                         f"still owed its data: {reused}")
     await expect_log(env, KIND_PROTOCOL, agent=3, opcode=0)
     await final_sweep(env, [line] + written)
+
+
+@cocotb.test()
+async def test_late_comp_ack_after_timeout(dut):
+    """Core 3 sends its CompAck after the timeout; the tracker must not serve core 3 meanwhile."""
+    env = await setup(dut)
+    await set_timeout(env, 300)
+    slice_index = 3
+    line = env.lines_in_set(slice_index, 14, 1)[0]
+    reader = env.cores[3]
+    reader.withhold_comp_ack = True
+    txn = await reader.request(Op.READ_SHARED, line)
+    reader.withhold_comp_ack = False
+    held = HeldAnswer(env, reader, "ack")
+    held.slice, held.handle = txn.rsp_slice, txn.rsp_handle
+    held.messages = ("srsp", SRSP.pack(kind=SrspKind.COMP_ACK, slice=txn.rsp_slice,
+                                       handle=txn.rsp_handle, state=0, data_follows=0))
+    await env.cycles(400)
+    await env.quiesce()
+    await expect_log(env, KIND_TIMEOUT, agent=3, line=line, opcode=int(Op.READ_SHARED))
+
+    others = [env.lines_in_set(slice_index, 40 + index, 1)[0] for index in range(2 * env.trackers)]
+    for other in others:
+        await reader.request(Op.READ_SHARED, other)
+        if held.reused:
+            break
+        await env.evict(3, other)
+    await env.quiesce()
+    reused = list(held.reused)
+    if not held.released:
+        held.release()
+    await env.quiesce()
+    held.detach()
+    assert not reused, (f"handle {held.handle:#x} of slice {slice_index} served core 3 again while "
+                        f"its CompAck was still owed: {reused}")
+    await expect_log(env, KIND_PROTOCOL, agent=3, opcode=0)
+    await env.evict(3, line)
 
 
 # Plan review case 4: an agent at its tracker limit
