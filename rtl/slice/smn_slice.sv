@@ -132,6 +132,8 @@ module smn_slice
   logic wb_claim_valid;
   wb_id_t wb_claim_id;
   agent_vec_t rdat_agent_full;
+  localparam int unsigned AgentLines = 8;
+  logic [NumAgents-1:0][$clog2(AgentLines+1)-1:0] rdat_agent_room;
   logic atomic_operand_valid;
   logic array_write_valid, array_write_ready;
   data_write_t array_write;
@@ -155,35 +157,36 @@ module smn_slice
   logic events_lost;
 
   smn_slice_arb #(
-      .NUM_SLICES(NUM_SLICES),
-      .SETS      (SETS),
-      .TRACKERS  (TRACKERS)
+      .NUM_SLICES (NUM_SLICES),
+      .SETS       (SETS),
+      .TRACKERS   (TRACKERS),
+      .AGENT_LINES(AgentLines)
   ) u_arb (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .init_done_i           (tag_init_done),
-      .cfg_i                 (cfg_i),
-      .req_valid_i           (req_valid_i),
-      .req_i                 (req_i),
-      .req_ready_o           (req_ready_o),
-      .req_allowance_o       (req_allowance_o),
-      .pass_request_valid_i  (pass_request_valid),
-      .pass_request_i        (pass_request),
-      .pass_request_ready_o  (pass_request_ready),
-      .maint_valid_i         (maint_valid_i),
-      .maint_i               (maint_i),
-      .maint_ready_o         (maint_ready_o),
-      .rdat_room_i           ({NumAgents{4'd8}}),
-      .rdat_full_i           (rdat_agent_full),
-      .hit_read_ready_i      (data_read_ready[0]),
-      .tracker_free_i        (tracker_free),
-      .tracker_retire_valid_i(retire_valid),
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .init_done_i             (tag_init_done),
+      .cfg_i                   (cfg_i),
+      .req_valid_i             (req_valid_i),
+      .req_i                   (req_i),
+      .req_ready_o             (req_ready_o),
+      .req_allowance_o         (req_allowance_o),
+      .pass_request_valid_i    (pass_request_valid),
+      .pass_request_i          (pass_request),
+      .pass_request_ready_o    (pass_request_ready),
+      .maint_valid_i           (maint_valid_i),
+      .maint_i                 (maint_i),
+      .maint_ready_o           (maint_ready_o),
+      .rdat_room_i             (rdat_agent_room),
+      .rdat_full_i             (rdat_agent_full),
+      .hit_read_ready_i        (data_read_ready[0]),
+      .tracker_free_i          (tracker_free),
+      .tracker_retire_valid_i  (retire_valid),
       .tracker_retire_tracker_i(release_request.tracker),
       .tracker_retire_agent_i  (retire_agent),
-      .alloc_valid_o         (alloc_valid),
-      .alloc_o               (alloc),
-      .pass_valid_o          (pass_valid),
-      .pass_o                (pass)
+      .alloc_valid_o           (alloc_valid),
+      .alloc_o                 (alloc),
+      .pass_valid_o            (pass_valid),
+      .pass_o                  (pass)
   );
 
   smn_lock_table #(
@@ -342,7 +345,8 @@ module smn_slice
   smn_data_ctrl #(
       .SETS       (SETS),
       .TRACKERS   (TRACKERS),
-      .SLICE_INDEX(SLICE_INDEX)
+      .SLICE_INDEX(SLICE_INDEX),
+      .AGENT_LINES(AgentLines)
   ) u_data_ctrl (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -372,7 +376,7 @@ module smn_slice
       .wb_claim_valid_o     (wb_claim_valid),
       .wb_claim_id_o        (wb_claim_id),
       .rdat_agent_full_o    (rdat_agent_full),
-      .rdat_agent_room_o    (),
+      .rdat_agent_room_o    (rdat_agent_room),
       .inject_i             (inject_i),
       .error_event_o        (unit_events[3])
   );
