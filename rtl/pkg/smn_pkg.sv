@@ -388,11 +388,13 @@ package smn_pkg;
     logic [3:0]  dropped;
   } error_event_t;
 
-  // Maintenance: flush of one (set, way) or a clean by address
+  // Maintenance: flush of one (set, way) or a clean by address, or a scrub
+  // step of one (set, way)
   typedef enum logic [1:0] {
     MaintFlushWay     = 2'd0,
     MaintCleanShared  = 2'd1,
-    MaintCleanInvalid = 2'd2
+    MaintCleanInvalid = 2'd2,
+    MaintScrub        = 2'd3
   } maint_kind_e;
 
   typedef struct packed {

@@ -3,3 +3,4 @@ rtl/slice/smn_data_bank.sv
 rtl/slice/smn_data_ctrl.sv
 rtl/slice/smn_wb_axi.sv
 rtl/slice/smn_atomic.sv
+rtl/slice/smn_scrub_walk.sv

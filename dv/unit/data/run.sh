@@ -9,7 +9,7 @@ mkdir -p "$out"
 
 passed=0
 failed=0
-for tb in tb_data_ctrl tb_wb_axi; do
+for tb in tb_data_ctrl tb_wb_axi tb_scrub_walk; do
   log="$out/$tb.log"
   if tools/sim.sh -f dv/unit/data/files.f "dv/unit/data/$tb.sv" --top "$tb" --seed "$seed" >"$log" 2>&1 &&
     grep -q "^$tb PASSED" "$log"; then
