@@ -4,7 +4,7 @@
 // compare value wait here from the request's WDAT beat. The old value is picked out of the line,
 // the new one is computed over three stages with the 64-bit add and compare split at bit 32, and
 // the line goes on with the new value merged in and one response beat holding the old value.
-// Every other write passes straight through in a cycle in which no atomic leaves the pipeline.
+// Every other write passes straight through while no atomic result waits.
 
 `include "smn_assert.svh"
 
@@ -41,28 +41,45 @@ module smn_atomic
   localparam int unsigned Words = LineW / ValueW;
   localparam int unsigned Halves = LineW / HalfW;
 
-  // Flow control: the whole pipeline moves whenever its output register can take a line
+  // Flow control. The pipeline moves while the two-entry result queue has a free place by its
+  // registered count, so the array's ready fans out to no stage register.
+  typedef struct packed {
+    data_write_t       write;
+    logic [ValueW-1:0] old_value;
+  } result_t;
+
   logic advance;
   logic is_atomic;
   logic take_atomic;
-  logic out_valid_q;
-  data_write_t out_q;
-  logic [ValueW-1:0] out_old_value_q;
-
-  logic plain_refused;
+  logic plain_valid;
+  logic present_plain;
+  logic plain_held_q;
+  logic result_push, result_pop, result_full, result_empty;
+  logic [1:0] result_count;
+  result_t result_in, result_head;
 
   assign is_atomic = write_valid_i && write_i.atomic.valid;
-  assign plain_refused = write_valid_i && !is_atomic && !write_ready_i;
-
-  // A refused plain write stays on the output, so no atomic may move into the empty output
-  // register behind it
-  assign advance = out_valid_q ? write_ready_i : !plain_refused;
+  assign plain_valid = write_valid_i && !write_i.atomic.valid;
+  assign advance = (result_count < 2'd2);
   assign take_atomic = is_atomic && advance;
 
-  assign write_ready_o = is_atomic ? advance : (!out_valid_q && write_ready_i);
-  assign write_valid_o = out_valid_q || (write_valid_i && !is_atomic);
-  assign write_o = out_valid_q ? out_q : write_i;
-  assign old_value_o = out_valid_q ? out_old_value_q : '0;
+  // A plain write goes out when no result waits, and once refused it stays on the output
+  // until taken, whatever results queue up behind it
+  assign present_plain = plain_held_q || (plain_valid && result_empty);
+  assign result_pop = !present_plain && !result_empty && write_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plain_held_q <= 1'b0;
+    end else begin
+      plain_held_q <= present_plain && !write_ready_i;
+    end
+  end
+
+  assign write_ready_o = is_atomic ? advance : (present_plain && write_ready_i);
+  assign write_valid_o = present_plain || !result_empty;
+  assign write_o = present_plain ? write_i : result_head.write;
+  assign old_value_o = present_plain ? '0 : result_head.old_value;
 
   // Operand store, one WDAT beat per tracker
   logic [OperandW-1:0] operand_rdata;
@@ -215,17 +232,15 @@ module smn_atomic
   // Pipeline registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q  <= 1'b0;
-      s2_valid_q  <= 1'b0;
-      s3_valid_q  <= 1'b0;
-      s4_valid_q  <= 1'b0;
-      out_valid_q <= 1'b0;
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
     end else if (advance) begin
-      s1_valid_q  <= take_atomic;
-      s2_valid_q  <= s1_valid_q;
-      s3_valid_q  <= s2_valid_q;
-      s4_valid_q  <= s3_valid_q;
-      out_valid_q <= s4_valid_q;
+      s1_valid_q <= take_atomic;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+      s4_valid_q <= s3_valid_q;
     end
   end
 
@@ -255,11 +270,27 @@ module smn_atomic
       s4_same_high_q <= s3_same_high;
       s4_less_low_q <= s3_less_low_q;
       s4_equal_q <= s3_equal_low_q && s3_equal_high;
-
-      out_q <= s4_result;
-      out_old_value_q <= s4_failed ? '0 : s4_old_q;
     end
   end
+
+  // Result queue
+  assign result_push = advance && s4_valid_q;
+  assign result_in   = '{write: s4_result, old_value: s4_failed ? '0 : s4_old_q};
+
+  smn_fifo #(
+      .T    (result_t),
+      .DEPTH(2)
+  ) u_results (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (result_push),
+      .data_i (result_in),
+      .full_o (result_full),
+      .pop_i  (result_pop),
+      .data_o (result_head),
+      .empty_o(result_empty),
+      .count_o(result_count)
+  );
 
   // Assertions
   logic aligned;
@@ -272,13 +303,14 @@ module smn_atomic
   `SMN_ASSERT(AtomicResponds, is_atomic |-> write_i.respond)
   `SMN_ASSERT(AtomicTrackerInRange, is_atomic |-> 32'(write_i.tracker) < TRACKERS)
   `SMN_ASSERT(OperandTrackerInRange, operand_valid_i |-> 32'(operand_tracker_i) < TRACKERS)
-  `SMN_ASSERT(OutputStable,
-              write_valid_o && !write_ready_i && out_valid_q |=> write_valid_o && $stable(write_o))
-  `SMN_ASSERT(PassThroughNotAtomic, write_valid_o && !out_valid_q |-> !write_o.atomic.valid)
+  `SMN_ASSERT(OutputStable, write_valid_o && !write_ready_i |=> write_valid_o && $stable(write_o))
+  `SMN_ASSERT(PassThroughNotAtomic, present_plain |-> !write_o.atomic.valid)
+  `SMN_ASSERT(ResultRoom, result_push |-> !result_full || result_pop)
   `SMN_ASSERT_KNOWN(ValidKnown, write_valid_o)
   `SMN_ASSERT_KNOWN(ReadyKnown, write_ready_o)
   `SMN_ASSERT_VALID_KNOWN(AtomicKnown, is_atomic, write_i)
-  `SMN_COVER(AtomicBlocked, out_valid_q && !write_ready_i)
-  `SMN_COVER(FullPipeline, s1_valid_q && s2_valid_q && s3_valid_q && s4_valid_q && out_valid_q)
+  `SMN_COVER(AtomicBlocked, !result_empty && !present_plain && !write_ready_i)
+  `SMN_COVER(ResultsBehindPlain, plain_held_q && !result_empty)
+  `SMN_COVER(FullPipeline, s1_valid_q && s2_valid_q && s3_valid_q && s4_valid_q && result_full)
 
 endmodule
