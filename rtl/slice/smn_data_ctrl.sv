@@ -79,7 +79,7 @@ module smn_data_ctrl
   localparam int unsigned WriteDepth = 2;
   localparam int unsigned WriteWaitLimit = 2;
   localparam int unsigned PortDepth = 4;
-  localparam int unsigned EventDepth = 4;
+  localparam int unsigned EventDepth = 6;
 
   localparam int unsigned Sinks = 3;
   localparam int unsigned ToResponse = 0;
@@ -470,7 +470,9 @@ module smn_data_ctrl
         !(sink == ToResponse && sink_write_q);
   end
 
-  // A sink is free when no operation started on it in the previous cycle
+  // A sink is free when no operation started on it in the previous cycle and its event queue
+  // has room for four events: this operation's two and the previous one's, which may still be
+  // in the sink or the event register
   logic [Sinks-1:0][EventCountW-1:0] event_count;
   logic [PortCountW-1:0] line_credit_q, writeback_credit_q;
 
@@ -486,7 +488,7 @@ module smn_data_ctrl
   always_comb begin
     for (int unsigned sink = 0; sink < Sinks; sink++) begin
       sink_free[sink] = !(sink_valid_q[sink] && !sink_beat_q[sink]) &&
-          (event_count[sink] <= EventCountW'(EventDepth - 3));
+          (event_count[sink] <= EventCountW'(EventDepth - 4));
     end
   end
 
@@ -760,6 +762,8 @@ module smn_data_ctrl
   // ---------------------------------------------------------------------
 
   error_event_t [Sinks-1:0] sink_event;
+  error_event_t [Sinks-1:0] event_stage_q;
+  logic         [Sinks-1:0] event_stage_valid_q;
   error_event_t [Sinks-1:0] event_head;
   logic [Sinks-1:0] event_push, event_pop, event_empty, event_full;
   logic [Sinks-1:0] event_wanted, event_refused;
@@ -779,11 +783,27 @@ module smn_data_ctrl
       sink_event[sink].way = sink_op_q[sink].way;
       sink_event[sink].beat = sink_beat_q[sink];
       sink_event[sink].agent = (sink == ToResponse) ? sink_op_q[sink].header.agent : '0;
-      event_wanted[sink] = sink_any_corrected[sink] || sink_any_uncorrectable[sink];
+      event_wanted[sink] = event_stage_valid_q[sink];
       event_refused[sink] = event_wanted[sink] && event_full[sink] && !event_pop[sink];
       event_push[sink] = event_wanted[sink] && !event_refused[sink];
     end
     refused_count = 2'(event_refused[0]) + 2'(event_refused[1]) + 2'(event_refused[2]);
+  end
+
+  // Events are registered after the decoder, so the queue count is not at the end of the
+  // array read path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_stage_valid_q <= '0;
+    end else begin
+      for (int unsigned sink = 0; sink < Sinks; sink++) begin
+        event_stage_valid_q[sink] <= sink_any_corrected[sink] || sink_any_uncorrectable[sink];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    event_stage_q <= sink_event;
   end
 
   for (genvar sink = 0; sink < Sinks; sink++) begin : g_event
@@ -794,7 +814,7 @@ module smn_data_ctrl
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .push_i (event_push[sink]),
-        .data_i (sink_event[sink]),
+        .data_i (event_stage_q[sink]),
         .full_o (event_full[sink]),
         .pop_i  (event_pop[sink]),
         .data_o (event_head[sink]),

@@ -359,11 +359,30 @@ module smn_wb_axi
       .count_o(w_count)
   );
 
-  assign m_axi_wvalid_o = !w_empty;
-  assign m_axi_w_o.data = w_head.data;
+  // W leaves from a register of its own, so the buffer's read mux does not reach the port
+  logic    w_out_valid_q;
+  w_beat_t w_out_q;
+
+  assign w_pop = !w_empty && (!w_out_valid_q || m_axi_wready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_out_valid_q <= 1'b0;
+    end else if (!w_out_valid_q || m_axi_wready_i) begin
+      w_out_valid_q <= !w_empty;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_pop) begin
+      w_out_q <= w_head;
+    end
+  end
+
+  assign m_axi_wvalid_o = w_out_valid_q;
+  assign m_axi_w_o.data = w_out_q.data;
   assign m_axi_w_o.strb = '1;
-  assign m_axi_w_o.last = w_head.last;
-  assign w_pop = !w_empty && m_axi_wready_i;
+  assign m_axi_w_o.last = w_out_q.last;
 
   // ---------------------------------------------------------------------
   // B responses; a drop in the same cycle goes first
