@@ -61,7 +61,7 @@ module smn_data_bank
     output data_read_t       issue_op_o,
     output logic             issue_write_o,
 
-    // Read data, one cycle after each beat's access
+    // Read data, two cycles after each beat's issue
     output logic [BEAT_CODE_W-1:0] rdata_o,
 
     // Completed writes
@@ -331,15 +331,39 @@ module smn_data_bank
     end
   end
 
+  // The access is registered before it reaches the macros, because one address drives every
+  // macro of the bank. Each beat therefore reaches the RAM one cycle after it is issued.
+  logic                   ram_req_q;
+  logic                   ram_we_q;
+  logic [     LineRowW:0] ram_addr_q;
+  logic [BEAT_CODE_W-1:0] ram_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_req_q <= 1'b0;
+      ram_we_q  <= 1'b0;
+    end else begin
+      ram_req_q <= ram_req;
+      ram_we_q  <= ram_we;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_req) begin
+      ram_addr_q  <= ram_addr;
+      ram_wdata_q <= ram_wdata;
+    end
+  end
+
   smn_ram_sp #(
       .WIDTH(BEAT_CODE_W),
       .DEPTH(Rows)
   ) u_ram (
       .clk_i  (clk_i),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
+      .req_i  (ram_req_q),
+      .we_i   (ram_we_q),
+      .addr_i (ram_addr_q),
+      .wdata_i(ram_wdata_q),
       .rdata_o(rdata_o)
   );
 

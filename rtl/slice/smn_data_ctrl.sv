@@ -378,8 +378,16 @@ module smn_data_ctrl
   logic                                  sink_write_q;
   logic                                  sink_write_error_q;
   logic       [SlotW-1:0]                sink_slot_q;
-  beat_t                                 response_raw_q;
+  beat_t      [      1:0]                response_raw_q;
   logic       [SlotW-1:0]                alloc_slot;
+
+  // Operations started in the previous cycle, whose beats are in the RAM's input register
+  logic       [Sinks-1:0]                early_valid_q;
+  logic       [Sinks-1:0][    BankW-1:0] early_bank_q;
+  data_read_t [Sinks-1:0]                early_op_q;
+  logic                                  early_write_q;
+  logic                                  early_write_error_q;
+  logic       [SlotW-1:0]                early_slot_q;
 
   logic       [Sinks-1:0]                sink_start;
   data_read_t [Sinks-1:0]                start_op;
@@ -402,6 +410,11 @@ module smn_data_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      early_valid_q <= '0;
+      early_bank_q <= '0;
+      early_write_q <= 1'b0;
+      early_write_error_q <= 1'b0;
+      early_slot_q <= '0;
       sink_valid_q <= '0;
       sink_beat_q <= '0;
       sink_bank_q <= '0;
@@ -409,11 +422,15 @@ module smn_data_ctrl
       sink_write_error_q <= 1'b0;
       sink_slot_q <= '0;
     end else begin
+      early_valid_q <= sink_start;
       for (int unsigned sink = 0; sink < Sinks; sink++) begin
         if (sink_start[sink]) begin
+          early_bank_q[sink] <= sink_grant_index[sink];
+        end
+        if (early_valid_q[sink]) begin
           sink_valid_q[sink] <= 1'b1;
           sink_beat_q[sink]  <= 1'b0;
-          sink_bank_q[sink]  <= sink_grant_index[sink];
+          sink_bank_q[sink]  <= early_bank_q[sink];
         end else if (sink_valid_q[sink] && !sink_beat_q[sink]) begin
           sink_beat_q[sink] <= 1'b1;
         end else begin
@@ -421,9 +438,14 @@ module smn_data_ctrl
         end
       end
       if (sink_start[ToResponse]) begin
-        sink_write_q <= start_write;
-        sink_write_error_q <= start_write && bank_head_error[sink_grant_index[ToResponse]];
-        sink_slot_q <= alloc_slot;
+        early_write_q <= start_write;
+        early_write_error_q <= start_write && bank_head_error[sink_grant_index[ToResponse]];
+        early_slot_q <= alloc_slot;
+      end
+      if (early_valid_q[ToResponse]) begin
+        sink_write_q <= early_write_q;
+        sink_write_error_q <= early_write_error_q;
+        sink_slot_q <= early_slot_q;
       end
     end
   end
@@ -431,22 +453,27 @@ module smn_data_ctrl
   always_ff @(posedge clk_i) begin
     for (int unsigned sink = 0; sink < Sinks; sink++) begin
       if (sink_start[sink]) begin
-        sink_op_q[sink] <= start_op[sink];
+        early_op_q[sink] <= start_op[sink];
+      end
+      if (early_valid_q[sink]) begin
+        sink_op_q[sink] <= early_op_q[sink];
       end
     end
   end
 
   // Responding writes skip the decoder; their beats come from the bank's write queue head,
-  // which stays in place until beat 1 has been written. Their error flag is the tracker's, for
-  // data that was already bad when it reached the line buffer (a failed memory read). An
-  // atomic's single beat carries the old value instead of the line.
+  // which leaves the queue once beat 1 has been issued, so both beats are copied before that.
+  // Their error flag is the tracker's, for data that was already bad when it reached the line
+  // buffer (a failed memory read). An atomic's single beat carries the old value instead of
+  // the line.
   always_ff @(posedge clk_i) begin
     if (sink_start[ToResponse] && start_write && start_op[ToResponse].header.single) begin
-      response_raw_q <= beat_t'(bank_head_old_value[sink_grant_index[ToResponse]]);
+      response_raw_q[0] <= beat_t'(bank_head_old_value[sink_grant_index[ToResponse]]);
     end else if (sink_start[ToResponse] && start_write) begin
-      response_raw_q <= data_bits(bank_head_code[sink_grant_index[ToResponse]][0]);
-    end else if (sink_valid_q[ToResponse] && !sink_beat_q[ToResponse] && sink_write_q) begin
-      response_raw_q <= data_bits(bank_head_code[sink_bank_q[ToResponse]][1]);
+      response_raw_q[0] <= data_bits(bank_head_code[sink_grant_index[ToResponse]][0]);
+    end
+    if (early_valid_q[ToResponse] && early_write_q) begin
+      response_raw_q[1] <= data_bits(bank_head_code[early_bank_q[ToResponse]][1]);
     end
   end
 
@@ -471,8 +498,8 @@ module smn_data_ctrl
   end
 
   // A sink is free when no operation started on it in the previous cycle and its event queue
-  // has room for four events: this operation's two and the previous one's, which may still be
-  // in the sink or the event register
+  // has room for five events: this operation's two and three of the two operations before it,
+  // which may still be in the sink or the event register
   logic [Sinks-1:0][EventCountW-1:0] event_count;
   logic [PortCountW-1:0] line_credit_q, writeback_credit_q;
 
@@ -487,8 +514,7 @@ module smn_data_ctrl
 
   always_comb begin
     for (int unsigned sink = 0; sink < Sinks; sink++) begin
-      sink_free[sink] = !(sink_valid_q[sink] && !sink_beat_q[sink]) &&
-          (event_count[sink] <= EventCountW'(EventDepth - 4));
+      sink_free[sink] = !early_valid_q[sink] && (event_count[sink] <= EventCountW'(EventDepth - 5));
     end
   end
 
@@ -506,31 +532,31 @@ module smn_data_ctrl
       .TRACKERS   (TRACKERS),
       .SLICE_INDEX(SLICE_INDEX)
   ) u_resp_queue (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .reserve_valid_i  (reserve_valid),
-      .reserve_agent_i  (reserve_agent),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .reserve_valid_i(reserve_valid),
+      .reserve_agent_i(reserve_agent),
       .reserve_tracker_i(reserve_tracker),
-      .credit_o         (response_credit),
-      .admit_valid_i    (admit_valid),
-      .admit_tracker_i  (alloc_i.tracker),
-      .admit_agent_i    (admit_agent),
-      .retire_valid_i   (release_valid_i),
-      .retire_tracker_i (release_i.tracker),
-      .agent_full_o     (rdat_agent_full_o),
-      .agent_room_o     (rdat_agent_room_o),
-      .alloc_i          (sink_start[ToResponse]),
-      .alloc_slot_o     (alloc_slot),
-      .write_valid_i    (sink_valid_q[ToResponse]),
-      .write_slot_i     (sink_slot_q),
-      .write_beat_i     (sink_beat_q[ToResponse]),
-      .write_data_i     (sink_write_q ? response_raw_q : sink_data[ToResponse]),
-      .write_error_i    (sink_write_q ? sink_write_error_q : sink_any_uncorrectable[ToResponse]),
-      .write_header_i   (sink_op_q[ToResponse].header),
-      .rdat_pending_o   (rdat_pending_o),
-      .rdat_grant_i     (rdat_grant_i),
-      .rdat_valid_o     (rdat_valid_o),
-      .rdat_o           (rdat_o)
+      .credit_o(response_credit),
+      .admit_valid_i(admit_valid),
+      .admit_tracker_i(alloc_i.tracker),
+      .admit_agent_i(admit_agent),
+      .retire_valid_i(release_valid_i),
+      .retire_tracker_i(release_i.tracker),
+      .agent_full_o(rdat_agent_full_o),
+      .agent_room_o(rdat_agent_room_o),
+      .alloc_i(sink_start[ToResponse]),
+      .alloc_slot_o(alloc_slot),
+      .write_valid_i(sink_valid_q[ToResponse]),
+      .write_slot_i(sink_slot_q),
+      .write_beat_i(sink_beat_q[ToResponse]),
+      .write_data_i(sink_write_q ? response_raw_q[sink_beat_q[ToResponse]] : sink_data[ToResponse]),
+      .write_error_i(sink_write_q ? sink_write_error_q : sink_any_uncorrectable[ToResponse]),
+      .write_header_i(sink_op_q[ToResponse].header),
+      .rdat_pending_o(rdat_pending_o),
+      .rdat_grant_i(rdat_grant_i),
+      .rdat_valid_o(rdat_valid_o),
+      .rdat_o(rdat_o)
   );
 
   // ---------------------------------------------------------------------
@@ -873,8 +899,7 @@ module smn_data_ctrl
   `SMN_ASSERT_VALID_KNOWN(WriteKnown, write_valid_i, write_i)
   `SMN_ASSERT_KNOWN(ReadValidKnown, read_valid_i)
   `SMN_ASSERT_KNOWN(WriteValidKnown, write_valid_i)
-  `SMN_ASSERT(SinkStartWhenFree,
-              sink_start[ToLine] |-> !(sink_valid_q[ToLine] && !sink_beat_q[ToLine]))
+  `SMN_ASSERT(SinkStartWhenFree, sink_start[ToLine] |-> !early_valid_q[ToLine])
   `SMN_ASSERT(LinePortNoOverflow, line_push |-> !line_full)
   `SMN_ASSERT(WritebackPortNoOverflow, writeback_push |-> !writeback_full)
   `SMN_ASSERT(LineCreditBounded, 32'(line_credit_q) + 32'(line_count) <= PortDepth)
