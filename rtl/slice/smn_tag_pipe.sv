@@ -451,11 +451,12 @@ module smn_tag_pipe
     assign t3_tag_share[w] = tag_share(t3_row_q[w].tag);
   end
 
-  logic             t4_found;
-  logic             t4_victim_park;
-  way_t             t4_victim_way;
-  rrpv_t [Ways-1:0] t4_new_rrpv;
-  logic             t5_commit;
+  logic                 t4_found;
+  logic                 t4_victim_park;
+  way_t                 t4_victim_way;
+  way_mask_t            t4_victim_onehot;
+  rrpv_t     [Ways-1:0] t4_new_rrpv;
+  logic                 t5_commit;
 
   smn_victim_sel #(
       .SETS(SETS)
@@ -477,6 +478,7 @@ module smn_tag_pipe
       .found_o     (t4_found),
       .park_o      (t4_victim_park),
       .way_o       (t4_victim_way),
+      .way_onehot_o(t4_victim_onehot),
       .rrpv_o      (t4_new_rrpv),
       .commit_i    (t5_commit),
       .event_o     (victim_event_o)
@@ -564,15 +566,38 @@ module smn_tag_pipe
   assign t4_hit_done = t4_lookup && t4_hit_q && !t4_line_park_q && !t4_error_q;
   assign t4_fill = t4_allocate_q && t4_found;
 
-  // The way whose line the result names: victim, park way or flushed way
-  way_t       t4_target_way;
-  line_addr_t t4_target_line;
+  // The way whose line the result names: victim, park way or flushed way.
+  // The victim comes late in T4 and one-hot, so the ways it selects are read
+  // through one-hot muxes rather than by index.
+  typedef struct packed {
+    entry_t    entry;
+    slice_id_t share;
+  } way_read_t;
 
-  assign t4_target_way = t4_flush_way ? t4_pass_q.way : t4_victim_way;
+  way_read_t  [Ways-1:0] t4_way_reads;
+  way_mask_t             t4_target_onehot;
+  way_read_t             t4_target_read;
+  line_addr_t            t4_target_line;
+
+  for (genvar w = 0; w < Ways; w++) begin : g_way_read
+    assign t4_way_reads[w] = '{entry: t4_row_q[w], share: t4_tag_share_q[w]};
+  end
+
+  assign t4_target_onehot = t4_flush_way ? way_mask_t'(1) << t4_pass_q.way : t4_victim_onehot;
+
+  smn_onehot_mux #(
+      .N(Ways),
+      .T(way_read_t)
+  ) u_target_read (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .in_i    (t4_way_reads),
+      .select_i(t4_valid_q ? t4_target_onehot : '0),
+      .out_o   (t4_target_read)
+  );
+
   assign t4_target_line = line_of(
-      t4_row_q[t4_target_way].tag,
-      t4_pass_q.set[SetBits-1:0],
-      t4_tag_share_q[t4_target_way] ^ t4_set_share_q
+      t4_target_read.entry.tag, t4_pass_q.set[SetBits-1:0], t4_target_read.share ^ t4_set_share_q
   );
 
   outcome_e t4_outcome;
@@ -591,17 +616,33 @@ module smn_tag_pipe
   end
 
   // Result way and the entry it held
-  way_t t4_way;
+  way_t      t4_way;
+  way_mask_t t4_way_onehot;
+  entry_t    t4_old_entry;
 
   always_comb begin
     if (t4_complete || t4_flush_way) begin
       t4_way = t4_pass_q.way;
+      t4_way_onehot = way_mask_t'(1) << t4_pass_q.way;
     end else if (t4_hit_q) begin
       t4_way = t4_hit_way_q;
+      t4_way_onehot = way_mask_t'(1) << t4_hit_way_q;
     end else begin
       t4_way = t4_victim_way;
+      t4_way_onehot = t4_victim_onehot;
     end
   end
+
+  smn_onehot_mux #(
+      .N(Ways),
+      .T(entry_t)
+  ) u_old_entry (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .in_i    (t4_row_q),
+      .select_i(t4_valid_q ? t4_way_onehot : '0),
+      .out_o   (t4_old_entry)
+  );
 
   // New row
   row_t t4_new_row;
@@ -638,9 +679,19 @@ module smn_tag_pipe
   entry_t t4_victim_entry;
   logic   t4_needs_wb;
 
-  assign t4_victim_entry = t4_row_q[t4_victim_way];
-  assign t4_victim_valid = t4_fill && t4_valid_ways_q[t4_victim_way];
-  assign t4_needs_wb = t4_victim_valid && t4_wb_ways_q[t4_victim_way];
+  smn_onehot_mux #(
+      .N(Ways),
+      .T(entry_t)
+  ) u_victim_entry (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .in_i    (t4_row_q),
+      .select_i(t4_valid_q ? t4_victim_onehot : '0),
+      .out_o   (t4_victim_entry)
+  );
+
+  assign t4_victim_valid = t4_fill && |(t4_valid_ways_q & t4_victim_onehot);
+  assign t4_needs_wb = t4_victim_valid && |(t4_wb_ways_q & t4_victim_onehot);
 
   // Hit data read, final at T4 because a hit never replays
   assign data_read_valid_o = t4_valid_q && t4_hit_done && t4_action_q.read_array;
@@ -708,7 +759,7 @@ module smn_tag_pipe
     t4_result.outcome = t4_outcome;
     t4_result.hit = t4_hit_q && (t4_lookup || (t4_pass_q.kind == PassMaint && !t4_flush_way));
     t4_result.way = t4_way;
-    t4_result.old_entry = to_dir(t4_row_q[t4_way]);
+    t4_result.old_entry = to_dir(t4_old_entry);
     t4_result.action = (t4_lookup && !t4_line_park_q) ? t4_action_q : '0;
     t4_result.victim_valid = t4_victim_valid;
     t4_result.victim_line = t4_target_line;
@@ -724,7 +775,7 @@ module smn_tag_pipe
       t5_fill_check_q <= encode_check[Ways];
       t5_raw_q <= t4_init ? '0 : t4_uncorrectable_q;
       t5_aged_rrpv_q <= t4_new_rrpv;
-      t5_fill_way_q <= t4_fill ? way_mask_t'(1) << t4_victim_way : '0;
+      t5_fill_way_q <= t4_fill ? t4_victim_onehot : '0;
       t5_fill_entry_q <= t4_fill_entry;
       t5_result_q <= t4_result;
     end

@@ -43,10 +43,11 @@ module smn_victim_sel
     /* verilator lint_on UNUSEDSIGNAL */
 
     // T4: the choice
-    output logic             found_o,
-    output logic             park_o,
-    output way_t             way_o,
-    output rrpv_t [Ways-1:0] rrpv_o,
+    output logic                 found_o,
+    output logic                 park_o,
+    output way_t                 way_o,
+    output way_mask_t            way_onehot_o,
+    output rrpv_t     [Ways-1:0] rrpv_o,
 
     // T5: the pass takes its way
     input  logic          commit_i,
@@ -203,6 +204,7 @@ module smn_victim_sel
   victim_tier_e            t4_tier_q;
   way_mask_t               t4_valid_q;
   rrpv_t        [Ways-1:0] t4_rrpv_q;
+  way_mask_t    [     3:0] t4_rrpv_ways_q;
   core_vec_t    [Ways-1:0] t4_core_valid_q;
   way_mask_t               t4_cross_core_q;
   agent_id_t               t4_agent_q;
@@ -226,6 +228,11 @@ module smn_victim_sel
     t4_tier_q <= victim_tier_e'(tier_index);
     t4_valid_q <= valid_i;
     t4_rrpv_q <= rrpv_i;
+    for (int unsigned v = 0; v < 4; v++) begin
+      for (int unsigned w = 0; w < Ways; w++) begin
+        t4_rrpv_ways_q[v][w] <= rrpv_i[w] == rrpv_t'(v);
+      end
+    end
     t4_core_valid_q <= core_valid_i;
     t4_agent_q <= agent_i;
     t4_cls_q <= cls_i;
@@ -292,66 +299,78 @@ module smn_victim_sel
   // T4: choice
   // ---------------------------------------------------------------------
 
-  // DRRIP: highest RRPV among the members, and among the unlocked ones
-  function automatic rrpv_t highest_rrpv(way_mask_t ways, rrpv_t [Ways-1:0] rrpv);
-    logic [3:0] present;
-    present = '0;
-    for (int unsigned w = 0; w < Ways; w++) begin
-      present[rrpv[w]] |= ways[w];
+  // Every pick is a lowest-one over the ways laid out in priority order, so
+  // the choice takes one priority network and no compare of RRPVs. The DRRIP
+  // tiers put the ways of RRPV 3 first, then 2, 1 and 0, each group in way
+  // order. The free tier uses the first group alone.
+  localparam int unsigned Order = 4 * Ways;
+
+  typedef logic [Order-1:0] order_t;
+
+  function automatic order_t by_rrpv(way_mask_t ways, logic drrip, way_mask_t [3:0] rrpv_ways);
+    if (!drrip) begin
+      return order_t'(ways);
     end
-    if (present[3]) return rrpv_t'(3);
-    if (present[2]) return rrpv_t'(2);
-    if (present[1]) return rrpv_t'(1);
-    return rrpv_t'(0);
+    return {ways & rrpv_ways[0], ways & rrpv_ways[1], ways & rrpv_ways[2], ways & rrpv_ways[3]};
   endfunction
 
-  rrpv_t     members_max;
-  rrpv_t     candidates_max;
-  way_mask_t drrip_members;
-  way_mask_t drrip_candidates;
+  function automatic way_mask_t fold(order_t onehot);
+    way_mask_t ways;
+    ways = '0;
+    for (int unsigned g = 0; g < 4; g++) begin
+      ways |= onehot[g*Ways+:Ways];
+    end
+    return ways;
+  endfunction
 
-  assign members_max = highest_rrpv(t4_members_q, t4_rrpv_q);
-  assign candidates_max = highest_rrpv(t4_candidates_q, t4_rrpv_q);
-
-  for (genvar w = 0; w < Ways; w++) begin : g_drrip
-    assign drrip_members[w] = t4_members_q[w] && (t4_rrpv_q[w] == members_max);
-    assign drrip_candidates[w] = t4_candidates_q[w] && (t4_rrpv_q[w] == candidates_max);
-  end
-
-  // Free and DRRIP tiers: lowest unlocked way among the candidates, or the
-  // lowest member when all are locked
-  way_mask_t ordered_candidates;
-  way_mask_t ordered_members;
-  way_mask_t candidate_onehot;
-  way_mask_t member_onehot;
-  way_t      candidate_index;
-  way_t      member_index;
+  order_t    member_order;
+  order_t    candidate_order;
+  order_t    member_first;
+  order_t    candidate_first;
+  way_mask_t ordered_candidate;
+  way_mask_t ordered_member;
   logic      found;
   logic      member_found;
-  way_t      ordered_way;
 
-  assign ordered_candidates = t4_drrip_tier_q ? drrip_candidates : t4_candidates_q;
-  assign ordered_members = t4_drrip_tier_q ? drrip_members : t4_members_q;
+  assign member_order = by_rrpv(t4_members_q, t4_drrip_tier_q, t4_rrpv_ways_q);
+  assign candidate_order = by_rrpv(t4_candidates_q, t4_drrip_tier_q, t4_rrpv_ways_q);
+  assign found = |t4_candidates_q;
+  assign member_found = |t4_members_q;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   smn_lowest_one #(
-      .N(Ways)
+      .N(Order)
   ) u_candidate_pick (
-      .in_i    (ordered_candidates),
-      .onehot_o(candidate_onehot),
-      .index_o (candidate_index),
-      .valid_o (found)
+      .in_i    (candidate_order),
+      .onehot_o(candidate_first),
+      .index_o (),
+      .valid_o ()
   );
 
   smn_lowest_one #(
-      .N(Ways)
+      .N(Order)
   ) u_member_pick (
-      .in_i    (ordered_members),
-      .onehot_o(member_onehot),
-      .index_o (member_index),
-      .valid_o (member_found)
+      .in_i    (member_order),
+      .onehot_o(member_first),
+      .index_o (),
+      .valid_o ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  assign ordered_way = found ? candidate_index : member_index;
+  assign ordered_candidate = fold(candidate_first);
+  assign ordered_member = fold(member_first);
+
+  // Highest RRPV of the members, from the group their first member falls in
+  rrpv_t members_max;
+
+  always_comb begin
+    members_max = '0;
+    for (int unsigned g = 0; g < 4; g++) begin
+      if (|member_first[g*Ways+:Ways]) begin
+        members_max = rrpv_t'(3 - g);
+      end
+    end
+  end
 
   // Random tier: the first way at or after LFSR[3:0], else the lowest one.
   // Whether the pass in T5 steps the LFSR is known late, because it may wait
@@ -382,81 +401,55 @@ module smn_victim_sel
     end
   end
 
-  way_mask_t       lowest_candidate;
-  way_mask_t       lowest_member;
-  logic            any_candidate;
-  logic            any_member;
-  way_t            lowest_candidate_index;
-  way_t            lowest_member_index;
   logic            use_stepped;
   way_mask_t [1:0] start_mask;
-  way_t      [1:0] random_way;
-
-  smn_lowest_one #(
-      .N(Ways)
-  ) u_wrap_candidate_pick (
-      .in_i    (t4_candidates_q),
-      .onehot_o(lowest_candidate),
-      .index_o (lowest_candidate_index),
-      .valid_o (any_candidate)
-  );
-
-  smn_lowest_one #(
-      .N(Ways)
-  ) u_wrap_member_pick (
-      .in_i    (t4_members_q),
-      .onehot_o(lowest_member),
-      .index_o (lowest_member_index),
-      .valid_o (any_member)
-  );
+  way_mask_t [1:0] random_onehot;
 
   assign use_stepped   = commit_i && t5_step_lfsr_q && !lfsr_load_t4_q;
   assign start_mask[0] = lfsr_load_t4_q ? seed_mask_q : held_mask_q;
   assign start_mask[1] = stepped_mask_q;
 
+  // The ways at or after the start come first, then all of them again
   for (genvar k = 0; k < 2; k++) begin : g_random
-    way_mask_t upper_candidate;
-    way_mask_t upper_member;
-    way_t      upper_candidate_index;
-    way_t      upper_member_index;
-    logic      any_upper_candidate;
-    logic      any_upper_member;
+    logic [2*Ways-1:0] random_candidate;
+    logic [2*Ways-1:0] random_member;
 
+    /* verilator lint_off PINCONNECTEMPTY */
     smn_lowest_one #(
-        .N(Ways)
-    ) u_upper_candidate_pick (
-        .in_i    (t4_candidates_q & start_mask[k]),
-        .onehot_o(upper_candidate),
-        .index_o (upper_candidate_index),
-        .valid_o (any_upper_candidate)
+        .N(2 * Ways)
+    ) u_candidate_pick (
+        .in_i    ({t4_candidates_q, t4_candidates_q & start_mask[k]}),
+        .onehot_o(random_candidate),
+        .index_o (),
+        .valid_o ()
     );
 
     smn_lowest_one #(
-        .N(Ways)
-    ) u_upper_member_pick (
-        .in_i    (t4_members_q & start_mask[k]),
-        .onehot_o(upper_member),
-        .index_o (upper_member_index),
-        .valid_o (any_upper_member)
+        .N(2 * Ways)
+    ) u_member_pick (
+        .in_i    ({t4_members_q, t4_members_q & start_mask[k]}),
+        .onehot_o(random_member),
+        .index_o (),
+        .valid_o ()
     );
+    /* verilator lint_on PINCONNECTEMPTY */
 
-    always_comb begin
-      if (found) begin
-        random_way[k] = any_upper_candidate ? upper_candidate_index : lowest_candidate_index;
-      end else begin
-        random_way[k] = any_upper_member ? upper_member_index : lowest_member_index;
-      end
-    end
-
-    `SMN_ASSERT(UpperPickOneHot,
-                t4_pass_q |-> (!any_upper_candidate
-        || upper_candidate[upper_candidate_index]) && (!any_upper_member
-        || upper_member[upper_member_index]))
+    assign random_onehot[k] = found ? random_candidate[Ways-1:0] | random_candidate[2*Ways-1:Ways] :
+        random_member[Ways-1:0] | random_member[2*Ways-1:Ways];
   end
 
-  way_t way;
+  way_mask_t way_onehot;
+  way_t      way;
 
-  assign way = t4_lfsr_tier_q ? random_way[use_stepped] : ordered_way;
+  assign way_onehot = t4_lfsr_tier_q ? random_onehot[use_stepped] :
+      found ? ordered_candidate : ordered_member;
+
+  always_comb begin
+    way = '0;
+    for (int unsigned w = 0; w < Ways; w++) begin
+      way |= way_t'(w) & {WayW{way_onehot[w]}};
+    end
+  end
 
   // Insertion
   logic  brrip_policy;
@@ -472,7 +465,7 @@ module smn_victim_sel
 
   always_comb begin
     for (int unsigned w = 0; w < Ways; w++) begin
-      if (found && way == WayW'(w)) begin
+      if (found && way_onehot[w]) begin
         rrpv_o[w] = insert_rrpv;
       end else if (t4_valid_q[w] && found) begin
         rrpv_o[w] = (3'(t4_rrpv_q[w]) + 3'(age) > 3'(RrpvMax)) ? RrpvMax : t4_rrpv_q[w] + age;
@@ -483,8 +476,9 @@ module smn_victim_sel
   end
 
   assign found_o = found;
-  assign park_o  = member_found && !found;
-  assign way_o   = way;
+  assign park_o = member_found && !found;
+  assign way_o = way;
+  assign way_onehot_o = way_onehot;
 
   // ---------------------------------------------------------------------
   // T4 to T5 and the event
@@ -498,7 +492,12 @@ module smn_victim_sel
   logic         t5_evicts_q;
   logic         t5_cross_core_q;
 
-  assign victim_core_valid = t4_core_valid_q[way];
+  always_comb begin
+    victim_core_valid = '0;
+    for (int unsigned w = 0; w < Ways; w++) begin
+      victim_core_valid |= t4_core_valid_q[w] & {NumCores{way_onehot[w]}};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -521,8 +520,8 @@ module smn_victim_sel
     t5_agent_q <= t4_agent_q;
     t5_cls_q <= t4_cls_q;
     t5_core_valid_q <= victim_core_valid;
-    t5_evicts_q <= t4_valid_q[way];
-    t5_cross_core_q <= t4_cross_core_q[way];
+    t5_evicts_q <= |(t4_valid_q & way_onehot);
+    t5_cross_core_q <= |(t4_cross_core_q & way_onehot);
   end
 
   always_comb begin
@@ -545,11 +544,10 @@ module smn_victim_sel
       pass_i |-> ((tier[TierDrrip] | tier[TierRequester] | tier[TierLfsr]) & ~valid_i) == '0)
   `SMN_ASSERT(FreeNotValid, pass_i |-> (tier[TierFree] & valid_i) == '0)
   `SMN_ASSERT(TierHasMember, pass_i |-> any_tier == (members != '0))
+  `SMN_ASSERT(PickOneHot, t4_pass_q && member_found |-> $onehot(way_onehot))
   `SMN_ASSERT(
-      PickOneHot,
-      t4_pass_q |-> (!found || candidate_onehot[candidate_index]) && (!member_found || member_onehot[member_index]) && (!any_candidate || lowest_candidate[lowest_candidate_index]) && (!any_member || lowest_member[lowest_member_index]))
-  `SMN_ASSERT(FoundMeansCandidate,
-              t4_pass_q |-> found == any_candidate && member_found == any_member)
+      RrpvWaysOneHot,
+      t4_pass_q |-> (t4_rrpv_ways_q[0] ^ t4_rrpv_ways_q[1] ^ t4_rrpv_ways_q[2] ^ t4_rrpv_ways_q[3]) == '1)
   `SMN_ASSERT(CommitOnlyFound, commit_i |-> t5_found_q)
   `SMN_ASSERT(LfsrNonzero, lfsr_q != '0)
   `SMN_ASSERT(SeedNonzero, lfsr_load_t4_q |-> lfsr_seed_t4_q != '0)
