@@ -5,8 +5,8 @@
 // always completes at once and every write lands from flops. Configuration
 // registers reach the slices through a delay line sized so that a write is
 // seen by victim selection exactly ConfigDelay cycles after its access phase.
-// Victim events feed the count pipeline, and error events the error log. The
-// flush engine is not built yet, and its registers read as zero.
+// Victim events feed the count pipeline, error events the error log, and the
+// flush engine sends its steps to the slices' maintenance ports.
 
 `include "smn_assert.svh"
 
@@ -110,6 +110,12 @@ module smn_monitor
   logic [NumCores-1:0] irq_status;
   logic [NumClasses-1:0] rand_alarm, xcore_alarm;
 
+  // Flush
+  logic [ 1:0] flush_kind;
+  logic [31:0] flush_way_word;
+  line_addr_t flush_start, flush_end;
+  logic flush_busy, flush_done, flush_error;
+
   // Decode
   typedef enum logic [3:0] {
     TargetNone,
@@ -126,12 +132,14 @@ module smn_monitor
     TargetDropCount,
     TargetInject,
     TargetIrqEnable,
-    TargetCounts
+    TargetCounts,
+    TargetFlush
   } target_e;
 
   logic mapped, read_only, bad_value;
   target_e target;
   count_reg_e count_reg;
+  flush_reg_e flush_reg;
   logic [4:0] element;
   logic [ApbDataW-1:0] read_value;
   logic [13:0] caused_offset, received_offset;
@@ -145,6 +153,7 @@ module smn_monitor
     bad_value = 1'b0;
     target = TargetNone;
     count_reg = CountRegNone;
+    flush_reg = FlushRegNone;
     element = 5'(index);
     read_value = '0;
 
@@ -251,8 +260,44 @@ module smn_monitor
         mapped = 1'b1;
         target = TargetScrub;
         read_value = {scrub_interval_q, 15'b0, scrub_enable_q};
-      end else if (word >= RegFlushCtrl[15:2] && word <= RegFlushStatus[15:2]) begin
+      end else if (paddr_i == RegFlushCtrl) begin
         mapped = 1'b1;
+        target = TargetFlush;
+        flush_reg = FlushRegCtrl;
+        bad_value = (pwdata_i[2:1] == 2'd3) || (pwdata_i[0] && flush_busy)
+            || (pwdata_i[0] && pwdata_i[2:1] != 2'(MaintFlushWay) && flush_end < flush_start);
+        read_value = {29'b0, flush_kind, 1'b0};
+      end else if (paddr_i == RegFlushWay) begin
+        mapped = 1'b1;
+        target = TargetFlush;
+        flush_reg = FlushRegWay;
+        bad_value = (32'(pwdata_i[3:0]) >= NUM_SLICES) || (32'(pwdata_i[26:16]) >= SETS);
+        read_value = flush_way_word;
+      end else if (paddr_i == RegFlushStartLo) begin
+        mapped = 1'b1;
+        target = TargetFlush;
+        flush_reg = FlushRegStartLo;
+        read_value = {flush_start[25:0], 6'b0};
+      end else if (paddr_i == RegFlushStartHi) begin
+        mapped = 1'b1;
+        target = TargetFlush;
+        flush_reg = FlushRegStartHi;
+        read_value = {18'b0, flush_start[LineAddrW-1:26]};
+      end else if (paddr_i == RegFlushEndLo) begin
+        mapped = 1'b1;
+        target = TargetFlush;
+        flush_reg = FlushRegEndLo;
+        read_value = {flush_end[25:0], 6'b0};
+      end else if (paddr_i == RegFlushEndHi) begin
+        mapped = 1'b1;
+        target = TargetFlush;
+        flush_reg = FlushRegEndHi;
+        read_value = {18'b0, flush_end[LineAddrW-1:26]};
+      end else if (paddr_i == RegFlushStatus) begin
+        mapped = 1'b1;
+        target = TargetFlush;
+        flush_reg = FlushRegStatus;
+        read_value = {29'b0, flush_error, flush_done, flush_busy};
       end else if (paddr_i == RegErrStatus) begin
         mapped = 1'b1;
         target = TargetErrStatus;
@@ -316,6 +361,7 @@ module smn_monitor
   logic slverr_q, write_ok_q;
   target_e target_q;
   count_reg_e count_reg_q;
+  flush_reg_e flush_reg_q;
   logic [4:0] element_q;
   logic refuse;
 
@@ -329,6 +375,7 @@ module smn_monitor
       wdata_q <= '0;
       target_q <= TargetNone;
       count_reg_q <= CountRegNone;
+      flush_reg_q <= FlushRegNone;
       element_q <= '0;
     end else if (setup) begin
       rdata_q <= (pwrite_i || refuse) ? '0 : read_value;
@@ -337,6 +384,7 @@ module smn_monitor
       wdata_q <= pwdata_i;
       target_q <= target;
       count_reg_q <= count_reg;
+      flush_reg_q <= flush_reg;
       element_q <= element;
     end else begin
       slverr_q   <= 1'b0;
@@ -517,9 +565,28 @@ module smn_monitor
     end
   end
 
-  // No maintenance requests yet
-  assign maint_valid_o = '0;
-  assign maint_o = '0;
+  // Flush engine
+  smn_monitor_flush #(
+      .NUM_SLICES(NUM_SLICES),
+      .SETS      (SETS)
+  ) u_flush (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_i      (write && (target_q == TargetFlush)),
+      .write_reg_i  (flush_reg_q),
+      .write_data_i (wdata_q),
+      .kind_o       (flush_kind),
+      .way_word_o   (flush_way_word),
+      .start_line_o (flush_start),
+      .end_line_o   (flush_end),
+      .busy_o       (flush_busy),
+      .done_o       (flush_done),
+      .error_o      (flush_error),
+      .maint_valid_o(maint_valid_o),
+      .maint_o      (maint_o),
+      .maint_ready_i(maint_ready_i),
+      .maint_done_i (maint_done_i)
+  );
 
   // ---------------------------------------------------------------------
   // Error log and interrupts
@@ -585,10 +652,10 @@ module smn_monitor
 
   assign irq_core_o = irq_status & irq_enable_core_q;
 
-  // Inputs of features that are not built yet
+  // Byte strobes and protection are not used, every write is a whole word
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{pstrb_i, pprot_i, maint_ready_i, maint_done_i, SETS[0]};
+  assign unused = ^{pstrb_i, pprot_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------

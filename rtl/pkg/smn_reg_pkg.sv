@@ -94,6 +94,18 @@ package smn_reg_pkg;
     CountRegXcoreAlarm
   } count_reg_e;
 
+  // Flush registers as the flush engine sees them
+  typedef enum logic [2:0] {
+    FlushRegNone,
+    FlushRegCtrl,
+    FlushRegWay,
+    FlushRegStartLo,
+    FlushRegStartHi,
+    FlushRegEndLo,
+    FlushRegEndHi,
+    FlushRegStatus
+  } flush_reg_e;
+
   // Cycles from the end of an APB write to the first pass whose victim
   // choice sees it
   localparam int unsigned ConfigDelay = 4;

@@ -1,4 +1,4 @@
-// Monitor testbench: register map, configuration timing, counts, error log and injection
+// Monitor testbench: register map, configuration timing, counts, flush, error log and injection
 
 module tb_monitor;
   import smn_pkg::*;
@@ -96,6 +96,8 @@ module tb_monitor;
   slice_cfg_t [NUM_SLICES-1:0] cfg;
   slice_inject_t [NUM_SLICES-1:0] inject;
   logic [NUM_SLICES-1:0] maint_valid;
+  logic [NUM_SLICES-1:0] maint_ready = '0;
+  maint_done_t [NUM_SLICES-1:0] maint_done = '0;
   maint_req_t [NUM_SLICES-1:0] maint;
   victim_event_t [NUM_SLICES-1:0] selector_event;
   victim_event_t [NUM_SLICES-1:0] victim_event = '0;
@@ -125,8 +127,8 @@ module tb_monitor;
       .inject_o      (inject),
       .maint_valid_o (maint_valid),
       .maint_o       (maint),
-      .maint_ready_i ('0),
-      .maint_done_i  ('0),
+      .maint_ready_i (maint_ready),
+      .maint_done_i  (maint_done),
       .victim_event_i(victim_event),
       .error_event_i (error_event),
       .irq_core_o    (irq_core),
@@ -248,6 +250,20 @@ module tb_monitor;
     return victim(agent, $urandom_range(3, 0), victim_tier_e'($urandom_range(3, 1)), holders);
   endfunction
 
+  // Slices' side of the maintenance ports
+  always @(negedge clk) begin
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      maint_ready[s] <= rst_n && $urandom_range(99, 0) < maint_ready_percent;
+      if (rst_n && pending_done[s].size() != 0 && pending_done[s][0] <= period) begin
+        void'(pending_done[s].pop_front());
+        maint_done[s].valid <= 1'b1;
+        maint_done[s].err   <= $urandom_range(99, 0) < done_error_percent;
+      end else begin
+        maint_done[s] <= '0;
+      end
+    end
+  end
+
   bit events_random = 0;
   int unsigned events_percent = 50;
 
@@ -362,13 +378,13 @@ module tb_monitor;
            1);
     define(MapScrubCtrl, "RegScrubCtrl", 'h0508, smn_reg_pkg::RegScrubCtrl, 1, SpecScrubReset, 0,
            1);
-    define(MapFlushCtrl, "RegFlushCtrl", 'h0520, smn_reg_pkg::RegFlushCtrl, 1, 0, 0, 0);
-    define(MapFlushWay, "RegFlushWay", 'h0524, smn_reg_pkg::RegFlushWay, 1, 0, 0, 0);
-    define(MapFlushStartLo, "RegFlushStartLo", 'h0528, smn_reg_pkg::RegFlushStartLo, 1, 0, 0, 0);
-    define(MapFlushStartHi, "RegFlushStartHi", 'h052C, smn_reg_pkg::RegFlushStartHi, 1, 0, 0, 0);
-    define(MapFlushEndLo, "RegFlushEndLo", 'h0530, smn_reg_pkg::RegFlushEndLo, 1, 0, 0, 0);
-    define(MapFlushEndHi, "RegFlushEndHi", 'h0534, smn_reg_pkg::RegFlushEndHi, 1, 0, 0, 0);
-    define(MapFlushStatus, "RegFlushStatus", 'h0538, smn_reg_pkg::RegFlushStatus, 1, 0, 0, 0);
+    define(MapFlushCtrl, "RegFlushCtrl", 'h0520, smn_reg_pkg::RegFlushCtrl, 1, 0, 0, 1);
+    define(MapFlushWay, "RegFlushWay", 'h0524, smn_reg_pkg::RegFlushWay, 1, 0, 0, 1);
+    define(MapFlushStartLo, "RegFlushStartLo", 'h0528, smn_reg_pkg::RegFlushStartLo, 1, 0, 0, 1);
+    define(MapFlushStartHi, "RegFlushStartHi", 'h052C, smn_reg_pkg::RegFlushStartHi, 1, 0, 0, 1);
+    define(MapFlushEndLo, "RegFlushEndLo", 'h0530, smn_reg_pkg::RegFlushEndLo, 1, 0, 0, 1);
+    define(MapFlushEndHi, "RegFlushEndHi", 'h0534, smn_reg_pkg::RegFlushEndHi, 1, 0, 0, 1);
+    define(MapFlushStatus, "RegFlushStatus", 'h0538, smn_reg_pkg::RegFlushStatus, 1, 0, 0, 1);
     define(MapErrStatus, "RegErrStatus", 'h0600, smn_reg_pkg::RegErrStatus, 1, 0, 0, 1);
     define(MapErrInfo, "RegErrInfo", 'h0604, smn_reg_pkg::RegErrInfo, 1, 0, 1, 1);
     define(MapErrAddrLo, "RegErrAddrLo", 'h0608, smn_reg_pkg::RegErrAddrLo, 1, 0, 1, 1);
@@ -411,6 +427,11 @@ module tb_monitor;
       MapQuota: return data[4:0] > 5'd16;
       MapTrackerLimit: return data[5:0] == '0 || 32'(data[5:0]) > TRACKERS - 2;
       MapErrInject: return 32'(data[3:0]) >= NUM_SLICES;
+      MapFlushCtrl: begin
+        return data[2:1] == 2'd3 || (data[0] && flush_seen[period%2].busy)
+            || (data[0] && data[2:1] != 2'd0 && flush.end_line < flush.start_line);
+      end
+      MapFlushWay: return 32'(data[3:0]) >= NUM_SLICES || 32'(data[26:16]) >= SETS;
       default: return 0;
     endcase
   endfunction
@@ -495,6 +516,42 @@ module tb_monitor;
   logic irq_enable;
   logic [NumCores-1:0] irq_enable_core;
 
+  // Flush engine and the slices' side of the maintenance ports
+  typedef struct packed {
+    logic [1:0] kind;
+    logic [3:0] way_slice;
+    logic [3:0] way;
+    logic [10:0] set;
+    logic [39:0] start_line;
+    logic [39:0] end_line;
+    logic busy;
+    logic done;
+    logic error;
+  } flush_t;
+
+  flush_t flush;
+  flush_t flush_seen[2];
+  // Steps still to be taken: one way, or the lines from next_line to last_line
+  bit step_pending;
+  bit step_is_way;
+  logic [3:0] way_slice_at_start;
+  logic [3:0] way_at_start;
+  logic [10:0] way_set_at_start;
+  maint_kind_e step_kind;
+  logic [39:0] next_line, last_line;
+  int unsigned outstanding_steps;
+  int unsigned flush_start_period;
+  int unsigned last_taken_period;
+  bit first_taken;
+  // BUSY and DONE have no stated latency after the last step completes
+  int unsigned finish_period = 0;
+  localparam int unsigned FinishSlack = 3;
+  int unsigned steps_taken = 0;
+  int unsigned pending_done[NUM_SLICES][$];
+  int unsigned maint_ready_percent = 100;
+  int unsigned done_error_percent = 0;
+  int unsigned done_delay_max = 12;
+
   counts_t counts;
   // Model state after the update of each of the last two periods
   counts_t counts_seen[2];
@@ -542,6 +599,12 @@ module tb_monitor;
     crossing_pending = '0;
     crossing_agent = '0;
     for (int unsigned k = 0; k < History; k++) event_history[k] = '0;
+    flush = '0;
+    flush_seen[0] = flush;
+    flush_seen[1] = flush;
+    step_pending = 0;
+    outstanding_steps = 0;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) pending_done[s].delete();
     for (int unsigned s = 0; s < NUM_SLICES; s++) pending_inject[s].delete();
   endfunction
 
@@ -578,6 +641,81 @@ module tb_monitor;
       MapXcoreAlarm: return 32'(seen.alarm[1]);
       default: return '0;
     endcase
+  endfunction
+
+  // Slice index of a line, by the address mapping's hash
+  function automatic int unsigned line_slice(logic [39:0] line);
+    logic [3:0] hash;
+    hash = '0;
+    for (int unsigned group = 0; group < 10; group++) hash ^= line[group*4+:4];
+    case (NUM_SLICES)
+      16: return hash;
+      4: return hash[3:2] ^ hash[1:0];
+      2: return ^hash;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Steps taken and completed in this period, checked against the walk
+  function automatic void flush_cycle(int unsigned now);
+    int unsigned expected_slice, valid_count;
+    bit gap_allowed;
+
+    valid_count = $countones(maint_valid);
+    if (valid_count > 1)
+      fail($sformatf("maint_valid_o 0x%0h: several slices at once", maint_valid));
+
+    expected_slice = 0;
+    if (step_pending) expected_slice = step_is_way ? way_slice_at_start : line_slice(next_line);
+    gap_allowed = !step_pending || now <= flush_start_period + 1;
+
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      if (maint_valid[s] === 1'b1) begin
+        if (!step_pending) begin
+          fail($sformatf("slice %0d: maintenance step with none expected", s));
+        end else if (s != expected_slice) begin
+          fail($sformatf("maintenance step to slice %0d, expected slice %0d", s, expected_slice));
+        end else if (step_is_way && (maint[s].kind !== MaintFlushWay
+                     || maint[s].set !== way_set_at_start || maint[s].way !== way_at_start)) begin
+          fail($sformatf(
+               "flush way step %p, expected set %0d way %0d",
+               maint[s],
+               way_set_at_start,
+               way_at_start
+               ));
+        end else if (!step_is_way && (maint[s].kind !== step_kind
+                     || maint[s].line_addr !== next_line)) begin
+          fail($sformatf(
+               "range step %p, expected kind %0d line 0x%0h", maint[s], step_kind, next_line));
+        end else if (maint_ready[s]) begin
+          steps_taken++;
+          outstanding_steps++;
+          first_taken = 1;
+          last_taken_period = now;
+          pending_done[s].push_back(now + $urandom_range(done_delay_max, 1));
+          if (step_is_way || next_line == last_line) step_pending = 0;
+          else next_line++;
+        end
+      end
+    end
+    if (step_pending && valid_count == 0 && !gap_allowed) begin
+      fail($sformatf(
+           "no maintenance step in period %0d with one due for slice %0d", now, expected_slice));
+    end
+
+    // Completions
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      if (maint_done[s].valid) begin
+        if (outstanding_steps == 0) fail("completion with no step outstanding");
+        else outstanding_steps--;
+        if (maint_done[s].err) flush.error = 1'b1;
+      end
+    end
+    if (flush.busy && !step_pending && outstanding_steps == 0) begin
+      flush.busy = 1'b0;
+      flush.done = 1'b1;
+      finish_period = now;
+    end
   endfunction
 
   // One update of the counts with the events that reached the monitor
@@ -728,6 +866,18 @@ module tb_monitor;
       MapDataCorrCount: return data_count;
       MapErrInject: return 32'(inject_slice) | (32'(inject_kind) << 4);
       MapErrDropCount: return drop_count;
+      MapFlushCtrl: return 32'(flush.kind) << 1;
+      MapFlushWay: return 32'(flush.way_slice) | (32'(flush.way) << 4) | (32'(flush.set) << 16);
+      MapFlushStartLo: return 32'(flush.start_line[25:0]) << 6;
+      MapFlushStartHi: return 32'(flush.start_line[39:26]);
+      MapFlushEndLo: return 32'(flush.end_line[25:0]) << 6;
+      MapFlushEndHi: return 32'(flush.end_line[39:26]);
+      MapFlushStatus: begin
+        flush_t seen;
+        seen = flush_seen[period%2];
+        if (period < finish_period + FinishSlack) compare[1:0] = '0;
+        return 32'(seen.busy) | (32'(seen.done) << 1) | (32'(seen.error) << 2);
+      end
       MapIrqEnable: return (32'(irq_enable) << 16) | 32'(irq_enable_core);
       default: return '0;
     endcase
@@ -773,6 +923,37 @@ module tb_monitor;
         irq_enable_core = data[15:0];
       end
       MapErrDropCount: drop_count = data;
+      MapFlushCtrl: begin
+        flush.kind = data[2:1];
+        if (data[0]) begin
+          flush.busy = 1'b1;
+          flush.done = 1'b0;
+          flush.error = 1'b0;
+          step_pending = 1;
+          step_is_way = (data[2:1] == 2'd0);
+          way_slice_at_start = flush.way_slice;
+          way_at_start = flush.way;
+          way_set_at_start = flush.set;
+          step_kind = maint_kind_e'(data[2:1]);
+          next_line = flush.start_line;
+          last_line = flush.end_line;
+          flush_start_period = access_period;
+          first_taken = 0;
+        end
+      end
+      MapFlushWay: begin
+        flush.way_slice = data[3:0];
+        flush.way = data[7:4];
+        flush.set = data[26:16];
+      end
+      MapFlushStartLo: flush.start_line[25:0] = data[31:6];
+      MapFlushStartHi: flush.start_line[39:26] = data[13:0];
+      MapFlushEndLo: flush.end_line[25:0] = data[31:6];
+      MapFlushEndHi: flush.end_line[39:26] = data[13:0];
+      MapFlushStatus: begin
+        if (data[1]) flush.done = 1'b0;
+        if (data[2]) flush.error = 1'b0;
+      end
       default: begin
         if (count_register(index)) begin
           count_write.valid = 1'b1;
@@ -899,7 +1080,7 @@ module tb_monitor;
            "irq_core_o 0x%04h, expected 0x%04h", irq_core, counts.irq_status & irq_enable_core));
     end
     if (!rst_n && irq_core !== '0) fail("irq_core_o raised in reset");
-    if (maint_valid !== '0) fail("maintenance request without a flush engine");
+    if (!rst_n && maint_valid !== '0) fail("maintenance step in reset");
     if (pslverr !== 1'b0 && !(psel && penable && rst_n)) fail("pslverr_o outside an access phase");
 
     if (!rst_n) begin
@@ -991,9 +1172,14 @@ module tb_monitor;
       if (psel && penable) begin
         mapped = decode(paddr, index, element);
         refuse = !mapped || (pwrite && refuses_write(index, pwdata));
+        // A start just after the last step completed may find BUSY either way
+        if (mapped && pwrite && index == MapFlushCtrl && pwdata[0] && pwdata[2:1] != 2'd3
+            && now < finish_period + FinishSlack && pslverr === 1'b1 && !refuse) begin
+          refuse = 1;
+        end
         access_period = now;
-        access_rdata = prdata;
-        access_error = pslverr;
+        access_rdata  = prdata;
+        access_error  = pslverr;
         if (pslverr !== refuse) begin
           fail($sformatf(
                "%s 0x%04h (data 0x%08h): pslverr %b, expected %b",
@@ -1038,6 +1224,8 @@ module tb_monitor;
         if (pwrite && !refuse) apply_write(index, element, pwdata, now);
       end
 
+      flush_cycle(now);
+
       // Slice error events
       tag_increment = 0;
       data_increment = 0;
@@ -1080,6 +1268,7 @@ module tb_monitor;
       event_history[now%History] = '0;
     end
     counts_seen[now%2] = counts;
+    flush_seen[now%2] = flush;
 
     config_history[now%History] = state;
     period <= now + 1;
@@ -1357,20 +1546,177 @@ module tb_monitor;
     end_test();
   endtask
 
-  // Registers of features not built yet: writes are accepted and ignored
-  task automatic test_not_built();
-    begin_test("not_built_registers");
-    foreach (map[r]) begin
-      if (!map[r].built && !map[r].read_only) begin
-        for (int unsigned e = 0; e < map[r].count; e++) begin
-          write_expect(address_of(map_e'(r), e), 32'hFFFF_FFFF, 0);
-          read_expect(address_of(map_e'(r), e), 32'h0);
-        end
-      end
+  // ---------------------------------------------------------------------
+  // Flush engine
+  // ---------------------------------------------------------------------
+
+  task automatic write_range(logic [39:0] first, logic [39:0] last);
+    write_expect(address_of(MapFlushStartLo), 32'(first[25:0]) << 6, 0);
+    write_expect(address_of(MapFlushStartHi), 32'(first[39:26]), 0);
+    write_expect(address_of(MapFlushEndLo), 32'(last[25:0]) << 6, 0);
+    write_expect(address_of(MapFlushEndHi), 32'(last[39:26]), 0);
+  endtask
+
+  task automatic wait_flush_idle(int unsigned limit);
+    logic [31:0] status;
+    int unsigned start;
+    start = period;
+    do begin
+      read_value(address_of(MapFlushStatus), status);
+    end while (status[0] && period < start + limit);
+    if (status[0]) fail($sformatf("flush still busy after %0d periods", limit));
+    idle(FinishSlack);
+  endtask
+
+  task automatic test_flush_invalid();
+    begin_test("flush_invalid_values");
+    write_expect(address_of(MapFlushCtrl), 32'h6, 1);
+    write_expect(address_of(MapFlushCtrl), 32'h7, 1);
+    read_expect(address_of(MapFlushCtrl), 32'h0);
+    write_expect(address_of(MapFlushCtrl), 32'h4, 0);
+    read_expect(address_of(MapFlushCtrl), 32'h4);
+    write_expect(address_of(MapFlushCtrl), 32'h0, 0);
+
+    // Slices and sets that are not built
+    for (int unsigned s = NUM_SLICES; s < MaxSlices; s++) begin
+      write_expect(address_of(MapFlushWay), 32'(s), 1);
     end
-    // The flush engine's own invalid values are not checked without it
-    write_expect(address_of(MapFlushCtrl), 32'h7, 0);
-    write_expect(address_of(MapFlushWay), 32'hFFFF_FFFF, 0);
+    if (SETS < 2048) write_expect(address_of(MapFlushWay), 32'(SETS) << 16, 1);
+    write_expect(address_of(MapFlushWay), (32'(SETS - 1) << 16) | 32'hF0 | 32'(NUM_SLICES - 1), 0);
+    read_expect(address_of(MapFlushWay), (32'(SETS - 1) << 16) | 32'hF0 | 32'(NUM_SLICES - 1));
+    write_expect(address_of(MapFlushWay), 32'hF800_FF00, 0);
+    read_expect(address_of(MapFlushWay), 32'h0);
+
+    // Reserved address bits read as zero
+    write_expect(address_of(MapFlushStartLo), 32'hFFFF_FFFF, 0);
+    read_expect(address_of(MapFlushStartLo), 32'hFFFF_FFC0);
+    write_expect(address_of(MapFlushStartHi), 32'hFFFF_FFFF, 0);
+    read_expect(address_of(MapFlushStartHi), 32'h0000_3FFF);
+
+    // A range that ends below its start, in either half of the address
+    write_range(40'h00_0000_0005, 40'h00_0000_0004);
+    write_expect(address_of(MapFlushCtrl), 32'h3, 1);
+    write_expect(address_of(MapFlushCtrl), 32'h5, 1);
+    write_range(40'h01_0000_0000, 40'h00_FFFF_FFFF);
+    write_expect(address_of(MapFlushCtrl), 32'h3, 1);
+    read_expect(address_of(MapFlushStatus), 32'h0);
+    if (maint_valid !== '0) fail("refused start sent a step");
+
+    // The flush-way start ignores the range
+    write_expect(address_of(MapFlushCtrl), 32'h1, 0);
+    wait_flush_idle(100);
+    read_expect(address_of(MapFlushStatus), 32'h2);
+    write_expect(address_of(MapFlushStatus), 32'h2, 0);
+    read_expect(address_of(MapFlushStatus), 32'h0);
+    end_test();
+  endtask
+
+  task automatic test_flush_way();
+    begin_test("flush_way");
+    write_expect(address_of(MapFlushWay),
+                 (32'(SETS - 2) << 16) | (32'd5 << 4) | 32'(NUM_SLICES - 1), 0);
+
+    // The slice holds its port busy, so the step waits and a second start is refused
+    maint_ready_percent = 0;
+    write_expect(address_of(MapFlushCtrl), 32'h1, 0);
+    idle(4);
+    read_expect(address_of(MapFlushStatus), 32'h1);
+    if (maint_valid !== 16'(1) << (NUM_SLICES - 1)) fail("flush way step not offered");
+    write_expect(address_of(MapFlushCtrl), 32'h1, 1);
+    write_expect(address_of(MapFlushCtrl), 32'h3, 1);
+    write_expect(address_of(MapFlushWay), 32'h0000_0030, 0);
+    idle(3);
+    maint_ready_percent = 100;
+    wait_flush_idle(100);
+    read_expect(address_of(MapFlushStatus), 32'h2);
+    if (steps_taken == 0) fail("no step taken");
+
+    // A memory write error in the step
+    done_error_percent = 100;
+    write_expect(address_of(MapFlushCtrl), 32'h1, 0);
+    wait_flush_idle(100);
+    done_error_percent = 0;
+    read_expect(address_of(MapFlushStatus), 32'h6);
+
+    // A start clears DONE and ERROR, and W1C clears them one at a time
+    write_expect(address_of(MapFlushCtrl), 32'h1, 0);
+    wait_flush_idle(100);
+    read_expect(address_of(MapFlushStatus), 32'h2);
+    done_error_percent = 100;
+    write_expect(address_of(MapFlushCtrl), 32'h1, 0);
+    wait_flush_idle(100);
+    done_error_percent = 0;
+    write_expect(address_of(MapFlushStatus), 32'h4, 0);
+    read_expect(address_of(MapFlushStatus), 32'h2);
+    write_expect(address_of(MapFlushStatus), 32'h2, 0);
+    read_expect(address_of(MapFlushStatus), 32'h0);
+    end_test();
+  endtask
+
+  task automatic test_flush_range();
+    logic [39:0] first;
+    int unsigned taken_before;
+    begin_test("flush_range");
+
+    // Across the boundary of the two address registers, every slice ready
+    first = 40'h01_03FF_FFEC;
+    write_range(first, first + 40);
+    taken_before = steps_taken;
+    write_expect(address_of(MapFlushCtrl), 32'h3, 0);
+    wait_flush_idle(200);
+    read_expect(address_of(MapFlushStatus), 32'h2);
+    if (steps_taken - taken_before != 41)
+      fail($sformatf("%0d steps for 41 lines", steps_taken - taken_before));
+
+    // CleanInvalid with busy slices and a memory write error in some steps
+    maint_ready_percent = 30;
+    done_error_percent = 10;
+    done_delay_max = 40;
+    write_range(40'h00_0000_1000, 40'h00_0000_10FF);
+    taken_before = steps_taken;
+    write_expect(address_of(MapFlushCtrl), 32'h5, 0);
+    idle(20);
+    write_expect(address_of(MapFlushCtrl), 32'h5, 1);
+    write_range(40'h0, 40'h0);
+    wait_flush_idle(5000);
+    if (steps_taken - taken_before != 256)
+      fail($sformatf("%0d steps for 256 lines", steps_taken - taken_before));
+    read_expect(address_of(MapFlushStatus), 32'h6);
+    maint_ready_percent = 100;
+    done_error_percent = 0;
+    done_delay_max = 12;
+
+    // One line
+    write_range(40'hFF_FFFF_FFFF, 40'hFF_FFFF_FFFF);
+    taken_before = steps_taken;
+    write_expect(address_of(MapFlushCtrl), 32'h3, 0);
+    wait_flush_idle(100);
+    if (steps_taken - taken_before != 1) fail("one-line range did not make one step");
+    read_expect(address_of(MapFlushStatus), 32'h2);
+    write_expect(address_of(MapFlushStatus), 32'h6, 0);
+    end_test();
+  endtask
+
+  // Reset in the middle of a range flush, then a start in the first cycle
+  task automatic test_flush_reset();
+    logic [31:0] rdata;
+    logic error;
+    begin_test("flush_reset");
+    write_range(40'h00_0000_0000, 40'h00_0000_FFFF);
+    maint_ready_percent = 50;
+    write_expect(address_of(MapFlushCtrl), 32'h5, 0);
+    idle(50);
+    apply_reset(3);
+    maint_ready_percent = 100;
+    rst_n = 1'b1;
+    transfer(1'b1, address_of(MapFlushCtrl), 32'h3, rdata, error);
+    if (access_period != last_reset_period + 2 || error !== 1'b0) begin
+      fail("flush start in the first cycle after reset not accepted");
+    end
+    wait_flush_idle(100);
+    read_expect(address_of(MapFlushStatus), 32'h2);
+    write_expect(address_of(MapFlushStatus), 32'h2, 0);
+    init_done = '1;
     end_test();
   endtask
 
@@ -2255,7 +2601,7 @@ module tb_monitor;
     test_decode();
     test_read_only();
     test_invalid_values();
-    test_not_built();
+    test_flush_invalid();
     test_config_delay();
     test_seed_load();
     test_injection();
@@ -2269,6 +2615,9 @@ module tb_monitor;
     test_saturation();
     test_plain_write_and_swap();
     test_windows();
+    test_flush_way();
+    test_flush_range();
+    test_flush_reset();
     test_random(transfers);
     test_reset_in_traffic();
 
