@@ -3,8 +3,8 @@
 // Slice error events are registered on entry. The log keeps the first
 // uncorrectable, memory, protocol or timeout error with the fields its kind
 // defines, and further errors only set the overflow flag until software
-// clears the log. Corrected tag and data errors, and the events the slices
-// had to drop, are counted over all slices in two stages, a sum over the
+// clears the log. Corrected tag and data errors, and the errors that were
+// not logged, are counted over all slices in two stages, a sum over the
 // slices and then a saturating add.
 
 `include "smn_assert.svh"
@@ -187,15 +187,17 @@ module smn_monitor_errors
     return sum[32] ? '1 : sum[31:0];
   endfunction
 
-  // Dropped events
+  // Events not logged: the ones the log turns away and the ones the slices
+  // could not pass on, of any kind
   logic [DropIncW-1:0] drop_inc, drop_inc_q;
   logic [31:0] drop_count_q;
 
   always_comb begin
     drop_inc = '0;
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      drop_inc += DropIncW'(event_q[s].dropped);
+      drop_inc += DropIncW'(event_q[s].dropped) + DropIncW'(log_request[s]);
     end
+    drop_inc -= DropIncW'(capture);
   end
 
   // A write replaces the count, and the increment due in that cycle is lost

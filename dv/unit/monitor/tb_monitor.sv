@@ -1249,15 +1249,17 @@ module tb_monitor;
       end
       tag_count  = saturating_add(tag_count, tag_increment);
       data_count = saturating_add(data_count, data_increment);
-      drop_count = saturating_add(drop_count, drop_increment);
       if (logged != 0) begin
         if (!error_log.valid) begin
           error_log = capture(error_event[first_logged], first_logged);
           error_log.overflow = (logged > 1);
+          drop_increment += logged - 1;
         end else begin
           error_log.overflow = 1'b1;
+          drop_increment += logged;
         end
       end
+      drop_count = saturating_add(drop_count, drop_increment);
     end
 
     // Victim events and the count update they reach
@@ -2192,6 +2194,21 @@ module tb_monitor;
     settle();
     read_expect(address_of(MapErrDropCount), total);
     read_expect(address_of(MapTagCorrCount), tag_count);
+
+    // Every slice at once with the log clear: one logged, the rest counted,
+    // then again with the log full
+    clear_log();
+    write_expect(address_of(MapErrDropCount), 32'd0, 0);
+    events = '0;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) events[s] = random_error(EvProtocol);
+    pulse_errors(events);
+    settle();
+    read_expect(address_of(MapErrDropCount), NUM_SLICES - 1);
+    pulse_errors(events);
+    settle();
+    read_expect(address_of(MapErrDropCount), 2 * NUM_SLICES - 1);
+    read_expect(address_of(MapErrStatus), 32'h171);
+    clear_log();
 
     // Saturation, every slice at the field's maximum
     write_expect(address_of(MapErrDropCount), 32'hFFFF_FF00, 0);
