@@ -145,6 +145,9 @@ module smn_slice
   assign srsp_to_snoop = srsp_valid_i && (srsp_i.srsp.kind == SrspSnoop);
   assign srsp_to_tracker = srsp_valid_i && (srsp_i.srsp.kind != SrspSnoop);
 
+  // Victim events
+  victim_event_t victim_event;
+
   // Error events
   localparam int unsigned EventSources = 5;
   error_event_t [EventSources-1:0] unit_events;
@@ -226,7 +229,7 @@ module smn_slice
       .wb_alloc_id_i    (wb_alloc_id),
       .wb_alloc_valid_o (wb_alloc_valid),
       .wb_alloc_o       (wb_alloc),
-      .victim_event_o   (victim_event_o),
+      .victim_event_o   (victim_event),
       .error_event_o    (unit_events[0])
   );
 
@@ -401,6 +404,16 @@ module smn_slice
       .event_o(error_event_o),
       .lost_o (events_lost)
   );
+
+  // Victim events leave the slice from a flop, because the monitor sits
+  // across the die from most slices
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_event_o <= '0;
+    end else begin
+      victim_event_o <= victim_event;
+    end
+  end
 
   // Maintenance completions come with the flush engine
   assign maint_done_o = '0;
