@@ -1518,9 +1518,12 @@ changes which lines they evict and makes them visible in the counts.
 
 In Prime+Reprime+Probe (section 3.3) the attackers prime a set from their
 private caches, drop their private copies, let the victim run and then probe
-their lines. Because the dropped lines are unheld, the victim's misses evict
-them through tier 2 in either mode, and the probe sees one extra miss for
-each of them. The modes differ in the prime. In DRRIP mode the prime
+their lines. In secure mode the dropped lines are unheld and form tier 2,
+while the victim's own held lines are shielded, so every victim miss evicts
+one of the attackers' lines and the probe sees it. In DRRIP mode a victim
+miss takes the line with the highest RRPV, which in a BRRIP set is often the
+victim's own newest line, so the probe sees fewer of its accesses. The modes
+also differ in the prime. In DRRIP mode the prime
 back-invalidates the victim's lines. In secure mode, with the attackers'
 class past its quota and the victim's lines within its own, the priming
 misses evict the attackers' own held lines through tier 2 and never a

@@ -377,3 +377,25 @@ async def test_plain_write_during_events(dut):
     assert not (await env.apb.read(regs.XCORE_ALARM)) >> 1 & 1, \
         "a write above the threshold caused a crossing"
     env.report("cross-core evictions around the plain write", len(events))
+
+
+@cocotb.test()
+async def test_counts_cleared_by_reset(dut):
+    env = await setup(dut, ordered=True, seed=39)
+    source = await secure_source(env)
+    await env.counts.write(regs.per_class(regs.XCORE_THRESH, 1), 1)
+    await env.counts.write(regs.IRQ_ENABLE, 1 << 4)
+    await source.event(4, 1)
+    await env.cycles(2)
+    assert irq_pins(env) == 1 << 4
+    await env.apb.write(regs.WINDOW_LENGTH, 500)
+    await env.reset()
+    await env.wait_credits()
+    expected = [(regs.per_class(regs.RAND_COUNT, 1), 0), (regs.per_class(regs.XCORE_COUNT, 1), 0),
+                (regs.per_class(regs.XCORE_THRESH, 1), 0), (regs.per_agent(regs.CAUSED_COUNT, 4), 0),
+                (regs.XCORE_ALARM, 0), (regs.IRQ_ENABLE, 0), (regs.WINDOW_LENGTH, COUNT_MAX),
+                (regs.WINDOW_SEQ, 0), (regs.SWAP_DATA, 0)]
+    for address, value in expected:
+        got = await env.apb.read(address)
+        assert got == value, f"{address:#06x} reads {got:#x} after reset, expected {value:#x}"
+    assert irq_pins(env) == 0

@@ -110,3 +110,31 @@ async def test_invalid_values_rejected(dut):
         await env.apb.write(address, value, expect_error=True)
         after = await env.apb.read(address)
         assert after == before, f"{address:#06x} changed to {after:#x} on a rejected write"
+
+
+@cocotb.test()
+async def test_counter_register_fields(dut):
+    """Reserved bits of the count registers read as zero, and full-width counts keep every bit."""
+    env = await setup(dut)
+    for address, value in ((regs.SWAP_SELECT, 0x1F), (regs.IO_IRQ_CORE, 0xF),
+                           (regs.IRQ_ENABLE, 0x1FFFF)):
+        assert await env.apb.read(address) == 0
+        await env.apb.write(address, 0xFFFF_FFFF)
+        got = await env.apb.read(address)
+        assert got == value, f"{address:#06x}: wrote all ones, read {got:#x}, expected {value:#x}"
+        await env.apb.write(address, 0)
+    full = [regs.per_class(regs.RAND_THRESH, 15), regs.per_class(regs.XCORE_THRESH, 4),
+            regs.per_class(regs.RAND_COUNT, 7), regs.per_class(regs.XCORE_COUNT, 0),
+            regs.per_agent(regs.CAUSED_COUNT, 16), regs.per_agent(regs.RECEIVED_COUNT, 16),
+            regs.WINDOW_LENGTH]
+    for address in full:
+        await env.apb.write(address, 0xA5C3_0F69)
+        got = await env.apb.read(address)
+        assert got == 0xA5C3_0F69, f"{address:#06x}: read {got:#x}"
+    assert await env.apb.read(regs.per_class(regs.RAND_COUNT, 7)) == 0, \
+        "the window-length write did not clear the counts"
+    assert await env.apb.read(regs.WINDOW_SEQ) == 1
+    await env.apb.write(regs.RAND_ALARM, 0xFFFF)
+    await env.apb.write(regs.IRQ_STATUS, 0xFFFF)
+    assert await env.apb.read(regs.RAND_ALARM) == 0
+    assert (await env.apb.read(regs.IRQ_STATUS)) & 0xFFFF == 0
