@@ -526,6 +526,11 @@ module smn_data_ctrl
   // Response queue
   // ---------------------------------------------------------------------
 
+  beat_t response_beat;
+
+  assign response_beat = sink_write_q ? response_raw_q[sink_beat_q[ToResponse]] :
+      sink_data[ToResponse];
+
   smn_resp_queue #(
       .LINES      (RespLines),
       .AGENT_LINES(AGENT_LINES),
@@ -546,11 +551,12 @@ module smn_data_ctrl
       .agent_full_o(rdat_agent_full_o),
       .agent_room_o(rdat_agent_room_o),
       .alloc_i(sink_start[ToResponse]),
+      .alloc_header_i(start_op[ToResponse].header),
       .alloc_slot_o(alloc_slot),
       .write_valid_i(sink_valid_q[ToResponse]),
       .write_slot_i(sink_slot_q),
       .write_beat_i(sink_beat_q[ToResponse]),
-      .write_data_i(sink_write_q ? response_raw_q[sink_beat_q[ToResponse]] : sink_data[ToResponse]),
+      .write_data_i(response_beat),
       .write_error_i(sink_write_q ? sink_write_error_q : sink_any_uncorrectable[ToResponse]),
       .write_header_i(sink_op_q[ToResponse].header),
       .rdat_pending_o(rdat_pending_o),

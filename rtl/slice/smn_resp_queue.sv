@@ -41,8 +41,9 @@ module smn_resp_queue
     output logic        [NumAgents-1:0][RoomW-1:0] agent_room_o,
 
     // Slot allocation when a bank operation starts
-    input  logic             alloc_i,
-    output logic [SlotW-1:0] alloc_slot_o,
+    input  logic                     alloc_i,
+    input  rdat_header_t             alloc_header_i,
+    output logic         [SlotW-1:0] alloc_slot_o,
 
     // Beats from the sink stage
     input logic                     write_valid_i,
@@ -295,13 +296,31 @@ module smn_resp_queue
     end
   end
 
-  // Links and headers are only read behind a valid list entry
+  // Links and headers are only read behind a valid list entry. The header is written from a
+  // registered one-hot slot the cycle after allocation, well before beat 0 links the slot,
+  // because the slot decode drives the enables of every header.
+  logic         [LINES-1:0] header_write_q;
+  rdat_header_t             header_in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_write_q <= '0;
+    end else begin
+      header_write_q <= alloc_i ? alloc_onehot : '0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (link_valid) begin
-      header_q[write_slot_i] <= write_header_i;
-      if (link_nonempty) begin
-        next_q[link_tail] <= write_slot_i;
+    if (alloc_i) begin
+      header_in_q <= alloc_header_i;
+    end
+    for (int unsigned slot = 0; slot < LINES; slot++) begin
+      if (header_write_q[slot]) begin
+        header_q[slot] <= header_in_q;
       end
+    end
+    if (link_valid && link_nonempty) begin
+      next_q[link_tail] <= write_slot_i;
     end
   end
 
@@ -412,6 +431,8 @@ module smn_resp_queue
   `SMN_ASSERT(SlotsWithinReservations,
               slots_in_use + (CreditW + 1)'(credit_q) <= (CreditW + 1)'(LINES))
   `SMN_ASSERT(AllocHasSlot, alloc_i |-> slot_available)
+  `SMN_ASSERT(HeaderBeforeLink, link_valid |-> !header_write_q[write_slot_i])
+  `SMN_ASSERT(HeaderMatchesLink, link_valid |-> header_q[write_slot_i] == write_header_i)
   `SMN_ASSERT(WriteToAllocatedSlot, write_valid_i |-> !free_q[write_slot_i])
   `SMN_ASSERT(BeatOneFollowsBeatZero,
               write_valid_i && !write_beat_i |=> write_valid_i && write_beat_i && $stable
