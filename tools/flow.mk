@@ -11,3 +11,7 @@ tool-versions:
 	@poppy --version 2>&1 | head -n 1
 	@laypnr -version 2>&1 | head -n 1 || true
 	@eqcheck --version 2>&1 | head -n 1 || true
+
+# Synthesis of one block (settings in syn/synth.mk) and the figures of all blocks
+SYNTH_BLOCK   = gatesyn tools/synth.tcl
+SYNTH_SUMMARY = python3 tools/synth_summary.py
