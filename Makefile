@@ -11,8 +11,9 @@ BUILD_REDUCED := -GNUM_SLICES=4 -GSETS=256 -GTRACKERS=48
 BUILDS        := FULL REDUCED
 
 include tools/flow.mk
+include syn/synth.mk
 
-.PHONY: all ci lint elab test coverage model mutants clean
+.PHONY: all ci lint elab test coverage model mutants synth clean
 
 all: lint elab test
 
@@ -56,6 +57,24 @@ model:
 	  cc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread; \
 	  timeout 300 $(BUILD)/model/$$m; \
 	done
+
+# Synthesis and slow-corner timing of each block, then the figures; fails on
+# a failed step, a missing report or a missed clock
+SYN_THREADS ?= 2
+
+synth: $(addprefix synth-,$(SYN_BLOCKS))
+	$(SYNTH_SUMMARY) --period $(SYN_PERIOD) --out $(BUILD)/synth/summary.txt \
+	  $(addprefix $(BUILD)/synth/,$(SYN_BLOCKS))
+
+synth-%:
+	@echo "synthesis, $* block"
+	@mkdir -p $(BUILD)/synth/$*
+	@SYN_TOP='$(SYN_TOP_$*)' SYN_PARAMS='$(SYN_PARAMS_$*)' SYN_UNITS='$(SYN_UNITS_$*)' \
+	  SYN_LIBS='$(SYN_LIBS)' SYN_SDC=$(SYN_SDC) SYN_FILELIST=$(FILELIST) \
+	  SYN_REPORTS=$(BUILD)/synth/$* SYN_CACHE=$(BUILD)/synth/cache SYN_THREADS=$(SYN_THREADS) \
+	  $(SYNTH_BLOCK) > $(BUILD)/synth/$*/synth.log 2>&1; status=$$?; \
+	  echo "exit $$status" >> $(BUILD)/synth/$*/synth.log; \
+	  if [ $$status -ne 0 ]; then tail -n 20 $(BUILD)/synth/$*/synth.log; exit 1; fi
 
 clean:
 	rm -rf $(BUILD)
