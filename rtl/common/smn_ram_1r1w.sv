@@ -19,75 +19,35 @@ module smn_ram_1r1w #(
   // Arrays up to this size stay in flops
   localparam int unsigned FlopLimit = 4096;
 
-  // Candidate macros
-  localparam int unsigned MacroFlops = 0;
-  localparam int unsigned Macro128x64 = 1;
-  localparam int unsigned Macro64x64 = 2;
-  localparam int unsigned Macro32x46 = 3;
-  localparam int unsigned MacroCount = 4;
+  // Candidate macros, footprints counted as in smn_ram_sp
+  localparam int unsigned Macro128x64 = 0;
+  localparam int unsigned Macro64x64 = 1;
+  localparam int unsigned Macro32x46 = 2;
+  localparam int unsigned MacroCount = Macro32x46 + 1;
 
-  function automatic int unsigned macro_words(int unsigned macro);
-    case (macro)
-      Macro128x64: return 128;
-      Macro64x64: return 64;
-      Macro32x46: return 32;
-      default: return DEPTH;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_bits(int unsigned macro);
-    case (macro)
-      Macro128x64: return 64;
-      Macro64x64: return 64;
-      Macro32x46: return 46;
-      default: return WIDTH;
-    endcase
-  endfunction
-
-  // Footprint in units of 0.01 um2 as in smn_ram_sp: halo included, plus a
-  // flat 200 um2 a macro
-  function automatic int unsigned macro_area(int unsigned macro);
-    case (macro)
-      Macro128x64: return 1236 * 3760 / 100 + 20000;
-      Macro64x64: return 1236 * 3200 / 100 + 20000;
-      Macro32x46: return 1008 * 2080 / 100 + 20000;
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic int unsigned pick_macro();
-    int unsigned best_area;
-    int unsigned area;
-    int unsigned tiles;
-    int unsigned best;
-    best = Macro128x64;
-    best_area = '1;
-    for (int unsigned macro = 1; macro < MacroCount; macro++) begin
-      tiles = ((DEPTH + macro_words(macro) - 1) / macro_words(macro)) *
-          ((WIDTH + macro_bits(macro) - 1) / macro_bits(macro));
-      area = tiles * macro_area(macro);
-      if (area < best_area) begin
-        best_area = area;
-        best = macro;
-      end
-    end
-    return best;
-  endfunction
+  // Highest index first, the top slot unused
+  localparam smn_pkg::ram_macro_table_t Macros = {
+    smn_pkg::ram_macro(1, 1, 0),
+    smn_pkg::ram_macro(32, 46, 1008 * 2080 / 100 + 20000),
+    smn_pkg::ram_macro(64, 64, 1236 * 3200 / 100 + 20000),
+    smn_pkg::ram_macro(128, 64, 1236 * 3760 / 100 + 20000)
+  };
 
 `ifdef SMN_RAM_FLAT
-  localparam int unsigned Macro = MacroFlops;
+  localparam bit InFlops = 1'b1;
 `else
-  localparam int unsigned Macro = (WIDTH * DEPTH > FlopLimit) ? pick_macro() : MacroFlops;
+  localparam bit InFlops = WIDTH * DEPTH <= FlopLimit;
 `endif
 
-  localparam int unsigned Words = macro_words(Macro);
-  localparam int unsigned Bits = macro_bits(Macro);
+  localparam int unsigned Macro = smn_pkg::ram_macro_pick(Macros, MacroCount, WIDTH, DEPTH);
+  localparam int unsigned Words = InFlops ? DEPTH : Macros[Macro].words;
+  localparam int unsigned Bits = InFlops ? WIDTH : Macros[Macro].bits;
   localparam int unsigned Rows = (DEPTH + Words - 1) / Words;
   localparam int unsigned Columns = (WIDTH + Bits - 1) / Bits;
   localparam int unsigned MacroAddrW = (Words > 1) ? unsigned'($clog2(Words)) : 1;
   localparam int unsigned RowW = (Rows > 1) ? unsigned'($clog2(Rows)) : 1;
 
-  if (Macro == MacroFlops) begin : g_flops
+  if (InFlops) begin : g_flops
 
     logic [WIDTH-1:0] memory[DEPTH];
 

@@ -18,80 +18,38 @@ module smn_ram_sp #(
   // Arrays up to this size stay in flops
   localparam int unsigned FlopLimit = 4096;
 
-  // Candidate macros
-  localparam int unsigned MacroFlops = 0;
-  localparam int unsigned Macro256x256 = 1;
-  localparam int unsigned Macro64x256 = 2;
-  localparam int unsigned Macro2048x39 = 3;
-  localparam int unsigned Macro128x64 = 4;
-  localparam int unsigned MacroCount = 5;
+  // Candidate macros. Footprints hold the 2 um placement halo plus a flat
+  // 200 um2 for pin escape and power straps, so that a few large macros win
+  // over many small ones of the same bit area.
+  localparam int unsigned Macro256x256 = 0;
+  localparam int unsigned Macro64x256 = 1;
+  localparam int unsigned Macro2048x39 = 2;
+  localparam int unsigned Macro128x64 = 3;
+  localparam int unsigned MacroCount = Macro128x64 + 1;
 
-  function automatic int unsigned macro_words(int unsigned macro);
-    case (macro)
-      Macro256x256: return 256;
-      Macro64x256: return 64;
-      Macro2048x39: return 2048;
-      Macro128x64: return 128;
-      default: return DEPTH;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_bits(int unsigned macro);
-    case (macro)
-      Macro256x256: return 256;
-      Macro64x256: return 256;
-      Macro2048x39: return 39;
-      Macro128x64: return 64;
-      default: return WIDTH;
-    endcase
-  endfunction
-
-  // Footprint in units of 0.01 um2: the macro with its 2 um placement halo,
-  // plus a flat 200 um2 for pin escape and power straps so that a few large
-  // macros win over many small ones of the same bit area
-  function automatic int unsigned macro_area(int unsigned macro);
-    case (macro)
-      Macro256x256: return 3725 * 8800 / 100 + 20000;
-      Macro64x256: return 3725 * 5080 / 100 + 20000;
-      Macro2048x39: return 2433 * 17060 / 100 + 20000;
-      Macro128x64: return 2072 * 2560 / 100 + 20000;
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic int unsigned pick_macro();
-    int unsigned best_area;
-    int unsigned area;
-    int unsigned tiles;
-    int unsigned best;
-    best = Macro256x256;
-    best_area = '1;
-    for (int unsigned macro = 1; macro < MacroCount; macro++) begin
-      tiles = ((DEPTH + macro_words(macro) - 1) / macro_words(macro)) *
-          ((WIDTH + macro_bits(macro) - 1) / macro_bits(macro));
-      area = tiles * macro_area(macro);
-      if (area < best_area) begin
-        best_area = area;
-        best = macro;
-      end
-    end
-    return best;
-  endfunction
+  // Highest index first
+  localparam smn_pkg::ram_macro_table_t Macros = {
+    smn_pkg::ram_macro(128, 64, 2072 * 2560 / 100 + 20000),
+    smn_pkg::ram_macro(2048, 39, 2433 * 17060 / 100 + 20000),
+    smn_pkg::ram_macro(64, 256, 3725 * 5080 / 100 + 20000),
+    smn_pkg::ram_macro(256, 256, 3725 * 8800 / 100 + 20000)
+  };
 
 `ifdef SMN_RAM_FLAT
-  localparam int unsigned Macro = MacroFlops;
+  localparam bit InFlops = 1'b1;
 `else
-  localparam int unsigned Macro = (WIDTH * DEPTH > FlopLimit) ? pick_macro() : MacroFlops;
+  localparam bit InFlops = WIDTH * DEPTH <= FlopLimit;
 `endif
 
-  localparam int unsigned Words = macro_words(Macro);
-  localparam int unsigned Bits = macro_bits(Macro);
+  localparam int unsigned Macro = smn_pkg::ram_macro_pick(Macros, MacroCount, WIDTH, DEPTH);
+  localparam int unsigned Words = InFlops ? DEPTH : Macros[Macro].words;
+  localparam int unsigned Bits = InFlops ? WIDTH : Macros[Macro].bits;
   localparam int unsigned Rows = (DEPTH + Words - 1) / Words;
   localparam int unsigned Columns = (WIDTH + Bits - 1) / Bits;
   localparam int unsigned MacroAddrW = (Words > 1) ? unsigned'($clog2(Words)) : 1;
   localparam int unsigned RowW = (Rows > 1) ? unsigned'($clog2(Rows)) : 1;
 
-  if (Macro == MacroFlops) begin : g_flops
+  if (InFlops) begin : g_flops
 
     logic [WIDTH-1:0] memory[DEPTH];
 

@@ -430,4 +430,48 @@ package smn_pkg;
     endcase
   endfunction
 
+  // ---------------------------------------------------------------------
+  // RAM macro choice
+  // ---------------------------------------------------------------------
+
+  // One macro a RAM wrapper may tile with: its size and its footprint in
+  // units of 0.01 um2
+  typedef struct packed {
+    int unsigned words;
+    int unsigned bits;
+    int unsigned area;
+  } ram_macro_t;
+
+  localparam int unsigned RamMacroSlots = 4;
+  typedef ram_macro_t [RamMacroSlots-1:0] ram_macro_table_t;
+
+  function automatic ram_macro_t ram_macro(int unsigned words, int unsigned bits,
+                                           int unsigned area);
+    ram_macro_t macro;
+    macro.words = words;
+    macro.bits  = bits;
+    macro.area  = area;
+    return macro;
+  endfunction
+
+  // Index of the first of `count` macros that tiles a depth-by-width array
+  // in the least area
+  function automatic int unsigned ram_macro_pick(ram_macro_table_t macros, int unsigned count,
+                                                 int unsigned width, int unsigned depth);
+    int unsigned best;
+    int unsigned best_area;
+    int unsigned area;
+    best = 0;
+    best_area = '1;
+    for (int unsigned index = 0; index < count; index++) begin
+      area = ((depth + macros[index].words - 1) / macros[index].words) *
+          ((width + macros[index].bits - 1) / macros[index].bits) * macros[index].area;
+      if (area < best_area) begin
+        best_area = area;
+        best = index;
+      end
+    end
+    return best;
+  endfunction
+
 endpackage
