@@ -138,17 +138,23 @@ module smn_ram_sp #(
       end
     end
 
-    // Output row select, held between reads like the macros' outputs
+    // Output row select, held between reads like the macros' outputs. It is
+    // kept one-hot so that no decode sits between the flops and the mux.
     if (Rows > 1) begin : g_select
-      logic [RowW-1:0] read_row_q;
+      logic [Rows-1:0] read_select_q;
 
       always_ff @(posedge clk_i) begin
         if (req_i && !we_i) begin
-          read_row_q <= row;
+          read_select_q <= Rows'(1) << row;
         end
       end
 
-      assign rdata_padded = row_rdata[read_row_q];
+      always_comb begin
+        rdata_padded = '0;
+        for (int unsigned r = 0; r < Rows; r++) begin
+          rdata_padded |= row_rdata[r] & {(Columns * Bits) {read_select_q[r]}};
+        end
+      end
     end else begin : g_no_select
       assign rdata_padded = row_rdata[0];
     end
