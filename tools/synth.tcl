@@ -89,6 +89,4 @@ foreach unit $units {
 }
 close $unit_report
 
-if {[info exists ::env(SYN_NETLIST)] && $::env(SYN_NETLIST) ne ""} {
-  write_netlist $::env(SYN_NETLIST)
-}
+write_netlist $reports/netlist.v

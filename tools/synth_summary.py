@@ -73,6 +73,7 @@ def block_figures(folder):
     read(folder, "memories.txt")
     read(folder, "estimate.txt")
     read(folder, "paths.txt")
+    read(folder, "netlist.v")
 
     units = []
     unit = None
