@@ -18,6 +18,9 @@ SYN_MACROS := \
 SYN_LIBS := $(addprefix $(SYN_LIB_DIR)/,$(SYN_CELL_LIBS)) \
   $(addprefix $(SYN_LIB_DIR)/,$(addsuffix .lib,$(SYN_MACROS)))
 
+# Inner ports connect a block to the other blocks of the LLC rather than to
+# its edge; the constraints give them half the period on each side.
+
 # Units are named by the instance prefix of their endpoints. The tag pipe's
 # ECC correction, directory decision and victim choice hold no registers of
 # their own, so they are named by the stage registers they end at.
@@ -43,6 +46,9 @@ SYN_UNITS_slice  := \
   wb_axi=u_wb_axi.* \
   event_merge=u_event_merge.*
 
+SYN_INNER_PORTS_slice := req_* wdat_* srsp_* rdat_* rsp_* snp_* cfg_i inject_i maint_* \
+  victim_event_o error_event_o init_done_o
+
 SYN_TOP_router    := smn_router
 SYN_PARAMS_router := NUM_SLICES=16
 SYN_UNITS_router  := \
@@ -54,8 +60,11 @@ SYN_UNITS_router  := \
   rsp=u_rsp.* \
   snp=u_snp.*
 
+SYN_INNER_PORTS_router := slice_* init_done_i
+
 SYN_TOP_monitor    := smn_monitor
 SYN_PARAMS_monitor := NUM_SLICES=16 SETS=2048 TRACKERS=48
 SYN_UNITS_monitor  := \
   whole=* \
   errors=u_errors.*
+SYN_INNER_PORTS_monitor := cfg_o inject_o maint_* victim_event_i error_event_i init_done_i
