@@ -10,10 +10,9 @@ set_input_delay $edge_delay -clock clk $data_inputs
 set_output_delay $edge_delay -clock clk [all_outputs]
 
 # A slice, the router and the monitor are synthesized apart. Ports between
-# them share the period half and half, so that a value the router builds
-# from a slice's output in the same cycle (the RSP and SNP grants) is timed
-# over both blocks. A fifth on each side would give each block four fifths.
-# SYN_INNER_PORTS lists these ports for the block at hand.
+# them share the period half and half, where a fifth on each side would give
+# each block four fifths of the same cycle. SYN_INNER_PORTS lists these ports
+# for the block at hand.
 if {[info exists ::env(SYN_INNER_PORTS)]} {
   set inner_delay [expr {0.5 * $clock_period}]
   foreach pattern $::env(SYN_INNER_PORTS) {
@@ -23,6 +22,27 @@ if {[info exists ::env(SYN_INNER_PORTS)]} {
       } else {
         set_output_delay $inner_delay -clock clk $port
       }
+    }
+  }
+}
+
+# The RSP and SNP grants cross twice in one cycle: the router builds them
+# from the slices' pending bits of the same cycle. The slice gets a fifth up
+# to its pending outputs, the router two fifths up to the grant, and the
+# slice two fifths from the grant to its flops.
+if {[info exists ::env(SYN_INNER_PORTS)]} {
+  foreach port [get_ports -quiet {*rsp_pending_* *snp_pending_*}] {
+    if {[get_property $port direction] eq "input"} {
+      set_input_delay [expr {0.2 * $clock_period}] -clock clk $port
+    } else {
+      set_output_delay [expr {0.8 * $clock_period}] -clock clk $port
+    }
+  }
+  foreach port [get_ports -quiet {*rsp_grant_* *snp_grant_*}] {
+    if {[get_property $port direction] eq "input"} {
+      set_input_delay [expr {0.6 * $clock_period}] -clock clk $port
+    } else {
+      set_output_delay [expr {0.4 * $clock_period}] -clock clk $port
     }
   }
 }
