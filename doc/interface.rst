@@ -671,7 +671,9 @@ reason given with it.
    has room for one pending change of a core's state per line, and a core
    answers a snoop from its current state and that one request. With two
    requests outstanding, their answers could arrive in any order and the core
-   could not tell which state the cache believes it holds.
+   could not tell which state the cache believes it holds. A stash that a
+   core has accepted counts as its request for that line from the
+   SrspStashAccept until the core sends its CompAck (rule 8).
 
 2. **A private cache never drops a line silently.** It sends EvictClean for a
    line in S or E and WriteBackDirty for a line in M. The core-valid bits then
@@ -715,10 +717,20 @@ reason given with it.
    ErrProtocol so that the fault is seen rather than hidden.
 
 8. **A core declines SnpStash for any line on which it has a request
-   outstanding, a WriteBackDirty or EvictClean included.** Otherwise a late
-   writeback or EvictClean from that core, waiting behind the stash, would
-   overwrite the stashed data or clear the bit of a core that holds the line
-   again.
+   outstanding, a WriteBackDirty or EvictClean included, and once it has
+   accepted a stash it sends no request for that line until the stash data
+   has arrived.** Otherwise a late writeback or EvictClean from that core,
+   waiting behind the stash, would overwrite the stashed data or clear the
+   bit of a core that holds the line again. The second half covers the
+   opposite order. Take core 2, which accepts SnpStash for X and then misses
+   on a store to X before the data arrives. A ReadUnique X sent then would
+   wait behind the stash's lock, and by the time it runs core 2 holds X from
+   the stash and may have written it. The slice would find core 2 already
+   the owner and send its own older copy, which core 2 would install over
+   its modified line. So the core holds such an access until the stash data
+   arrives, and then serves it from the line it now holds in E. A request
+   that still needs the cache afterwards (CleanShared, CleanInvalid or
+   Atomic) is sent after the CompAck.
 
 Snoop answers
 -------------
@@ -754,6 +766,10 @@ at most ``TRACKERS - 1`` other snoops from that slice to that core.
      - not sent
      - not sent
      - Decline
+   * - I, stash accepted, data not yet arrived
+     - not sent
+     - not sent
+     - not sent
    * - S, with or without a request outstanding
      - I
      - not sent
@@ -1006,7 +1022,15 @@ SrspStashAccept or SrspStashDecline.
   until the CompAck.
 - On decline, nothing more happens. The line stays Dirty with no holder.
 
-The current RTL answers WriteStash with a Comp carrying ErrUnsupported.
+The target's answer is waited for like any answer from an agent (see `Slice
+configuration`_). When it times out, the offer counts as declined and the
+line stays Dirty with no holder. A WriteStash answered with an error Comp
+(ErrTag on a miss in a set with an uncorrectable tag way, or ErrProtocol when
+its write data timed out) sends no SnpStash. In the ErrTag case the Comp goes
+out in the lookup instead of the DBIDResp, so the I/O agent sends no data.
+When the I/O agent's data times out, a hit keeps its previous data and Clean
+or Dirty state with every holder invalidated, so data that a modified holder
+returned to the stash is lost. A miss leaves its way invalid.
 
 CleanShared
 ~~~~~~~~~~~
@@ -1037,9 +1061,16 @@ place.
 
 The data written is *o*'s data if it sent any, and otherwise the array's copy
 if the line is Dirty. *o*'s data is also written into the array. If the
-memory write fails, the Comp carries ErrWrite and the line stays Dirty.
+memory write fails, the Comp carries ErrWrite and the line stays Dirty. The
+failure is logged as a memory write error (kind 6) and raises the error
+interrupt.
 
-The current RTL answers CleanShared with a Comp carrying ErrUnsupported.
+A miss whose line still has a memory write outstanding, for example a victim
+waiting for its B in the writeback buffer, waits behind that write's lock, so
+memory holds the line by the time the Comp arrives. The requester may itself
+be the owner or a holder. It is then snooped by its own request like any
+other holder. CleanShared leaves the class and the RRPV of the way as they
+were.
 
 CleanInvalid
 ~~~~~~~~~~~~
@@ -1067,9 +1098,10 @@ private cache and from the cache itself.
 
 The data written is the owner's data if it sent any, and otherwise the
 array's copy if the line is Dirty. If the memory write fails, the Comp
-carries ErrWrite and the data is lost. The error is also logged.
-
-The current RTL answers CleanInvalid with a Comp carrying ErrUnsupported.
+carries ErrWrite and the data is lost. The failure is logged as a memory
+write error (kind 6) and raises the error interrupt. A miss waits for an
+outstanding memory write of its line as CleanShared does, and a later
+request for the line misses and reads memory.
 
 Atomic
 ~~~~~~
@@ -1100,7 +1132,28 @@ state I, and there is no CompAck. If the line's data is uncorrectable or the
 memory read fails, the operation is not performed, nothing is written, and
 the RDAT beat carries ErrData.
 
-The current RTL answers Atomic with a Comp carrying ErrUnsupported.
+The cases of ErrData are these. On a hit without data from an owner, the
+array's copy is uncorrectable when either of its beats is, and the error is
+logged as for any uncorrectable read. The holders have been invalidated by
+then, so the line stays in the cache with no holder and its previous Clean
+or Dirty state. On a miss whose memory read fails, nothing is installed and
+the way is left invalid, as for any failed fill. Data from an owner is never
+uncorrectable. It is written into the line, and the operation uses it.
+
+An Atomic with operation 7 or an address not aligned to its size is illegal.
+It gets a Comp with ErrProtocol and no DBIDResp, changes nothing and is
+logged as a protocol error (kind 7, opcode 9). A miss in a set with an
+uncorrectable tag way gets a Comp with ErrTag in place of the DBIDResp. When
+the operand does not arrive within the timeout, the RDAT beat carries
+ErrProtocol and the operation is not performed. Data snooped from an owner,
+or read from memory on a miss, is still written into the line, which is left
+Dirty with no holder. In every error case the answer is a
+single message, so the requester can free its transaction ID on the Comp or
+on the RDAT beat.
+
+For example, an AtomicSmin of 32 bits at ``addr[5:0] = 0x24`` with operand
+``0xFFFF_FFFE`` (-2) on a line whose bytes 0x24 to 0x27 hold 5 returns 5 in
+bits 31:0 of the RDAT beat and leaves ``0xFFFF_FFFE`` in those bytes.
 
 Victim eviction
 ~~~~~~~~~~~~~~~
@@ -1291,6 +1344,13 @@ A privately held line of class *k* is *shielded* while *P(k)* is at most
 ``RegQuota[k]``. A quota of 16 shields every held line of the class, and a
 quota of 0 shields none.
 
+The class is the ``cls`` field of each request, and the cache does not check
+it against the requesting core. A core that sends another class can fill that
+class past its quota, so that the other class's held lines lose their shield
+and go to tier 2, and its own evictions are counted in that class. Software
+must therefore control which classes each core may use. RegCausedCount still
+charges every cross-core back-invalidation to the agent that caused it.
+
 Tiers
 -----
 
@@ -1387,7 +1447,9 @@ choose if nothing were locked:
 
 The parked miss holds the lock of its own line as well. Requests for either
 line that arrive later queue behind it, so the way is free for the miss when
-the holders ahead of it are done. The miss then runs its lookup again, with
+the holders ahead of it are done. Misses parked behind one way take it in
+the order they parked, even when the line in the way changes (see `Where
+requests meet`_). The miss then runs its lookup again, with
 the state of that moment, and takes that way. Falling through
 instead would let misses in flight push the random tier onto shielded lines,
 which is how a set-pinning attacker would defeat the quota.
@@ -1500,6 +1562,32 @@ attackers' held lines beyond their quota are tier 2 for everyone, the
 victim's own lines (at most 8) stay shielded, and attacker misses that find
 tier 2 locked wait instead of taking the random tier. The victim then keeps
 at least 8 of the 16 ways in steady state.
+
+Prime and reprime patterns
+--------------------------
+
+Secure mode does not stop the occupancy attacks of *How Sharp is SHARP?*. It
+changes which lines they evict and makes them visible in the counts.
+
+In Prime+Reprime+Probe (section 3.3) the attackers prime a set from their
+private caches, drop their private copies, let the victim run and then probe
+their lines. Because the dropped lines are unheld, the victim's misses evict
+them through tier 2 in either mode, and the probe sees one extra miss for
+each of them. The modes differ in the prime. In DRRIP mode the prime
+back-invalidates the victim's lines. In secure mode, with the attackers'
+class past its quota and the victim's lines within its own, the priming
+misses evict the attackers' own held lines through tier 2 and never a
+shielded victim line. Every such eviction of another attacker core's line is
+a cross-core back-invalidation of the attackers' class, so its cross-core
+count crosses a threshold set for it and interrupts the core whose miss
+crossed it.
+
+In Prime+Reprime+Reprime (section 4.1) the attackers fill a set with 16 held
+lines and count how many of them survive. In secure mode exactly ``16 - h``
+survive when the victim holds *h* shielded lines in the set, so the attack
+reads the victim's private occupancy of the set, up to its class's quota. In
+DRRIP mode the priming misses back-invalidate some of the victim's lines
+instead, and the number that survive depends on the RRPVs.
 
 
 Registers
@@ -1706,6 +1794,11 @@ Indexed registers are 4 bytes apart: *s* is a slice (0 to
      - RW
      - 0
      - Corrected data errors, all slices [31:0]
+   * - 0x0618
+     - RegErrDropCount
+     - RW
+     - 0
+     - Error events that were not logged, all slices [31:0]
    * - 0x0620
      - RegErrInject
      - RW
@@ -1822,6 +1915,16 @@ When events from several slices land in one update, they are taken in
 increasing slice order, and the crossing belongs to the event that brings the
 count to ``T``.
 
+The counts run two cycles behind the slices. An event whose victim choice
+commits in cycle *E* is taken by the update of cycle *E + 2*, and that cycle
+decides its window. A register write, a swap or a window close in cycle *C*
+therefore meets the events committed in cycle *C - 2*. A crossing sets its
+alarm and interrupt bits at the end of the cycle after its update, with
+RegIoIrqCore as it is then. A bit that is set in the cycle of a write that
+clears it stays set. Seen from the ports, the update that takes an event
+comes after the request is accepted and no later than two cycles after the
+first SNP for its victim is offered.
+
 A crossing in the last cycle of a window is reported like any other. The
 alarm and interrupt bits are set, and the count is then cleared with the
 window. Nothing is lost when a window closes on a crossing.
@@ -1829,16 +1932,17 @@ window. Nothing is lost when a window closes on a crossing.
 A write to a threshold applies to updates from the next cycle on and never
 causes a crossing by itself. A plain write to a count replaces the count at
 the end of the access cycle. Events of that same cycle are discarded, and the
-write never causes a crossing. The swap register exists so that save and
-restore lose nothing.
+write never causes a crossing. When the window closes at the end of the
+access cycle, the written value becomes the first count of the new window,
+as with a swap. The swap register exists so that save and restore lose
+nothing.
 
 RegCausedCount and RegReceivedCount are free-running 32-bit counts that
-wrap. They are not windowed and have no thresholds. A write replaces the
+wrap. They are not windowed and have no thresholds, so they keep the total
+of an agent that stays below a class threshold in every window (the
+threshold-aware attack of *How Sharp is SHARP?*, section 6.1). A write replaces the
 count, and events of the same cycle are discarded. The I/O agent holds no
 lines, so RegReceivedCount for agent 16 only changes when written.
-
-The current RTL does not build these counts, windows or thresholds. Their
-registers read as zero and no core interrupt is raised.
 
 Count save and restore
 ----------------------
@@ -1860,8 +1964,7 @@ closing window's final count and the written value becomes the first count of
 the new window. The swap itself never causes a crossing.
 
 A context switch saves a class's two counts by swapping in the incoming
-process's values, and reads RegWindowSeq to tag what it saved. The current
-RTL reads RegSwapSelect and RegSwapData as zero and ignores their writes.
+process's values, and reads RegWindowSeq to tag what it saved.
 
 Interrupts
 ----------
@@ -1909,6 +2012,14 @@ start until every step has completed, then ``DONE``. ``ERROR`` is set if any
 step had a memory write error, and each such error is also logged. A start
 clears ``DONE`` and ``ERROR``.
 
+``BUSY`` is set from the end of the start's access cycle, so a read of
+RegFlushStatus right after the start sees it unless the flush has already
+completed, and ``DONE`` is then set in the cycle ``BUSY`` drops. A reset ends
+a flush like any other work in flight: the steps in progress are abandoned,
+and every flush register, the status included, returns to its reset value. A
+start is accepted from the first cycle after reset, and its steps wait at the
+maintenance inputs until the slices have finished initialization.
+
 Invalid values, answered with ``PSLVERR``: a start while ``BUSY``, ``KIND``
 3, a RegFlushWay write with ``SLICE`` at or above ``NUM_SLICES`` or ``SET``
 at or above ``SETS``, and a range start whose end line is below its start
@@ -1930,6 +2041,17 @@ error is logged (kind 4, with set, way and beat) and the line is left as it
 is. Tag errors in the set are corrected by the step's pass like by any other
 pass.
 
+Every way takes one step of the walk, invalid and locked ones included, which
+do nothing in their step. A step waits for the tag pipeline like a retry pass,
+at most ``Q`` cycles (see `Tracker retirement bound`_), and the next step
+starts ``INTERVAL + 1`` cycles after the previous one entered the pipeline.
+The walk therefore reaches every way within ``SETS * 16 * (INTERVAL + 1) + Q``
+cycles of ``ENABLE`` being set when no request uses the slice, and within
+``SETS * 16 * (INTERVAL + 1 + Q)`` cycles under any traffic. A way that is locked each time the walk reaches it
+is never scrubbed, so a line in constant use is only checked by the reads
+that use it. For example, with ``INTERVAL`` 0 in the reduced build (256 sets,
+48 trackers) an idle slice reaches its last way within 4,336 cycles.
+
 The current RTL does not scrub. RegScrubCtrl holds its value but no step is
 made.
 
@@ -1948,6 +2070,15 @@ not return to zero.
 An uncorrectable tag way is logged again by every pass that reads its set.
 While ``VALID`` is set those passes only set ``OVERFLOW``, and after a clear
 the next access to the set logs the way again.
+
+Every error event that is not logged is counted in RegErrDropCount: one that
+arrives while ``VALID`` is set, one that arrives beside the logged one in the
+same cycle, and one that a slice could not pass on. Logged errors plus this
+count therefore equal the errors that occurred, whatever the burst. For
+example, 16 cores that send an unexpected CompAck to one slice in the same
+cycle, with the log clear, leave one protocol error logged, ``OVERFLOW`` set
+and RegErrDropCount at 15. The count saturates at 2\ :sup:`32` - 1 and behaves
+like the corrected counts below when written. Corrected errors are not in it.
 
 Corrected errors are only counted, in RegTagCorrCount and RegDataCorrCount,
 which saturate at 2\ :sup:`32` - 1. A pass that corrects tag ways counts one,
@@ -1968,7 +2099,12 @@ KIND Error                Fields filled in
 6    Memory write error   ``SLICE``, line address
 7    Protocol error       ``SLICE``, ``AGENT``, ``OPCODE``, line address of the
                           request. An unexpected WDAT or SRSP has ``OPCODE`` 0
-8    Timeout              ``SLICE``, ``AGENT``, ``OPCODE``, line address
+                          and line address 0. A snoop answer with a state its
+                          kind does not allow has ``OPCODE`` 0 and the line of
+                          its snoop
+8    Timeout              ``SLICE``, ``AGENT`` that did not answer, ``OPCODE`` of
+                          the tracker's request, line address of the line waited
+                          on (the victim line for a victim's snoop)
 ==== ==================== ==========================================================
 
 Kinds 1 (tag corrected) and 3 (data corrected) are never logged. Fields that
@@ -2082,7 +2218,18 @@ each request behaving as if it had run alone.
    * - Requests of an agent at its tracker limit or response-line cap in a
        slice, and other agents' requests to that slice
      - The others are admitted. The held-back requests wait in their own
-       agent's port buffer (see `Ordering`_).
+       agent's port buffer (see `Ordering`_). This holds as well right after
+       software has lowered the limit below what the agent has.
+   * - A final Comp or RDAT that its agent does not take, and another
+       agent's request for the line
+     - The request runs, because the tracker released the line when it
+       queued the message (see `Tracker retirement bound`_).
+   * - Misses parked behind one way, and later misses that want it
+     - The parked misses take the way in the order they parked, whatever
+       line the way holds meanwhile.
+   * - An answer or write data that arrives after its wait timed out
+     - Dropped and logged as a protocol error. The tracker's handle is not
+       used again for that agent until the answer is in (see `Errors`_).
    * - A victim's snoop timing out while the owner's data is on its way
      - The data is dropped when it arrives, and the array's copy is written
        to memory if the line is Dirty (see `Victim eviction`_).
@@ -2157,6 +2304,14 @@ Errors
      - None
      - Agent
      - Error
+   * - Snoop answer with a state its snoop kind does not allow (S to
+       SnpInvalidate, E or M to either), or a stash answer or CompAck with
+       ``state`` or ``data_follows`` set
+     - Taken as I, as a decline or as the CompAck. Announced data is taken
+       as usual
+     - None
+     - Agent, line
+     - Error
    * - Timeout of a wait on an agent
      - As in `Slice configuration`_
      - None
@@ -2173,6 +2328,17 @@ its core ID differs from the port index on a core port, or it is an Atomic
 with a reserved operation or a misaligned address. A request answered with
 an error Comp needs no CompAck, and its data, if the agent was going to send
 any, is never asked for.
+
+A tracker whose wait on an agent timed out releases its lines and answers its
+requester, but keeps its handle, line buffer and snoop slot until every answer
+it asked that agent for has arrived, or until reset. The slice therefore never
+asks that agent for an answer under the same slice and handle in the
+meantime, and a late answer is always unexpected: it is dropped and logged,
+and the line it was meant for is not touched. For example, core 3 answers a
+snoop for X after the timeout, with data. Its answer cannot be taken for the
+answer to a later snoop for Y, because no later snoop to core 3 carries that
+handle until the answer for X is in. An agent that never answers keeps the
+tracker out of use until reset.
 
 
 Reset and initialization
@@ -2257,7 +2423,17 @@ within ::
 
 cycles of its allocation. A miss that parks behind a way is in that line's
 chain like any waiter, and later requests for the line queue behind it, so
-the same bound holds for it.
+the same bound holds for it. Misses parked behind one way take it in the order
+they parked, even when the line in the way changes while they wait, so no
+miss is overtaken by one that parked after it.
+
+The bound assumes nothing about ``rsp_ready_i`` and ``rdat_ready_i`` for a
+request's final message, the last Comp or RDAT that is answered by no
+CompAck. The tracker releases its lines once that message is queued and stays
+busy only until the agent takes it, which may be never. In that time it holds
+no line and counts only against its own agent's tracker limit, so no other
+agent's request waits for it, and the assertions on H and R do not count the
+wait.
 
 With the defaults (48 trackers, ``RegTimeout`` 4,096, a 150-cycle memory and
 D = 32), H is 17,512 cycles and R is 849,776. The bound is loose, because it
