@@ -172,10 +172,14 @@ module smn_router_in_fifo
     end
   end
 
+  // The head of each slice FIFO sits in its own register so that the slice
+  // port is driven straight from flops; the entries behind it wait in a FIFO
+  // one shorter.
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_out
-    slice_entry_t lane_entry, out_entry;
-    logic fifo_full, fifo_empty;
-    logic [$clog2(SliceFifoDepth+1)-1:0] fifo_count;
+    slice_entry_t lane_entry, fifo_entry, head_q;
+    logic head_valid_q, head_load;
+    logic fifo_push, fifo_pop, fifo_full, fifo_empty;
+    logic [$clog2(SliceFifoDepth)-1:0] fifo_count;
 
     always_comb begin
       lane_entry.data = '0;
@@ -185,30 +189,50 @@ module smn_router_in_fifo
       lane_entry.port = lane_port_q[s];
     end
 
+    assign head_load = !head_valid_q || slice_pop[s];
+    assign fifo_pop  = head_load && !fifo_empty;
+    assign fifo_push = lane_valid_q[s] && !(head_load && fifo_empty);
+
     smn_fifo #(
         .T    (slice_entry_t),
-        .DEPTH(SliceFifoDepth)
+        .DEPTH(SliceFifoDepth - 1)
     ) u_fifo (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .push_i (lane_valid_q[s]),
+        .push_i (fifo_push),
         .data_i (lane_entry),
         .full_o (fifo_full),
-        .pop_i  (slice_pop[s]),
-        .data_o (out_entry),
+        .pop_i  (fifo_pop),
+        .data_o (fifo_entry),
         .empty_o(fifo_empty),
         .count_o(fifo_count)
     );
 
-    assign slice_valid_o[s] = !fifo_empty;
-    assign slice_data_o[s] = out_entry.data;
-    assign slice_port_o[s] = out_entry.port;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_valid_q <= 1'b0;
+      end else if (head_load) begin
+        head_valid_q <= !fifo_empty || lane_valid_q[s];
+      end
+    end
+
+    // Data needs no reset, it is only read behind head_valid_q
+    always_ff @(posedge clk_i) begin
+      if (head_load) begin
+        head_q <= fifo_empty ? lane_entry : fifo_entry;
+      end
+    end
+
+    assign slice_valid_o[s] = head_valid_q;
+    assign slice_data_o[s] = head_q.data;
+    assign slice_port_o[s] = head_q.port;
     assign slice_pop[s] = slice_valid_o[s] && slice_ready_i[s];
 
     `SMN_ASSERT(RoomAccounted,
-                (32'(avail_q[s]) + 32'(fifo_count) + 32'(lane_valid_q[s])) == SliceFifoDepth)
-    `SMN_ASSERT(NoPushWhenFull, lane_valid_q[s] |-> !fifo_full || slice_pop[s])
-    `SMN_ASSERT(SliceOutStable, slice_valid_o[s] && !slice_ready_i[s] |=> $stable(out_entry))
+                (32'(avail_q[s]) + 32'(fifo_count) + 32'(head_valid_q) + 32'(lane_valid_q[s]))
+                == SliceFifoDepth)
+    `SMN_ASSERT(NoPushWhenFull, fifo_push |-> !fifo_full || fifo_pop)
+    `SMN_ASSERT(SliceOutStable, slice_valid_o[s] && !slice_ready_i[s] |=> $stable(head_q))
     `SMN_ASSERT(SliceOutHeld, slice_valid_o[s] && !slice_ready_i[s] |=> slice_valid_o[s])
   end
 
