@@ -399,3 +399,91 @@ async def test_counts_cleared_by_reset(dut):
         got = await env.apb.read(address)
         assert got == value, f"{address:#06x} reads {got:#x} after reset, expected {value:#x}"
     assert irq_pins(env) == 0
+
+
+@cocotb.test()
+async def test_swap_beside_one_event(dut):
+    """Swaps every four cycles around a single eviction, the eviction shifted by one cycle each
+    round, so that in one round the swap falls in the update that takes it."""
+    env = await setup(dut, ordered=True, seed=40)
+    source = await secure_source(env)
+    # the swaps change the count under the model, so this test checks the sums itself
+    env.counts.enabled = False
+    await env.apb.write(regs.SWAP_SELECT, (1 << 4) | 1)
+    for phase in range(8):
+        before = await env.apb.read(regs.per_class(regs.XCORE_COUNT, 1))
+        random_before = await env.apb.read(regs.per_class(regs.RAND_COUNT, 1))
+        line = source._line()
+        task = cocotb.start_soon(env.run(IO, Op.READ_ONCE, line, 1))
+        await env.cycles(phase % 4)
+        written = [before]
+        latched = []
+        value = 100
+        while not task.done():
+            await env.apb.write(regs.SWAP_DATA, value)
+            latched.append(await env.apb.read(regs.SWAP_DATA))
+            written.append(value)
+            value += 100
+        txn = await task
+        assert txn.expected.victim.tier == Tier.RANDOM
+        after = await env.apb.read(regs.per_class(regs.XCORE_COUNT, 1))
+        gained = sum(old - new for old, new in zip(latched, written)) + after - written[-1]
+        assert gained == 1, f"round {phase}: the swaps account for {gained} events, not 1 " \
+                            f"(latched {latched[:6]}...)"
+        assert await env.apb.read(regs.per_class(regs.RAND_COUNT, 1)) == random_before + 1
+        await env.run(source._next_holder(), Op.READ_SHARED, line, 0)
+    assert await env.apb.read(regs.XCORE_ALARM) == 0
+
+
+async def crossing_core(env, sources, agents, delay):
+    """Two cross-core evictions of class 1 from two slices, the second agent's miss delay cycles
+    after the first's, with the threshold at 2. Returns the core that got the interrupt."""
+    await env.apb.write(regs.per_class(regs.XCORE_COUNT, 1), 0)
+    await env.apb.write(regs.XCORE_ALARM, 0xFFFF)
+    await env.apb.write(regs.IRQ_STATUS, 0xFFFF)
+    lines = [source._line() for source in sources]
+    order = [0, 1] if delay >= 0 else [1, 0]
+    txns = [None, None]
+    txns[order[0]] = env.cores[agents[order[0]]].issue(Op.READ_ONCE, lines[order[0]], 1)
+    await env.cycles(abs(delay))
+    txns[order[1]] = env.cores[agents[order[1]]].issue(Op.READ_ONCE, lines[order[1]], 1)
+    for txn in txns:
+        await txn.done.wait()
+    await env.quiesce()
+    status = (await env.apb.read(regs.IRQ_STATUS)) & 0xFFFF
+    for source, line in zip(sources, lines):
+        await source.env.cores[source._next_holder()].request(Op.READ_SHARED, line, 0)
+    await env.quiesce()
+    assert status in (1 << agents[0], 1 << agents[1]), f"RegIrqStatus {status:#06x}"
+    return agents[0] if status == 1 << agents[0] else agents[1]
+
+
+@cocotb.test()
+async def test_crossing_in_slice_order(dut):
+    """Two events of one class in one update are taken in increasing slice order.
+
+    The second miss is swept across the first. Where both land in one update the crossing goes
+    to the event of the higher slice, so the sweep switches one step later when that event is
+    the first one issued."""
+    env = await setup(dut, seed=46)
+    await env.set_all_modes(secure=True)
+    env.counts.enabled = False
+    low = RandomTierSource(env, slice_index=0, set_index=20)
+    high = RandomTierSource(env, slice_index=3, set_index=20)
+    for source in (low, high):
+        for _ in range(16):
+            await env.cores[source._next_holder()].request(Op.READ_SHARED, source._line(), 0)
+    await env.quiesce()
+    await env.apb.write(regs.per_class(regs.XCORE_THRESH, 1), 2)
+    switches = {}
+    for name, sources in (("high first", (high, low)), ("low first", (low, high))):
+        winners = []
+        for delay in range(-5, 6):
+            winners.append(await crossing_core(env, sources, (1, 2), delay))
+        # core 2 issues second for positive delays, so it must win from some delay on
+        assert winners == sorted(winners), f"{name}: crossing cores {winners} over delays -5 to 5"
+        switches[name] = winners.index(2) - 5 if 2 in winners else None
+    env.report("delay from which the second miss takes the crossing", switches)
+    assert None not in switches.values()
+    assert switches["high first"] == switches["low first"] + 1, \
+        f"same-update events not taken in increasing slice order: {switches}"
