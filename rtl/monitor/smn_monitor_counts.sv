@@ -212,21 +212,31 @@ module smn_monitor_counts
 
   always_comb begin
     for (int unsigned i = 0; i < Counts; i++) begin
-      logic [32:0] sum, gap;
+      logic [  32:0] sum;
+      logic [IncW:0] low_gap;
+      logic [31:IncW] thresh_high, count_high;
+      logic same_high, next_high;
 
       sum = {1'b0, count_q[i]} + 33'(class_inc_q[i]);
       count_sum[i] = sum[32] ? '1 : sum[31:0];
 
       // The count crosses when it is below the threshold by at most the
-      // increment. A plain write discards the events of its cycle.
-      gap = {1'b0, thresh_q[i]} - {1'b0, count_q[i]};
-      crossing_d[i] = !gap[32] && gap[31:0] != '0 && gap[31:IncW] == '0
-          && gap[IncW-1:0] <= class_inc_q[i] && !count_write[i];
+      // increment, which is below 2^IncW. We take the threshold minus the
+      // count from its low bits and an equality of the high bits, so that
+      // no 32-bit subtract sits in front of the crossing flop. A plain write
+      // discards the events of its cycle.
+      low_gap = {1'b0, thresh_q[i][IncW-1:0]} - {1'b0, count_q[i][IncW-1:0]};
+      thresh_high = thresh_q[i][31:IncW];
+      count_high = count_q[i][31:IncW];
+      same_high = thresh_high == count_high;
+      next_high = thresh_high != '0 && thresh_high - 1'b1 == count_high;
+      crossing_d[i] = low_gap[IncW-1:0] != '0 && low_gap[IncW-1:0] <= class_inc_q[i]
+          && (low_gap[IncW] ? next_high : same_high) && !count_write[i];
 
       // The event that brings the count to the threshold
       crossing_agent_d[i] = '0;
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        if (hit_q[i][s] && rank_q[i/NumClasses][s] == gap[IncW-1:0]) begin
+        if (hit_q[i][s] && rank_q[i/NumClasses][s] == low_gap[IncW-1:0]) begin
           crossing_agent_d[i] |= agent_q[s];
         end
       end
@@ -360,6 +370,9 @@ module smn_monitor_counts
   end
 
   for (genvar i = 0; i < Counts; i++) begin : g_count_check
+    `SMN_ASSERT(CrossingAsDefined,
+                crossing_d[i] == (count_q[i] < thresh_q[i] && !count_write[i]
+                    && {1'b0, count_q[i]} + 33'(class_inc_q[i]) >= {1'b0, thresh_q[i]}))
     // Exactly one event of the update matches the gap of a crossing
     `SMN_ASSERT(
         CrossingHasOneEvent,

@@ -2232,7 +2232,7 @@ module tb_monitor;
       1: return 32'($urandom_range(20, 0));
       2: begin
         case (index)
-          MapRandThresh, MapXcoreThresh: return 32'($urandom_range(24, 0));
+          MapRandThresh, MapXcoreThresh: return 32'($urandom_range(70, 0));
           MapWindowLength: return 32'($urandom_range(40, 0));
           MapRandCount, MapXcoreCount: begin
             return $urandom_range(1, 0) ? 32'($urandom_range(8, 0)) :
