@@ -10,6 +10,7 @@ from cocotb.triggers import RisingEdge, Timer
 
 from .agents import PortDriver, PrivateCache, IoAgent
 from .apb import ApbDriver
+from .counts import CountChecker
 from .memory import Memory
 from .messages import NUM_CORES, IO_AGENT, REQ_CREDITS, WDAT_CREDITS, SRSP_CREDITS, Priv, Op
 from .model import CoreView, LlcModel
@@ -74,6 +75,7 @@ class Env:
         self.driver.idle()
         self.apb = ApbDriver(dut)
         self.memory = Memory(self, self.num_slices, latency, memory_ready)
+        self.counts = CountChecker(self)
 
     def _progress(self, txn):
         self.last_progress = self.cycle
@@ -131,11 +133,14 @@ class Env:
         self.scoreboard.window = None
         self.scoreboard.forget_private_data()
         self.model.reset()
+        self.counts.reset()
+        self.apb.idle()
+        await self.cycles(cycles)
+        # An AR or AW taken at the edge that started the reset is only recorded after this
+        # coroutine resumed there, so the memory's records are cleared at the end of the reset.
         for part in self.memory.slices:
             part.reads_outstanding.clear()
             part.writes_outstanding.clear()
-        self.apb.idle()
-        await self.cycles(cycles)
         self.dut.rst_n.value = 1
         self.in_reset = False
         self.last_progress = self.cycle
@@ -160,10 +165,28 @@ class Env:
             active = (any(agent.txns or agent.req_queue or agent.wdat_queue or agent.srsp_queue
                           for agent in self.agents)
                       or any(core.pending_snoops for core in self.cores)
+                      or self.io.offers_due
                       or self.memory.busy())
             quiet = 0 if active else quiet + 1
             if self.cycle - start > limit:
-                raise Watchdog(f"not quiet after {limit} cycles")
+                raise Watchdog(f"not quiet after {limit} cycles: {self.describe_activity()}")
+        if not self.ordered:
+            await self.counts.check_observed()
+        elif self.ordered == "slice":
+            await self.counts.check_touched()
+
+    def describe_activity(self):
+        busy = [txn.describe() for agent in self.agents for txn in agent.txns.values()]
+        queued = [f"agent {agent.index} queues {len(agent.req_queue)}/{len(agent.wdat_queue)}/"
+                  f"{len(agent.srsp_queue)}" for agent in self.agents
+                  if agent.req_queue or agent.wdat_queue or agent.srsp_queue]
+        snoops = [f"core {core.index} owes {len(core.pending_snoops)} snoop answers"
+                  for core in self.cores if core.pending_snoops]
+        memory = [f"slice {part.slice_index} memory reads {sorted(map(hex, part.reads_outstanding))} "
+                  f"writes {sorted(map(hex, part.writes_outstanding))}"
+                  for part in self.memory.slices if part.reads_outstanding or part.writes_outstanding]
+        parts = busy[:8] + queued + snoops + memory
+        return "; ".join(parts) if parts else "nothing outstanding"
 
     # model view of private caches
     def core_view(self, core, line):
@@ -178,6 +201,7 @@ class Env:
         await self.quiesce()
         self.scoreboard.compare(txn)
         self.scoreboard.check_quiet()
+        await self.counts.check_touched()
         return txn
 
     async def evict(self, core, line):
@@ -196,6 +220,8 @@ class Env:
         value = (regs.SLICE_MODE_SECURE if secure else 0) | (regs.SLICE_MODE_MASKS if masks else 0)
         await self.apb.write(regs.per_slice(regs.SLICE_MODE, slice_index), value)
         self.model.configure(slice_index, secure=secure, masks_on=masks)
+        if secure:
+            self.counts.enable()
         await self.cycles(regs.CONFIG_DELAY + 2)
 
     async def set_all_modes(self, secure=False, masks=False):

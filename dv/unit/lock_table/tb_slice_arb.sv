@@ -37,7 +37,9 @@ module tb_slice_arb #(
   logic                                           maint_ready;
   logic           [ TRACKERS-1:0]                 free;
   logic                                           retire_valid;
+  tracker_id_t                                    retire_tracker;
   agent_id_t                                      retire_agent;
+  logic           [NumAgents-1:0][           3:0] room;
   logic                                           alloc_valid;
   tracker_alloc_t                                 alloc;
   logic                                           pass_valid;
@@ -53,29 +55,31 @@ module tb_slice_arb #(
       .SETS      (SETS),
       .TRACKERS  (TRACKERS)
   ) dut (
-      .clk_i                 (clk),
-      .rst_ni                (rst_n),
-      .init_done_i           (init_done),
-      .cfg_i                 (cfg),
-      .req_valid_i           (req_valid),
-      .req_i                 (req),
-      .req_ready_o           (req_ready),
-      .req_allowance_o       (allowance),
-      .pass_request_valid_i  (pr_valid),
-      .pass_request_i        (pr),
-      .pass_request_ready_o  (pr_ready),
-      .maint_valid_i         (maint_valid),
-      .maint_i               (maint),
-      .maint_ready_o         (maint_ready),
-      .rdat_full_i           ('0),
-      .hit_read_ready_i      (1'b1),
-      .tracker_free_i        (free),
-      .tracker_retire_valid_i(retire_valid),
-      .tracker_retire_agent_i(retire_agent),
-      .alloc_valid_o         (alloc_valid),
-      .alloc_o               (alloc),
-      .pass_valid_o          (pass_valid),
-      .pass_o                (pass)
+      .clk_i                   (clk),
+      .rst_ni                  (rst_n),
+      .init_done_i             (init_done),
+      .cfg_i                   (cfg),
+      .req_valid_i             (req_valid),
+      .req_i                   (req),
+      .req_ready_o             (req_ready),
+      .req_allowance_o         (allowance),
+      .pass_request_valid_i    (pr_valid),
+      .pass_request_i          (pr),
+      .pass_request_ready_o    (pr_ready),
+      .maint_valid_i           (maint_valid),
+      .maint_i                 (maint),
+      .maint_ready_o           (maint_ready),
+      .rdat_room_i             (room),
+      .rdat_full_i             ('0),
+      .hit_read_ready_i        (1'b1),
+      .tracker_free_i          (free),
+      .tracker_retire_valid_i  (retire_valid),
+      .tracker_retire_tracker_i(retire_tracker),
+      .tracker_retire_agent_i  (retire_agent),
+      .alloc_valid_o           (alloc_valid),
+      .alloc_o                 (alloc),
+      .pass_valid_o            (pass_valid),
+      .pass_o                  (pass)
   );
 
   // ---------------------------------------------------------------------
@@ -90,6 +94,23 @@ module tb_slice_arb #(
   function automatic void fail(string what);
     test_errors++;
     if (test_errors <= 10) $display("ERROR cycle %0d: %s", cycle_count, what);
+  endfunction
+
+  // Requests that can return data, and the agent whose line they take
+  function automatic int line_owner(slice_req_t r);
+    if (r.req.opcode inside {OpReadShared, OpReadUnique, OpCleanUnique, OpReadOnce, OpAtomic})
+      return int'(r.agent);
+    if (r.req.opcode == OpWriteStash) return int'(r.req.stash_target);
+    return -1;
+  endfunction
+
+  // Agents a request counts for until the data array sees it
+  function automatic agent_vec_t line_agents(slice_req_t r);
+    agent_vec_t agents;
+    agents = '0;
+    agents[r.agent] = 1'b1;
+    if (r.req.opcode == OpWriteStash) agents[r.req.stash_target] = 1'b1;
+    return agents;
   endfunction
 
   function automatic line_addr_t line_of(addr_t addr);
@@ -113,31 +134,54 @@ module tb_slice_arb #(
   // Tracker unit stand-in
   // ---------------------------------------------------------------------
 
-  logic        tr_busy        [ TRACKERS];
-  logic        tr_new         [ TRACKERS];
-  logic        tr_maint       [ TRACKERS];
-  agent_id_t   tr_agent       [ TRACKERS];
-  int          tr_timer       [ TRACKERS];
-  int          retire_queue   [        $];
-  int          busy_agent     [NumAgents];
-  int          held_agent     [NumAgents];
+  logic      tr_busy     [ TRACKERS];
+  logic      tr_new      [ TRACKERS];
+  logic      tr_maint    [ TRACKERS];
+  agent_id_t tr_agent    [ TRACKERS];
+  int        tr_timer    [ TRACKERS];
+  int        retire_queue[        $];
+  int        busy_agent  [NumAgents];
+  int        held_agent  [NumAgents];
+  // Data array stand-in: each agent's room under the response-line cap,
+  // from lines held in the queue (set by the tests) and requests that can
+  // return data, counted from the second cycle after their pick until they
+  // retire
+  typedef struct {
+    longint     due;
+    agent_vec_t agents;
+    int         owner;
+  } admit_t;
+
+  int          lines                  [NumAgents];
+  int          admitted               [NumAgents];
+  int          accepted_lines         [NumAgents];
+  int          seen_lines             [NumAgents];
+  int          room_was               [NumAgents];
+  int          tr_owner               [ TRACKERS];
+  admit_t      admit_queue            [        $];
   int          hold_min;
   int          hold_max;
   logic        hold_forever;
+  logic        hold_agent             [NumAgents];
+
+  // Router stand-in: requests waiting at their ports, each sent only while
+  // its agent has an allowance
+  slice_req_t  port_queue             [        $];
+  int unsigned sent_without_allowance;
 
   // Passes seen at T1, newest first
-  logic        seen_valid     [        5];
-  int unsigned seen_set       [        5];
+  logic        seen_valid             [        5];
+  int unsigned seen_set               [        5];
 
   // Requests accepted and not yet issued, oldest first
-  slice_req_t  waiting        [        $];
-  longint      waiting_since  [        $];
-  txn_id_t     next_txn       [NumAgents];
+  slice_req_t  waiting                [        $];
+  longint      waiting_since          [        $];
+  txn_id_t     next_txn               [NumAgents];
   longint      max_wait;
   int unsigned issued_new;
   int unsigned issued_track;
   int unsigned issued_maint;
-  int unsigned issued_order   [        $];
+  int unsigned issued_order           [        $];
   longint      maint_since;
   longint      maint_max_wait;
 
@@ -159,8 +203,16 @@ module tb_slice_arb #(
     for (int a = 0; a < NumAgents; a++) begin
       busy_agent[a] = 0;
       held_agent[a] = 0;
-      next_txn[a]   = '0;
+      lines[a] = 0;
+      admitted[a] = 0;
+      accepted_lines[a] = 0;
+      seen_lines[a] = 0;
+      room[a] = 4'd8;
+      next_txn[a] = '0;
+      hold_agent[a] = 0;
     end
+    port_queue.delete();
+    sent_without_allowance = 0;
     for (int k = 0; k < 5; k++) seen_valid[k] = 0;
     retire_queue.delete();
     waiting.delete();
@@ -180,6 +232,7 @@ module tb_slice_arb #(
     maint_valid = 0;
     maint = '0;
     retire_valid = 0;
+    retire_tracker = '0;
     retire_agent = '0;
     hold_min = 10;
     hold_max = 30;
@@ -269,9 +322,6 @@ module tb_slice_arb #(
     if (alloc.maint || pass.kind != PassLookup) fail("request pass wrong kind");
     if (free_before <= 2)
       fail($sformatf("request took one of the last trackers (%0d free)", free_before));
-    if (busy_agent[alloc.request.agent] >= limit_was) begin
-      fail($sformatf("agent %0d over its limit", alloc.request.agent));
-    end
     found = -1;
     for (int i = 0; i < waiting.size(); i++) begin
       if (waiting[i].agent == alloc.request.agent && waiting[i].req.txn_id == alloc.request.req.txn_id) begin
@@ -301,16 +351,23 @@ module tb_slice_arb #(
     issued_order.push_back(int'(alloc.request.req.txn_id) + 256 * int'(alloc.request.agent));
     tr_agent[alloc.tracker] = alloc.request.agent;
     tr_maint[alloc.tracker] = 0;
+    tr_owner[alloc.tracker] = line_owner(alloc.request);
+    admit_queue.push_back('{due: longint'(cycle_count) + 1, agents: line_agents(alloc.request),
+                          owner: line_owner(alloc.request)});
     waiting.delete(found);
     waiting_since.delete(found);
   endtask
 
   // The allowance after a clock edge is the limit less every request taken
   // and not yet retired, counting those taken in the cycle before the edge,
-  // from 0 up to what the port can show
+  // from 0 up to what the port can show, and less again so that the lines
+  // and claims of the agent stay under the response-line cap
   function automatic int expected_allowance(int limit, int agent);
     int left;
+    int line_left;
     left = limit - held_agent[agent];
+    line_left = room_was[agent] - (accepted_lines[agent] - seen_lines[agent]);
+    if (line_left < left) left = line_left;
     if (left < 0) left = 0;
     if (left > int'(AllowanceMax)) left = AllowanceMax;
     return left;
@@ -345,6 +402,21 @@ module tb_slice_arb #(
     int         limit_was;
     int         t;
 
+    // Room of this cycle, from the picks of two cycles ago and the
+    // retirements before this cycle
+    while (admit_queue.size() != 0 && admit_queue[0].due <= longint'(cycle_count)) begin
+      for (int a = 0; a < NumAgents; a++) seen_lines[a] += int'(admit_queue[0].agents[a]);
+      if (admit_queue[0].owner >= 0) admitted[admit_queue[0].owner]++;
+      void'(admit_queue.pop_front());
+    end
+    for (int a = 0; a < NumAgents; a++) begin
+      int left;
+      left = 8 - lines[a] - admitted[a];
+      if (left < 0) left = 0;
+      room[a] = 4'(left);
+      room_was[a] = left;
+    end
+
     // Inputs of this cycle
     retire_valid = 0;
     for (int u = 0; u < TRACKERS; u++) begin
@@ -356,11 +428,13 @@ module tb_slice_arb #(
     if (retire_queue.size() != 0) begin
       t = retire_queue.pop_front();
       tr_busy[t] = 0;
+      retire_valid = 1;
+      retire_tracker = tracker_id_t'(t);
+      retire_agent = tr_maint[t] ? agent_id_t'($urandom_range(NumAgents - 1)) : tr_agent[t];
       if (!tr_maint[t]) begin
-        retire_valid = 1;
-        retire_agent = tr_agent[t];
         busy_agent[tr_agent[t]]--;
         held_agent[tr_agent[t]]--;
+        if (tr_owner[t] >= 0) admitted[tr_owner[t]]--;
       end
     end
     // A tracker taken shows busy from the cycle after alloc_valid_o
@@ -399,7 +473,17 @@ module tb_slice_arb #(
         maint_since = cycle_count;
       end
     end
-    req_valid = have_req;
+    if (!have_req) begin
+      for (int i = 0; i < port_queue.size(); i++) begin
+        if (allowance[port_queue[i].agent] != 0) begin
+          next_req = port_queue[i];
+          have_req = 1;
+          port_queue.delete(i);
+          break;
+        end
+      end
+    end
+    req_valid = have_req && allowance[next_req.agent] != 0;
     req = next_req;
 
     #1;
@@ -425,6 +509,7 @@ module tb_slice_arb #(
       waiting_since.push_back(cycle_count);
       have_req = 0;
       held_agent[req.agent]++;
+      for (int a = 0; a < NumAgents; a++) accepted_lines[a] += int'(line_agents(req) [a]);
     end
     if (maint_was_taken && cycle_count - maint_since > maint_max_wait) begin
       maint_max_wait = cycle_count - maint_since;
@@ -439,9 +524,10 @@ module tb_slice_arb #(
                   limit_was);
     check_allowance(limit_was);
     if (alloc_valid && pass_valid && !tr_busy[alloc.tracker]) begin
-      tr_busy[alloc.tracker]  = 1;
-      tr_new[alloc.tracker]   = 1;
-      tr_timer[alloc.tracker] = hold_forever ? -1 : int'($urandom_range(hold_max, hold_min));
+      tr_busy[alloc.tracker] = 1;
+      tr_new[alloc.tracker] = 1;
+      tr_timer[alloc.tracker] = (hold_forever || !alloc.maint && hold_agent[alloc.request.agent]) ?
+          -1 : int'($urandom_range(hold_max, hold_min));
       if (!alloc.maint) busy_agent[alloc.request.agent]++;
     end
     for (int k = 4; k > 0; k--) begin
@@ -494,10 +580,15 @@ module tb_slice_arb #(
 
   // Keeps all but n trackers busy until release_trackers
   task automatic hold_trackers(int n);
-    for (int t = 0; t < TRACKERS - n; t++) begin
-      tr_busy[TRACKERS-1-t]  = 1;
-      tr_maint[TRACKERS-1-t] = 1;
-      tr_timer[TRACKERS-1-t] = -1;
+    int left;
+    left = free_count() - n;
+    for (int t = TRACKERS - 1; t >= 0 && left > 0; t--) begin
+      if (!tr_busy[t]) begin
+        tr_busy[t]  = 1;
+        tr_maint[t] = 1;
+        tr_timer[t] = -1;
+        left--;
+      end
     end
     // The arbiter counts free trackers a cycle late
     run(2);
@@ -613,6 +704,8 @@ module tb_slice_arb #(
     end_test("same_line_order");
   endtask
 
+  // Requests of an agent at its limit stay at its port, and another agent's
+  // request passes them
   task automatic test_agent_limit();
     slice_req_t r1, r2, r3, s1;
     int expected[$];
@@ -623,13 +716,11 @@ module tb_slice_arb #(
     r2 = make_req(5, addr_in_set(401, 2), 0);
     r3 = make_req(5, addr_in_set(402, 3), 0);
     s1 = make_req(6, addr_in_set(403, 4), 0);
-    send(r1);
-    send(r2);
-    send(r3);
-    send(s1);
+    port_queue = '{r1, r2, r3, s1};
     run(10);
     expected = '{tag(r1), tag(r2), tag(s1)};
     expect_order(expected, "limit");
+    if (held_agent[5] != 2) fail($sformatf("agent 5 has %0d requests in the slice", held_agent[5]));
     // One of agent 5's trackers retires
     for (int t = 0; t < TRACKERS; t++) begin
       if (tr_busy[t] && tr_agent[t] == 5) begin
@@ -637,15 +728,128 @@ module tb_slice_arb #(
         break;
       end
     end
-    run(6);
+    run(8);
     expected.push_back(tag(r3));
     expect_order(expected, "limit after a retire");
     end_test("agent_limit");
   endtask
 
+  // An agent holding all its trackers (its CompAcks withheld) keeps sending:
+  // none of those requests enters the buffer, and the other agents' requests
+  // all pass within a short wait
+  task automatic test_limit_keeps_buffer_free();
+    slice_req_t r;
+    int others;
+    begin_test();
+    cfg.agent_tracker_limit = 6'd8;
+    hold_agent[3] = 1;
+    for (int k = 0; k < 8; k++) port_queue.push_back(make_req(3, addr_in_set(700 + k, k), 0));
+    run(30);
+    if (held_agent[3] != 8 || busy_agent[3] != 8) fail("agent 3 did not reach its limit");
+    for (int k = 0; k < 12; k++) port_queue.push_back(make_req(3, addr_in_set(720 + k, k), 0));
+    others = 0;
+    for (int k = 0; k < 24; k++) begin
+      r = make_req(1 + k % 2, addr_in_set(760 + k, 40 + k), k % 16);
+      port_queue.push_back(r);
+      others++;
+    end
+    max_wait = 0;
+    run(80);
+    if (held_agent[3] != 8) fail($sformatf("agent 3 has %0d requests in the slice", held_agent[3]));
+    if (issued_new != 8 + others)
+      fail($sformatf("%0d of %0d other requests issued", issued_new - 8, others));
+    if (max_wait > 8) fail($sformatf("another agent waited %0d cycles", max_wait));
+    if (allowance[3] != 0) fail("agent at its limit shows an allowance");
+    end_test("limit_keeps_buffer_free");
+  endtask
+
+  // The limit is lowered while the buffer is full of one agent's requests:
+  // they were admitted, so they take trackers as these come free, and the
+  // other agents get in behind them. The agent gets no allowance until it is
+  // below the new limit.
+  task automatic test_lowered_limit();
+    int others;
+    begin_test();
+    cfg.agent_tracker_limit = 6'd24;
+    hold_agent[3] = 1;
+    // Writebacks, so the response-line cap leaves the agent the whole buffer
+    for (int k = 0; k < 10; k++) begin
+      port_queue.push_back(make_req(3, addr_in_set(800 + k, k), 0));
+      port_queue[$].req.opcode = OpWriteBackDirty;
+    end
+    run(12);
+    if (busy_agent[3] != 10) fail("agent 3 does not hold ten trackers");
+    hold_trackers(2);
+    for (int k = 0; k < 8; k++) begin
+      port_queue.push_back(make_req(3, addr_in_set(810 + k, k), 0));
+      port_queue[$].req.opcode = OpWriteBackDirty;
+    end
+    run(16);
+    if (req_ready) fail("buffer not full");
+    cfg.agent_tracker_limit = 6'd2;
+    others = 0;
+    for (int k = 0; k < 6; k++) begin
+      port_queue.push_back(make_req(4 + k % 2, addr_in_set(830 + k, 50 + k), 0));
+      others++;
+    end
+    run(4);
+    release_trackers();
+    run(60);
+    if (issued_new != 18 + others)
+      fail($sformatf("%0d of %0d requests issued", issued_new, 18 + others));
+    if (busy_agent[3] != 18) fail($sformatf("agent 3 holds %0d trackers", busy_agent[3]));
+    if (allowance[3] != 0) fail("allowance above a lowered limit");
+    end_test("lowered_limit");
+  endtask
+
+  // Reads are admitted only while the agent's response lines and its reads
+  // in the slice stay under the cap, and writes are held back with them
+  task automatic test_line_cap();
+    int issued_before;
+    begin_test();
+    hold_agent[2] = 1;
+    lines[2] = 5;
+    run(2);
+    if (allowance[2] != 3)
+      fail($sformatf("allowance %0d with five lines, 3 expected", allowance[2]));
+    for (int k = 0; k < 6; k++) begin
+      port_queue.push_back(make_req(2, addr_in_set(900 + k, k), 0));
+      port_queue[$].req.opcode = OpReadOnce;
+    end
+    port_queue.push_back(make_req(2, addr_in_set(910, 9), 0));
+    port_queue[$].req.opcode = OpWriteBackDirty;
+    run(20);
+    if (held_agent[2] != 3 || admitted[2] != 3) begin
+      fail($sformatf("%0d requests and %0d reads admitted, 3 expected", held_agent[2], admitted[2]
+           ));
+    end
+    if (allowance[2] != 0) fail("allowance at the cap");
+
+    // Two lines leave the queue
+    issued_before = issued_new;
+    lines[2] = 3;
+    run(20);
+    if (admitted[2] != 5 || issued_new != issued_before + 2) begin
+      fail($sformatf("%0d reads after two lines left, 5 expected", admitted[2]));
+    end
+
+    // The reads retire and the write gets in
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (tr_busy[t] && !tr_maint[t] && tr_agent[t] == 2) tr_timer[t] = 1;
+    end
+    run(20);
+    if (held_agent[2] != 2 || admitted[2] != 1) begin
+      fail($sformatf(
+           "after the retirements %0d held, %0d reads, 2 and 1 expected", held_agent[2], admitted[2]
+           ));
+    end
+    end_test("line_cap");
+  endtask
+
   // The allowance counts buffered requests as well as busy trackers, is
   // capped, and stays at zero when the limit drops below what is held
   task automatic test_allowance();
+    test_line_cap();
     slice_req_t r[5];
     begin_test();
     cfg.agent_tracker_limit = 6'd5;
@@ -761,13 +965,17 @@ module tb_slice_arb #(
              max_wait);
     if (rate < 0.9) fail($sformatf("pass rate %0.3f below 0.9", rate));
 
-    // Everything mixed, a tight agent limit and a reset in mid-traffic
+    // Everything mixed, a tight agent limit, response lines held by the
+    // agents and a reset in mid-traffic
     cfg.agent_tracker_limit = 6'($urandom_range(16, 1));
     track_percent = 20;
     maint_percent = 50;
     hold_min = 5;
     hold_max = 120;
-    run(cycles / 2);
+    for (int part = 0; part < 10; part++) begin
+      for (int a = 0; a < NumAgents; a++) lines[a] = $urandom_range(9);
+      run(cycles / 20);
+    end
     reset_all();
     random_mode = 1;
     run(cycles / 2);
@@ -804,6 +1012,8 @@ module tb_slice_arb #(
       test_class_round_robin();
       test_same_line();
       test_agent_limit();
+      test_limit_keeps_buffer_free();
+      test_lowered_limit();
       test_allowance();
       test_reserve();
       test_priority();
