@@ -78,15 +78,22 @@ module smn_event_merge
     end
   end
 
-  // One-hot select of the granted head
-  error_event_t next_event;
+  // Granted head, with the drops of this cycle
+  error_event_t granted_event, next_event;
+
+  smn_onehot_mux #(
+      .N(SOURCES),
+      .T(error_event_t)
+  ) u_select (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .in_i    (head),
+      .select_i(grant),
+      .out_o   (granted_event)
+  );
+
   always_comb begin
-    next_event = '0;
-    for (int source = 0; source < SOURCES; source++) begin
-      if (grant[source]) begin
-        next_event = head[source];
-      end
-    end
+    next_event = granted_event;
     next_event.dropped = DroppedW'(dropped_total);
   end
 

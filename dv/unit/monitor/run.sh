@@ -35,7 +35,8 @@ for build in "${builds[@]}"; do
 done
 (
   timeout 300 tools/sim.sh -Irtl/common rtl/pkg/smn_pkg.sv rtl/common/smn_fifo.sv \
-    rtl/common/smn_rr_arb.sv rtl/slice/smn_event_merge.sv dv/unit/monitor/tb_event_merge.sv \
+    rtl/common/smn_rr_arb.sv rtl/common/smn_onehot_mux.sv rtl/slice/smn_event_merge.sv \
+    dv/unit/monitor/tb_event_merge.sv \
     --top tb_event_merge --seed "$seed" >"$out/merge.log" 2>&1
   echo $? >"$out/merge.rc"
 ) &

@@ -178,6 +178,7 @@ module tb_monitor;
         .rst_ni      (rst_n),
         .cfg_i       (cfg[s]),
         .pass_i      (1'b1),
+        .stash_i     (1'b0),
         .valid_i     ('1),
         .free_i      ('0),
         .rrpv_i      (rrpv_in),
