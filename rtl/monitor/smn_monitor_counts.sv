@@ -1,14 +1,13 @@
 // Victim event counts: per-class windowed counts with thresholds, per-agent
-// counts, the window, the swap register and the core interrupt status
+// counts, the swap register and the core interrupt status
 //
-// Victim events are registered on entry, then decoded per count and reduced
-// to one increment per count, and the third stage adds the increments. Every
-// count therefore runs two cycles behind the slices, and the window, the
-// software writes and the swap all act on that third stage. A crossing is
-// found beside the add from the threshold minus the old count. The second
-// stage ranks each event among the events of its count in slice order, so
-// the crossing event is the one whose rank equals that difference. Alarm and
-// interrupt bits are set one cycle after the update.
+// Events are registered on entry, reduced in the second stage to one
+// increment per count and a rank per event in slice order, and added in the
+// third, so every count runs two cycles behind the slice outputs and the
+// window, the software writes and the swap all act on that third stage. A
+// crossing is found beside the add from the gap between the threshold and
+// the old count, and it belongs to the event whose rank equals that gap.
+// Alarm and interrupt bits are set one cycle after the update.
 
 `include "smn_assert.svh"
 
