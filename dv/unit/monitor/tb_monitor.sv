@@ -24,8 +24,9 @@ module tb_monitor;
   localparam int unsigned SliceSampleStages = 1;
   localparam int unsigned CfgLag = SpecConfigDelay - SliceSampleStages;
 
-  // Victim event counts run two cycles behind the slices
-  localparam int unsigned CountLag = 2;
+  // Victim events reach the monitor from a flop at each slice's output, one
+  // cycle after the victim choice commits, and are counted one cycle later
+  localparam int unsigned CountLag = 1;
 
   // The error log and the corrected counts have no stated latency, so reads
   // of them wait this long after the last event
