@@ -192,7 +192,7 @@ module smn_resp_queue
       reserve_new[source] = reserve_valid_i[source];
       for (int unsigned tracker = 0; tracker < TRACKERS; tracker++) begin
         if (reserve_valid_i[source] && reserve_tracker_i[source] == TrackerIdW'(tracker) &&
-            admitted_q[tracker]) begin
+            admitted_q[tracker] && !admitted_used[tracker]) begin
           admitted_used[tracker] = 1'b1;
           reserve_new[source] = 1'b0;
         end

@@ -160,6 +160,8 @@ module tb_data_ctrl;
   int                      wb_ready_rate;
   int                      scrub_share;
   int                      poison_share;
+  int                      forced_agent = -1;
+  int                      forced_tracker = -1;
   int                      atomic_share;
   int                      poisoned_beats;
   bit      [NumAgents-1:0] stalled;
@@ -260,7 +262,7 @@ module tb_data_ctrl;
   endfunction
 
   function automatic bit take_txn(output int agent, output int txn);
-    agent = $urandom_range(NumAgents - 1);
+    agent = (forced_agent >= 0) ? forced_agent : $urandom_range(NumAgents - 1);
     txn   = next_txn[agent];
     if (response_expect.exists(agent * 256 + txn)) return 1'b0;
     next_txn[agent] = (txn + 1) % 256;
@@ -356,7 +358,8 @@ module tb_data_ctrl;
       KindResponse: begin
         if (!take_txn(agent, txn)) return;
         op.dest = DestResponse;
-        op.tracker = tracker_id_t'($urandom_range(TRACKERS - 1));
+        op.tracker = tracker_id_t'((forced_tracker >= 0) ? forced_tracker :
+                                   $urandom_range(TRACKERS - 1));
         op.header = random_header(agent, txn);
         key = agent * 256 + txn;
       end
@@ -1113,6 +1116,20 @@ module tb_data_ctrl;
       end
       if (!agent_full[7]) fail("agent 7 not flagged with 8 admitted requests");
 
+      // A response read of an admitted request uses its line: the room stays at zero while
+      // the line waits and comes back once the line has left the queue
+      stalled[7] = 1'b1;
+      forced_agent = 7;
+      forced_tracker = 40;
+      one_read(KindResponse, find_idle_row());
+      forced_agent = -1;
+      forced_tracker = -1;
+      wait_cycles(20);
+      if (agent_room[7] !== 4'd0) fail("a reservation of an admitted request took a second line");
+      stalled[7] = 1'b0;
+      wait_cycles(40);
+      if (agent_room[7] !== 4'd1) fail("the used line did not come back when it left the queue");
+
       // Requests that never return data, and maintenance, take no line
       admit.tracker = 30;
       admit.request.req.opcode = OpEvictClean;
@@ -1137,9 +1154,10 @@ module tb_data_ctrl;
       @(negedge clk);
       if (agent_room[IoAgent] !== 4'd8) fail("a stash took a line of the I/O agent");
       if (agent_room[5] !== 4'd7) fail("a stash took no line of its target");
-      if (agent_room[7] !== 4'd0) fail("EvictClean or maintenance took a line");
+      if (agent_room[7] !== 4'd1) fail("EvictClean or maintenance took a line");
 
-      // Retirement without a reservation gives the lines back
+      // Retirement without a reservation gives the lines back, and the tracker that used its
+      // line gives nothing back
       for (int count = 0; count < 8; count++) begin
         release_valid <= 1'b1;
         release_request.tracker <= tracker_id_t'(40 + count);
