@@ -132,6 +132,7 @@ module smn_slice
   logic wb_claim_valid;
   wb_id_t wb_claim_id;
   agent_vec_t rdat_agent_full;
+  logic [NumAgents-1:0][3:0] rdat_agent_room;
   logic atomic_operand_valid;
   logic array_write_valid, array_write_ready;
   data_write_t array_write;
@@ -173,7 +174,7 @@ module smn_slice
       .maint_valid_i         (maint_valid_i),
       .maint_i               (maint_i),
       .maint_ready_o         (maint_ready_o),
-      .rdat_room_i           ({NumAgents{4'd8}}),
+      .rdat_room_i           (rdat_agent_room),
       .rdat_full_i           (rdat_agent_full),
       .hit_read_ready_i      (data_read_ready[0]),
       .tracker_free_i        (tracker_free),
@@ -372,7 +373,7 @@ module smn_slice
       .wb_claim_valid_o     (wb_claim_valid),
       .wb_claim_id_o        (wb_claim_id),
       .rdat_agent_full_o    (rdat_agent_full),
-      .rdat_agent_room_o    (),
+      .rdat_agent_room_o    (rdat_agent_room),
       .inject_i             (inject_i),
       .error_event_o        (unit_events[3])
   );
