@@ -101,6 +101,20 @@ module smn_slice_arb
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A request that fails the port checks is refused by its lookup with
+  // ErrProtocol: a core ID other than the port, or an Atomic with a reserved
+  // operation or an address not aligned to its size
+  function automatic logic illegal_of(slice_req_t request);
+    logic wrong_core;
+    logic bad_atomic;
+    wrong_core = (32'(request.agent) < NumCores) &&
+        (request.req.core_id != request.agent[CoreW-1:0]);
+    bad_atomic = (request.req.opcode == OpAtomic) &&
+        ((request.req.atomic_op > AtomicUmin) || (request.req.addr[1:0] != 2'b00) ||
+         (request.req.atomic_size == AtomicSize64 && request.req.addr[2]));
+    return wrong_core || bad_atomic;
+  endfunction
+
   function automatic agent_vec_t agent_onehot(agent_id_t agent);
     agent_vec_t onehot;
     for (int unsigned a = 0; a < NumAgents; a++) begin
@@ -207,6 +221,7 @@ module smn_slice_arb
   entry_vec_t [        Entries-1:0] depends_q;
   entry_vec_t [        Entries-1:0] depends_d;
   slice_req_t [        Entries-1:0] entry_q;
+  entry_vec_t                       entry_illegal_q;
   agent_vec_t [        Entries-1:0] entry_agent_q;
 
   logic                             accept;
@@ -258,6 +273,7 @@ module smn_slice_arb
   entry_vec_t                          pick;
   logic                                new_ok;
   slice_req_t                          picked;
+  logic                                picked_illegal;
   logic       [$bits(slice_req_t)-1:0] picked_bits;
 
   assign buffer_empty = !(|valid_q);
@@ -299,6 +315,10 @@ module smn_slice_arb
       picked_bits |= {entry_q[i]} & {$bits(slice_req_t) {pick[i]}};
     end
     picked = slice_req_t'(picked_bits);
+    picked_illegal = buffer_empty && illegal_of(req_i);
+    for (int unsigned i = 0; i < Entries; i++) begin
+      picked_illegal |= pick[i] && entry_illegal_q[i];
+    end
   end
 
   assign new_ok = (|cand_ok || arrival_ok) && free_for_request;
@@ -370,8 +390,7 @@ module smn_slice_arb
       pass_d.kind = PassLookup;
       pass_d.tracker = free_index;
       pass_d.opcode = picked.req.opcode;
-      pass_d.illegal = (32'(picked.agent) < NumCores) &&
-          (picked.req.core_id != picked.agent[CoreW-1:0]);
+      pass_d.illegal = picked_illegal;
       pass_d.line_addr = line_of(picked.req.addr);
       pass_d.set = set_of(picked.req.addr);
       pass_d.agent = picked.agent;
@@ -451,6 +470,7 @@ module smn_slice_arb
     if (|written) begin
       entry_q[write_index] <= req_i;
       entry_agent_q[write_index] <= agent_onehot(req_i.agent);
+      entry_illegal_q[write_index] <= illegal_of(req_i);
     end
   end
 

@@ -113,6 +113,16 @@ module tb_slice_arb #(
     return agents;
   endfunction
 
+  // The port checks: a core ID other than the port's, or an Atomic with a
+  // reserved operation (7) or an address not aligned to 4 or 8 bytes
+  function automatic logic expect_illegal(slice_req_t r);
+    if (int'(r.agent) < 16 && int'(r.req.core_id) != int'(r.agent)) return 1;
+    if (r.req.opcode != OpAtomic) return 0;
+    if (int'(r.req.atomic_op) == 7) return 1;
+    if (r.req.atomic_size == AtomicSize64) return r.req.addr[2:0] != 0;
+    return r.req.addr[1:0] != 0;
+  endfunction
+
   function automatic line_addr_t line_of(addr_t addr);
     return addr[AddrW-1:LineOffsetW];
   endfunction
@@ -181,6 +191,7 @@ module tb_slice_arb #(
   int unsigned issued_new;
   int unsigned issued_track;
   int unsigned issued_maint;
+  int unsigned seen_illegal;
   int unsigned issued_order           [        $];
   longint      maint_since;
   longint      maint_max_wait;
@@ -222,6 +233,7 @@ module tb_slice_arb #(
     issued_new = 0;
     issued_track = 0;
     issued_maint = 0;
+    seen_illegal = 0;
     maint_since = -1;
     maint_max_wait = 0;
     have_req = 0;
@@ -263,6 +275,9 @@ module tb_slice_arb #(
     r.req.opcode = opcode_e'($urandom_range(9));
     r.req.addr = addr;
     r.req.core_id = core_id_t'(agent);
+    if ($urandom_range(19) == 0) r.req.core_id = core_id_t'($urandom());
+    r.req.atomic_op = atomic_op_e'($urandom_range(7));
+    r.req.atomic_size = atomic_size_e'($urandom_range(1));
     r.req.cls = class_id_t'(cls);
     r.req.txn_id = next_txn[agent];
     next_txn[agent]++;
@@ -346,6 +361,19 @@ module tb_slice_arb #(
       fail("pass fields differ from the request");
     end
     if (int'(pass.set) != set_of(pass.line_addr)) fail("set index wrong");
+    if (pass.illegal != expect_illegal(waiting[found])) begin
+      fail($sformatf(
+           "illegal %b for opcode %s, core %0d from agent %0d, atomic %0d size %0d at %h",
+           pass.illegal,
+           waiting[found].req.opcode.name(),
+           waiting[found].req.core_id,
+           waiting[found].agent,
+           waiting[found].req.atomic_op,
+           waiting[found].req.atomic_size,
+           waiting[found].req.addr[2:0]
+           ));
+    end
+    if (pass.illegal) seen_illegal++;
     if (cycle_count - waiting_since[found] > max_wait)
       max_wait = cycle_count - waiting_since[found];
     issued_order.push_back(int'(alloc.request.req.txn_id) + 256 * int'(alloc.request.agent));
@@ -990,8 +1018,10 @@ module tb_slice_arb #(
     if (waiting.size() != 0) fail($sformatf("%0d requests never issued", waiting.size()));
     if (pr_valid) fail("tracker pass never issued");
     if (maint_valid) fail("maintenance never issued");
-    $display("  mixed: %0d requests, %0d tracker passes, %0d maintenance, longest wait %0d",
-             issued_new, issued_track, issued_maint, max_wait);
+    $display(
+        "  mixed: %0d requests (%0d refused by the port checks), %0d tracker passes, %0d maintenance, longest wait %0d",
+        issued_new, seen_illegal, issued_track, issued_maint, max_wait);
+    if (seen_illegal == 0) fail("no request failed the port checks");
     end_test("random");
   endtask
 
