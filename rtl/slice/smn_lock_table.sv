@@ -104,6 +104,7 @@ module smn_lock_table
   set_index_t [TRACKERS-1:0] set_q, set_d;
   tracker_vec_t parked_q, parked_d;
   tracker_vec_t wait_q, wait_d;
+  tracker_vec_t handed_q, handed_d;
   way_t [TRACKERS-1:0] wait_way_q, wait_way_d;
   way_link_t [TRACKERS-1:0] way_next_q, way_next_d;
   wb_vec_t wb_valid_q, wb_valid_d;
@@ -474,6 +475,7 @@ module smn_lock_table
   // ---------------------------------------------------------------------
 
   handover_t [Handovers-1:0] handover;
+  logic keep_way;
   way_pass_t release_pass;
   way_pass_t result_pass_on;
   tracker_vec_t wake_d, wake_q;
@@ -505,6 +507,7 @@ module smn_lock_table
     wb_line_d = wb_line_q;
     wb_next_d = wb_next_q;
     wait_d = wait_q;
+    handed_d = handed_q;
     wait_way_d = wait_way_q;
     way_next_d = way_next_q;
     handover = '0;
@@ -514,12 +517,19 @@ module smn_lock_table
 
     // Tracker release. A miss queued on the way comes before the waiters on
     // the line kept in it, which then queue behind that miss.
+    // A way lock handed down with the line, and not taken again by the
+    // tracker's own pass, still covers that line in the way when the tracker
+    // ends without using it, for example with an error. It passes on like a
+    // kept way, because a miss could otherwise evict the line while its next
+    // holder waits to run.
+    keep_way = release_data_q.keep_way || |(handed_q & leaving_tracker);
+
     if (release_q) begin
       if (leave_way_next.valid) begin
         release_pass.valid = 1'b1;
         release_pass.to = leave_way_next.id;
         release_pass.way = leave_way_a;
-        if (leave_a_valid && release_data_q.keep_way && leave_way_a.valid) begin
+        if (leave_a_valid && keep_way && leave_way_a.valid) begin
           release_pass.line_valid = 1'b1;
           release_pass.line = leave_a_line;
           release_pass.next = leave_a_next;
@@ -527,7 +537,7 @@ module smn_lock_table
       end
       if (leave_a_valid && !release_pass.line_valid) begin
         handover[0].link = leave_a_next;
-        if (release_data_q.keep_way && !leave_way_next.valid) begin
+        if (keep_way && !leave_way_next.valid) begin
           handover[0].way = leave_way_a;
         end
       end
@@ -543,6 +553,7 @@ module smn_lock_table
       way_b_d[release_data_q.tracker] = '0;
       parked_d[release_data_q.tracker] = 1'b0;
       way_next_d[release_data_q.tracker] = '0;
+      handed_d[release_data_q.tracker] = 1'b0;
     end
 
     // Writeback release: behind a tracker still evicting the line, the entry
@@ -574,7 +585,8 @@ module smn_lock_table
       set_d[result_tracker] = result_i.set[SetW-1:0];
     end
     if (takes_way) begin
-      way_a_d[result_tracker] = '{valid: 1'b1, way: result_i.way};
+      handed_d[result_tracker] = 1'b0;
+      way_a_d[result_tracker]  = '{valid: 1'b1, way: result_i.way};
     end
     if (leaves_way_b && own_way_next.valid) begin
       result_pass_on.valid = 1'b1;
@@ -682,7 +694,8 @@ module smn_lock_table
           if (handover[i].link.in_b) begin
             way_b_d[handover[i].link.holder.id] = handover[i].way;
           end else begin
-            way_a_d[handover[i].link.holder.id] = handover[i].way;
+            way_a_d[handover[i].link.holder.id]  = handover[i].way;
+            handed_d[handover[i].link.holder.id] = 1'b1;
           end
         end
       end
@@ -704,6 +717,7 @@ module smn_lock_table
       set_q <= '0;
       parked_q <= '0;
       wait_q <= '0;
+      handed_q <= '0;
       wait_way_q <= '0;
       way_next_q <= '0;
       wb_valid_q <= '0;
@@ -719,6 +733,7 @@ module smn_lock_table
       set_q <= set_d;
       parked_q <= parked_d;
       wait_q <= wait_d;
+      handed_q <= handed_d;
       wait_way_q <= wait_way_d;
       way_next_q <= way_next_d;
       wb_valid_q <= wb_valid_d;
@@ -800,6 +815,7 @@ module smn_lock_table
   `SMN_COVER(CoverMoveB, moves_b && handover[3].link.valid)
   `SMN_COVER(CoverKeepB, keeps_b)
   `SMN_COVER(CoverWayHandedDown, handover[0].link.valid && handover[0].way.valid)
+  `SMN_COVER(CoverHandedWayKept, release_q && !release_data_q.keep_way && keep_way)
   `SMN_COVER(CoverWayQueueOnRelease, release_pass.valid && release_pass.line_valid)
   `SMN_COVER(CoverWayQueueAtT5, result_pass_on.valid)
   `SMN_COVER(CoverWayQueueBehindWaiter, link && result_park_way && |(way_waiter & way_open))

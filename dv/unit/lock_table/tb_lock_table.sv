@@ -189,6 +189,7 @@ module tb_lock_table;
   int unsigned                  m_set           [   TRACKERS];
   logic                         m_parked        [   TRACKERS];
   logic                         m_wait          [   TRACKERS];
+  logic                         m_handed        [   TRACKERS];
   int                           m_wayq          [int]         [$];
   logic                         m_wb_valid      [  WbEntries];
   line_addr_t                   m_wb_line       [  WbEntries];
@@ -208,6 +209,7 @@ module tb_lock_table;
       m_way_b_valid[t] = 0;
       m_parked[t] = 0;
       m_wait[t] = 0;
+      m_handed[t] = 0;
       m_set[t] = 0;
     end
     m_wayq.delete();
@@ -268,6 +270,7 @@ module tb_lock_table;
             m_way_b[next-KeyB] = way;
           end else begin
             m_way_a_valid[next] = 1;
+            m_handed[next] = 1;
             m_way_a[next] = way;
           end
         end
@@ -393,7 +396,7 @@ module tb_lock_table;
     if (m_rel_pending) begin
       if (m_parked[leaving_t]) fail($sformatf("model: parked tracker %0d released", leaving_t));
       if (m_way_a_valid[leaving_t] && m_way_queued(m_set[leaving_t], m_way_a[leaving_t])) begin
-        if (m_a_valid[leaving_t] && m_rel.keep_way) begin
+        if (m_a_valid[leaving_t] && (m_rel.keep_way || m_handed[leaving_t])) begin
           m_pass_way(m_set[leaving_t], m_way_a[leaving_t], 1, m_a_line[leaving_t], leaving_t);
           m_a_valid[leaving_t] = 0;
         end else begin
@@ -402,7 +405,8 @@ module tb_lock_table;
         end
       end
       if (m_a_valid[leaving_t]) begin
-        m_leave(m_a_line[leaving_t], leaving_t, m_rel.keep_way && m_way_a_valid[leaving_t],
+        m_leave(m_a_line[leaving_t], leaving_t,
+                (m_rel.keep_way || m_handed[leaving_t]) && m_way_a_valid[leaving_t],
                 m_way_a[leaving_t]);
       end
       if (m_b_valid[leaving_t]) begin
@@ -413,6 +417,7 @@ module tb_lock_table;
       m_b_valid[leaving_t] = 0;
       m_way_a_valid[leaving_t] = 0;
       m_way_b_valid[leaving_t] = 0;
+      m_handed[leaving_t] = 0;
     end
 
     // Writeback release
@@ -445,6 +450,7 @@ module tb_lock_table;
       end
     end
     if (takes_way) begin
+      m_handed[t] = 0;
       m_way_a_valid[t] = 1;
       m_way_a[t] = r.way;
     end
@@ -580,6 +586,7 @@ module tb_lock_table;
   int                          force_victim    [ TRACKERS];
   int                          force_park      [ TRACKERS];
   int                          only_way        [ TRACKERS];
+  logic                        force_error     [ TRACKERS];
   logic                        random_mode;
   int unsigned                 seen               [string];
   logic                        trace;
@@ -615,6 +622,7 @@ module tb_lock_table;
       tr_dones[t] = 0;
       tr_wake_cycle[t] = -1;
       force_victim[t] = -1;
+      force_error[t] = 0;
       force_park[t] = -1;
       only_way[t] = -1;
       taken_entry[t] = -1;
@@ -716,6 +724,12 @@ module tb_lock_table;
       p.outcome = OutcomePark;
       p.park_holder = p.answer.tail;
       p.park_line = p.line;
+      return;
+    end
+
+    // A request refused with an error, also one whose line is cached
+    if (p.kind == PassLookup && (force_error[t] || random_mode && $urandom_range(99) < 2)) begin
+      p.outcome = OutcomeError;
       return;
     end
 
@@ -1603,6 +1617,47 @@ module tb_lock_table;
     end_test(with_hit ? "way_order_with_hit" : "way_order");
   endtask
 
+
+  // A hit waiting on a line gets the way lock with it, then ends in an error
+  // without touching the line. The way must stay locked for the next waiter
+  // on the line, or a miss in the set could evict the line from under it.
+  task automatic test_error_keeps_way();
+    line_addr_t line;
+    begin_test();
+    line = line_of(2, 4);
+    put_line(2, 1, line, 0);
+    issue(1, 2, line);
+    settle();
+    force_error[2] = 1;
+    issue(2, 2, line);
+    settle();
+    issue(3, 2, line);
+    settle();
+    expect_state(2, TrParked, "first waiter");
+    expect_state(3, TrParked, "second waiter");
+    give_up(1, 1);
+    settle();
+    expect_state(2, TrActive, "first waiter answered with an error");
+    expect_state(3, TrParked, "second waiter");
+
+    // The errored request leaves without keeping the way, as a tracker that
+    // took no way of its own would
+    give_up(2, 0);
+    cycle();
+    only_way[4] = 1;
+    issue(4, 2, line_of(2, 9));
+    run_to_stage(4, 3);
+    if (!answer.way_locked[WayNumber[1]]) fail("way of the waited-on line not locked");
+    settle();
+    if (c_line[2][1] != line) fail("the waited-on line was evicted");
+    expect_state(3, TrActive, "second waiter hits");
+    expect_state(4, TrParked, "miss waits for the way");
+    give_up(3, 1);
+    settle();
+    expect_state(4, TrActive, "miss takes the way after the hit");
+    end_test("error_keeps_way");
+  endtask
+
   // A writeback entry released and taken again by the next T5
   task automatic test_wb_reuse();
     begin_test();
@@ -1863,6 +1918,7 @@ module tb_lock_table;
       test_park_way(0);
       test_way_order(6, 0);
       test_way_order(6, 1);
+      test_error_keeps_way();
       test_wb_reuse();
       test_flush_way();
       for (int offset = 0; offset <= 5; offset++) begin
