@@ -566,6 +566,12 @@ module smn_tag_pipe
   assign t4_hit_done = t4_lookup && t4_hit_q && !t4_line_park_q && !t4_error_q;
   assign t4_fill = t4_allocate_q && t4_found;
 
+  // A flush of a valid way that is not locked reports the line in it as a
+  // hit, so the lock table locks that line and the way for the step
+  logic t4_flush_hit;
+
+  assign t4_flush_hit = t4_flush_way && !t4_way_park_q && t4_valid_ways_q[t4_pass_q.way];
+
   // The way whose line the result names: victim, park way or flushed way.
   // The victim comes late in T4 and one-hot, so the ways it selects are read
   // through one-hot muxes rather than by index.
@@ -752,12 +758,13 @@ module smn_tag_pipe
     t4_result.kind = t4_pass_q.kind;
     t4_result.tracker = t4_pass_q.tracker;
     t4_result.opcode = t4_pass_q.opcode;
-    t4_result.line_addr = t4_pass_q.line_addr;
+    t4_result.line_addr = t4_flush_way ? t4_target_line : t4_pass_q.line_addr;
     t4_result.set = t4_pass_q.set;
     t4_result.agent = t4_pass_q.agent;
     t4_result.cls = t4_pass_q.cls;
     t4_result.outcome = t4_outcome;
-    t4_result.hit = t4_hit_q && (t4_lookup || (t4_pass_q.kind == PassMaint && !t4_flush_way));
+    t4_result.hit = t4_hit_q && (t4_lookup || (t4_pass_q.kind == PassMaint && !t4_flush_way)) ||
+        t4_flush_hit;
     t4_result.way = t4_way;
     t4_result.old_entry = to_dir(t4_old_entry);
     t4_result.action = (t4_lookup && !t4_line_park_q) ? t4_action_q : '0;

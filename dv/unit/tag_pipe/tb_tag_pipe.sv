@@ -189,6 +189,7 @@ module tb_tag_pipe
   int unsigned              cover_cross_core;
   int unsigned              cover_shield_broken;
   int unsigned              cover_masked_fill;
+  int unsigned              cover_flush_hit;
   int unsigned              cover_seed_in_traffic;
   int unsigned              cover_mixed_errors;
   int unsigned              cover_init_clears;
@@ -861,7 +862,8 @@ module tb_tag_pipe
       return;
     end
     if (lock_result.kind != p.kind || lock_result.tracker != p.tracker
-        || lock_result.line_addr != p.line_addr || lock_result.set != p.set
+        || (lock_result.line_addr != p.line_addr &&
+            !(p.kind == PassMaint && p.maint_kind == MaintFlushWay)) || lock_result.set != p.set
         || lock_result.agent != p.agent || lock_result.cls != p.cls
         || (p.kind == PassLookup && lock_result.opcode != p.opcode)) begin
       fail("result does not carry its pass");
@@ -883,6 +885,14 @@ module tb_tag_pipe
     cover_outcome[outcome]++;
     // The hit flag reports the tag match of a lookup, whatever the outcome
     exp_hit = hit && (p.kind == PassLookup || (p.kind == PassMaint && p.maint_kind != MaintFlushWay));
+    // A flush of a valid, unlocked way reports its line as a hit
+    if (p.kind == PassMaint && p.maint_kind == MaintFlushWay) begin
+      exp_hit = !a.way_locked[p.way] && !uncorr[p.way] && row[p.way].state != 0;
+      if (exp_hit && lock_result.line_addr != make_line(row[p.way].tag, set)) begin
+        fail($sformatf("flushed way %0d reports line %h", p.way, lock_result.line_addr));
+      end
+      if (exp_hit) cover_flush_hit++;
+    end
     if (p.kind inside {PassLookup, PassMaint} && lock_result.hit != exp_hit) begin
       fail($sformatf("hit %0d, expected %0d", lock_result.hit, exp_hit));
     end
@@ -1398,6 +1408,7 @@ module tb_tag_pipe
     require("aging", cover_aging);
     require("shield broken by quota", cover_shield_broken);
     require("masked fills", cover_masked_fill);
+    require("flushed valid ways", cover_flush_hit);
     require("writeback entries", cover_wb_taken);
     require("writeback replays", cover_wb_replay);
     require("lock replays", cover_lock_replay);
