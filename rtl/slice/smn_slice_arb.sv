@@ -351,15 +351,41 @@ module smn_slice_arb
   pass_t                      pass_d;
   tracker_alloc_t             alloc_d;
 
-  assign maint_way_set = set_t'(maint_i.set[SetBits-1:0]);
-  assign maint_line_set = set_t'(maint_i.line_addr[SliceBits+:SetBits]);
-  assign maint_set = (maint_i.kind == MaintFlushWay) ? maint_way_set : maint_line_set;
+  // A maintenance step is taken into a register of its own first, so that
+  // maint_ready_o comes from a flop: the monitor drives the step and reads the
+  // ready in the same cycle, and a path through the slice would cross the
+  // block boundary twice. A step can be taken every other cycle.
+  logic                       maint_held_q;
+  maint_req_t                 maint_q;
+
+  assign maint_ready_o = init_done_i && !maint_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_held_q <= 1'b0;
+    end else if (take_maint) begin
+      maint_held_q <= 1'b0;
+    end else if (maint_valid_i && maint_ready_o) begin
+      maint_held_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (maint_valid_i && maint_ready_o) begin
+      maint_q <= maint_i;
+    end
+  end
+
+  assign maint_way_set = set_t'(maint_q.set[SetBits-1:0]);
+  assign maint_line_set = set_t'(maint_q.line_addr[SliceBits+:SetBits]);
+  assign maint_set = (maint_q.kind == MaintFlushWay) ? maint_way_set : maint_line_set;
 
   assign track_blocked = set_blocked(pass_request_i.set, flight_valid_q, flight_set_q);
   assign maint_blocked = set_blocked(maint_set, flight_valid_q, flight_set_q);
   assign track_ok = init_done_i && pass_request_valid_i && !track_blocked &&
                     (hit_read_ready_i || pass_request_i.kind == PassComplete);
-  assign maint_ok = init_done_i && maint_valid_i && free_for_maint && !maint_blocked && hit_read_ready_i;
+  assign maint_ok = init_done_i && maint_held_q && free_for_maint && !maint_blocked &&
+      hit_read_ready_i;
   assign maint_urgent = 32'(maint_wait_q) == MaintPatience;
 
   assign take_track = track_ok;
@@ -368,7 +394,6 @@ module smn_slice_arb
   assign pass_valid_d = take_track || take_maint || take_new;
 
   assign pass_request_ready_o = take_track;
-  assign maint_ready_o = take_maint;
 
   always_comb begin
     pass_d = '0;
@@ -379,13 +404,13 @@ module smn_slice_arb
     end else if (take_maint) begin
       pass_d.kind = PassMaint;
       pass_d.tracker = free_index;
-      pass_d.opcode = (maint_i.kind == MaintCleanShared) ? OpCleanShared : OpCleanInvalid;
-      pass_d.line_addr = maint_i.line_addr;
+      pass_d.opcode = (maint_q.kind == MaintCleanShared) ? OpCleanShared : OpCleanInvalid;
+      pass_d.line_addr = maint_q.line_addr;
       pass_d.set = maint_set;
-      pass_d.maint_kind = maint_i.kind;
-      pass_d.way = maint_i.way;
+      pass_d.maint_kind = maint_q.kind;
+      pass_d.way = maint_q.way;
       alloc_d.maint = 1'b1;
-      alloc_d.maint_req = maint_i;
+      alloc_d.maint_req = maint_q;
     end else begin
       pass_d.kind = PassLookup;
       pass_d.tracker = free_index;
@@ -491,7 +516,7 @@ module smn_slice_arb
       alloc_mask_q <= '0;
     end else begin
       free_count_q <= free_count_d;
-      if (take_maint || !maint_valid_i) begin
+      if (take_maint || !maint_held_q) begin
         maint_wait_q <= '0;
       end else if (!maint_urgent) begin
         maint_wait_q <= maint_wait_q + 1'b1;
@@ -664,6 +689,7 @@ module smn_slice_arb
   `SMN_ASSERT_VALID_KNOWN(PassRequestKnown, pass_request_valid_i, pass_request_i)
   `SMN_ASSERT_KNOWN(MaintValidKnown, maint_valid_i)
   `SMN_ASSERT_VALID_KNOWN(MaintKnown, maint_valid_i, maint_i)
+  `SMN_ASSERT_VALID_KNOWN(HeldMaintKnown, maint_held_q, maint_q)
   `SMN_ASSERT_KNOWN(FreeKnown, tracker_free_i)
   `SMN_ASSERT_KNOWN(RetireValidKnown, tracker_retire_valid_i)
   `SMN_ASSERT_VALID_KNOWN(RetireKnown, tracker_retire_valid_i, {tracker_retire_tracker_i,

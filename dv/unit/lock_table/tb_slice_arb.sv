@@ -195,6 +195,9 @@ module tb_slice_arb #(
   int unsigned issued_order           [        $];
   longint      maint_since;
   longint      maint_max_wait;
+  // Steps the arbiter has taken and not yet issued, with the cycle offered
+  maint_req_t  maint_taken            [        $];
+  longint      maint_taken_at         [        $];
 
   // Traffic
   logic        random_mode;
@@ -236,6 +239,8 @@ module tb_slice_arb #(
     seen_illegal = 0;
     maint_since = -1;
     maint_max_wait = 0;
+    maint_taken.delete();
+    maint_taken_at.delete();
     have_req = 0;
     req_valid = 0;
     req = '0;
@@ -317,11 +322,18 @@ module tb_slice_arb #(
       if (!tr_busy[t]) fail($sformatf("tracker %0d taken while %0d free", alloc.tracker, t));
     end
 
-    if (maint_was_taken) begin
+    if (pass.kind == PassMaint) begin
       issued_maint++;
-      if (!alloc.maint || alloc.maint_req != maint_was || pass.kind != PassMaint) begin
-        fail("maintenance pass wrong");
+      if (maint_taken.size() == 0) begin
+        fail("maintenance pass without a step");
+        return;
       end
+      maint_was = maint_taken.pop_front();
+      if (cycle_count - 1 - maint_taken_at[0] > maint_max_wait) begin
+        maint_max_wait = cycle_count - 1 - maint_taken_at[0];
+      end
+      void'(maint_taken_at.pop_front());
+      if (!alloc.maint || alloc.maint_req != maint_was) fail("maintenance pass wrong");
       if (pass.set != ((maint_was.kind == MaintFlushWay) ? set_t'(maint_was.set % SETS) :
                        set_t'(set_of(
               maint_was.line_addr
@@ -524,11 +536,12 @@ module tb_slice_arb #(
       fail($sformatf("tracker pass ready %b, expected %b", pr_ready, must_take));
     if (!init_done && (req_ready || maint_ready || pr_ready)) fail("ready before init");
     pr_was_taken = pr_valid && pr_ready;
+    // The ready comes from a flop: it cannot depend on this cycle's valid
+    if (maint_ready !== (init_done && !dut.maint_held_q)) fail("maintenance ready not from its register");
     maint_was_taken = maint_valid && maint_ready;
-    if (maint_was_taken && tb_blocked(
-            (maint.kind == MaintFlushWay) ? maint.set % SETS : set_of(maint.line_addr)
-        )) begin
-      fail("maintenance taken into a busy set or bank");
+    if (maint_was_taken) begin
+      maint_taken.push_back(maint);
+      maint_taken_at.push_back(maint_since);
     end
     free_before = free_count();
     limit_was   = int'(cfg.agent_tracker_limit);
@@ -539,9 +552,7 @@ module tb_slice_arb #(
       held_agent[req.agent]++;
       for (int a = 0; a < NumAgents; a++) accepted_lines[a] += int'(line_agents(req) [a]);
     end
-    if (maint_was_taken && cycle_count - maint_since > maint_max_wait) begin
-      maint_max_wait = cycle_count - maint_since;
-    end
+
 
     @(posedge clk);
     #1;
