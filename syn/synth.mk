@@ -43,6 +43,7 @@ SYN_UNITS_slice  := \
   snoop_engine=u_snoop_engine.* \
   data_ctrl=u_data_ctrl.* \
   resp_queue=u_data_ctrl.u_resp_queue.* \
+  atomic=u_atomic.* \
   wb_axi=u_wb_axi.* \
   event_merge=u_event_merge.*
 
@@ -66,5 +67,6 @@ SYN_TOP_monitor    := smn_monitor
 SYN_PARAMS_monitor := NUM_SLICES=16 SETS=2048 TRACKERS=48
 SYN_UNITS_monitor  := \
   whole=* \
+  counts=u_counts.* \
   errors=u_errors.*
 SYN_INNER_PORTS_monitor := cfg_o inject_o maint_* victim_event_i error_event_i init_done_i
