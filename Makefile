@@ -70,7 +70,7 @@ synth-%:
 	@echo "synthesis, $* block"
 	@mkdir -p $(BUILD)/synth/$*
 	@SYN_TOP='$(SYN_TOP_$*)' SYN_PARAMS='$(SYN_PARAMS_$*)' SYN_UNITS='$(SYN_UNITS_$*)' \
-	  SYN_INNER_PORTS='$(SYN_INNER_PORTS_$*)' \
+	  SYN_INNER_PORTS='$(SYN_INNER_PORTS_$*)' SYN_FLOP_PORTS='$(SYN_FLOP_PORTS_$*)' \
 	  SYN_LIBS='$(SYN_LIBS)' SYN_SDC=$(SYN_SDC) SYN_FILELIST=$(FILELIST) \
 	  SYN_REPORTS=$(BUILD)/synth/$* SYN_CACHE=$(BUILD)/synth/cache SYN_THREADS=$(SYN_THREADS) \
 	  $(SYNTH_BLOCK) > $(BUILD)/synth/$*/synth.log 2>&1; status=$$?; \

@@ -26,6 +26,21 @@ if {[info exists ::env(SYN_INNER_PORTS)]} {
   }
 }
 
+# Inner ports that the driving block feeds straight from flops (WDAT and
+# SRSP to the slices) get a fifth of the period in the driver and four
+# fifths in the receiver. SYN_FLOP_PORTS lists them for the block at hand.
+if {[info exists ::env(SYN_FLOP_PORTS)]} {
+  foreach pattern $::env(SYN_FLOP_PORTS) {
+    foreach port [get_ports -quiet $pattern] {
+      if {[get_property $port direction] eq "input"} {
+        set_input_delay $edge_delay -clock clk $port
+      } else {
+        set_output_delay [expr {0.8 * $clock_period}] -clock clk $port
+      }
+    }
+  }
+}
+
 # The RSP and SNP grants cross twice in one cycle: the router builds them
 # from the slices' pending bits of the same cycle. The slice gets a fifth up
 # to its pending outputs, the router two fifths up to the grant, and the
