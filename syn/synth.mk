@@ -49,7 +49,7 @@ SYN_UNITS_slice  := \
 
 SYN_INNER_PORTS_slice := req_* wdat_* srsp_* rdat_* rsp_* snp_* cfg_i inject_i maint_* \
   victim_event_o error_event_o init_done_o
-SYN_FLOP_PORTS_slice := wdat_i wdat_valid_i srsp_i srsp_valid_i
+SYN_FLOP_PORTS_slice := wdat_i wdat_valid_i srsp_i srsp_valid_i rdat_pending_o
 
 SYN_TOP_router    := smn_router
 SYN_PARAMS_router := NUM_SLICES=16
@@ -63,7 +63,8 @@ SYN_UNITS_router  := \
   snp=u_snp.*
 
 SYN_INNER_PORTS_router := slice_* init_done_i
-SYN_FLOP_PORTS_router := slice_wdat_o slice_wdat_valid_o slice_srsp_o slice_srsp_valid_o
+SYN_FLOP_PORTS_router := slice_wdat_o slice_wdat_valid_o slice_srsp_o slice_srsp_valid_o \
+  slice_rdat_pending_i
 
 SYN_TOP_monitor    := smn_monitor
 SYN_PARAMS_monitor := NUM_SLICES=16 SETS=2048 TRACKERS=48
