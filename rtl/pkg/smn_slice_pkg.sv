@@ -88,6 +88,7 @@ package smn_slice_pkg;
     priv_state_e grant;
     logic        send_comp;    // answer with RSP Comp (grant, err), no data
     logic        expect_ack;   // the flow ends with CompAck
+    logic        write_memory; // clean: write the line to memory if Dirty after the snoops
   } dir_action_t;
 
   // ---------------------------------------------------------------------
@@ -168,9 +169,15 @@ package smn_slice_pkg;
   typedef struct packed {
     tracker_id_t tracker;
     logic        dirty;        // data arrived in the sink
-    core_vec_t   kept;         // cores that answered with state S
+    core_vec_t   kept;         // cores that answered S, or accepted the stash
     logic        error;        // an unexpected answer was dropped
   } snoop_done_t;
+
+  // Writeback entry taken by a tracker for a clean operation's memory write
+  typedef struct packed {
+    tracker_id_t tracker;
+    line_addr_t  line_addr;
+  } wb_request_t;
 
   // Snoop data beat steered by the snoop engine
   typedef struct packed {
@@ -210,6 +217,14 @@ package smn_slice_pkg;
     rdat_header_t header;
   } data_read_t;
 
+  typedef struct packed {
+    logic         valid;           // run the atomic on the line before writing it
+    logic         protocol_error;  // write data timed out: answer ErrProtocol, write nothing
+    atomic_op_e   op;
+    atomic_size_e size;
+    logic [5:0]   offset;          // request addr[5:0]
+  } atomic_cmd_t;
+
   // Line write from a tracker's line buffer; respond also queues the same
   // beats for the requester
   typedef struct packed {
@@ -221,6 +236,7 @@ package smn_slice_pkg;
     rdat_header_t header;
     line_t        data;
     logic         error;        // the response carries ErrData
+    atomic_cmd_t  atomic;
   } data_write_t;
 
   typedef struct packed {

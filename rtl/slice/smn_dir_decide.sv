@@ -41,7 +41,6 @@ module smn_dir_decide
   // Request classes
   logic core_only;
   logic illegal;
-  logic unsupported;
   logic unique_read;
 
   assign core_only = (opcode_i == OpReadShared) || (opcode_i == OpReadUnique)
@@ -53,8 +52,6 @@ module smn_dir_decide
   // such as the core ID, were checked at allocation and arrive as illegal_i.
   assign illegal = illegal_i || (opcode_i > OpAtomic) || (core_only && !is_core)
       || ((opcode_i == OpWriteStash) && is_core);
-  assign unsupported = (opcode_i == OpWriteStash) || (opcode_i == OpCleanShared)
-      || (opcode_i == OpCleanInvalid) || (opcode_i == OpAtomic);
 
   // CleanUnique from a core whose bit is clear needs the data
   assign unique_read = (opcode_i == OpReadUnique)
@@ -80,11 +77,6 @@ module smn_dir_decide
     if (illegal) begin
       action_o.error = 1'b1;
       action_o.err = ErrProtocol;
-      action_o.send_comp = 1'b1;
-
-    end else if (unsupported) begin
-      action_o.error = 1'b1;
-      action_o.err = ErrUnsupported;
       action_o.send_comp = 1'b1;
 
     end else if (!hit_i && set_has_tag_error_i) begin
@@ -180,6 +172,67 @@ module smn_dir_decide
           end
         end
 
+        // The stash replaces the whole line, so holders lose their copies
+        // and any data they send is dropped
+        OpWriteStash: begin
+          action_o.want_wdat = 1'b1;
+          action_o.write_way = 1'b1;
+          if (!hit_i) begin
+            action_o.allocate  = 1'b1;
+            action_o.new_entry = fill_entry;
+          end else begin
+            action_o.snoop = |entry_i.core_valid;
+            action_o.snoop_kind = SnpInvalidate;
+            action_o.snoop_mask = entry_i.core_valid;
+            action_o.new_entry.core_valid = '0;
+            action_o.new_entry.owner_valid = 1'b0;
+            action_o.new_entry.cls = cls_i;
+          end
+          action_o.new_entry.state = LlcDirty;
+        end
+
+        // The tracker writes the final state after the memory write
+        OpCleanShared: begin
+          action_o.send_comp = 1'b1;
+          if (hit_i) begin
+            action_o.write_memory = 1'b1;
+            if (entry_i.owner_valid) begin
+              action_o.write_way = 1'b1;
+              action_o.snoop = 1'b1;
+              action_o.snoop_kind = SnpShared;
+              action_o.snoop_mask = core_vec_t'(1) << entry_i.owner;
+              action_o.new_entry.owner_valid = 1'b0;
+            end
+          end
+        end
+
+        OpCleanInvalid: begin
+          action_o.send_comp = 1'b1;
+          if (hit_i) begin
+            action_o.write_memory = 1'b1;
+            action_o.snoop = |entry_i.core_valid;
+            action_o.snoop_kind = SnpInvalidate;
+            action_o.snoop_mask = entry_i.core_valid;
+          end
+        end
+
+        OpAtomic: begin
+          action_o.want_wdat = 1'b1;
+          action_o.write_way = 1'b1;
+          if (!hit_i) begin
+            action_o.allocate = 1'b1;
+            action_o.read_memory = 1'b1;
+            action_o.new_entry = fill_entry;
+          end else begin
+            action_o.snoop = |entry_i.core_valid;
+            action_o.snoop_kind = SnpInvalidate;
+            action_o.snoop_mask = entry_i.core_valid;
+            action_o.new_entry.core_valid = '0;
+            action_o.new_entry.owner_valid = 1'b0;
+          end
+          action_o.new_entry.state = LlcDirty;
+        end
+
         default: begin
           action_o.error = 1'b1;
           action_o.err = ErrProtocol;
@@ -191,6 +244,10 @@ module smn_dir_decide
 
   // Invariants of the decision
 `ifndef SYNTHESIS
+  // A core's own CleanShared, CleanInvalid or Atomic snoops it like any holder
+  logic snoops_requester;
+  assign snoops_requester = opcode_i inside {OpCleanShared, OpCleanInvalid, OpAtomic};
+
   logic entry_consistent;
   assign entry_consistent = !hit_i || !entry_i.owner_valid
       || entry_i.core_valid == (core_vec_t'(1) << entry_i.owner);
@@ -211,8 +268,8 @@ module smn_dir_decide
       assert final (!illegal_i || (action_o.error && action_o.err == ErrProtocol))
       else $error("marked request not refused");
       SnoopNotRequester :
-      assert final (!action_o.snoop || ((action_o.snoop_mask & requester_bit) == '0
-          && action_o.snoop_mask != '0))
+      assert final (!action_o.snoop || (action_o.snoop_mask != '0 && (snoops_requester
+          || (action_o.snoop_mask & requester_bit) == '0)))
       else $error("snoop mask empty or names the requester");
       OwnerIsOnlyHolder :
       assert final (!entry_consistent || !action_o.write_way || !action_o.new_entry.owner_valid

@@ -142,8 +142,30 @@ module smn_slice
   assign srsp_ready_o = 1'b1;
   assign wdat_to_tracker = wdat_valid_i && !wdat_i.wdat.handle.snoop;
   assign wdat_to_snoop = wdat_valid_i && wdat_i.wdat.handle.snoop;
-  assign srsp_to_snoop = srsp_valid_i && (srsp_i.srsp.kind == SrspSnoop);
-  assign srsp_to_tracker = srsp_valid_i && (srsp_i.srsp.kind != SrspSnoop);
+  assign srsp_to_snoop = srsp_valid_i && (srsp_i.srsp.kind != SrspCompAck);
+  assign srsp_to_tracker = srsp_valid_i && (srsp_i.srsp.kind == SrspCompAck);
+
+  // Clean operations take writeback entries from the tracker when the tag
+  // pipe does not take one. Their tracker holds the line until B, so these
+  // entries lock nothing and their release is kept from the lock table.
+  logic wb_request_valid, wb_request_ready;
+  wb_request_t wb_request;
+  logic wb_entry_valid;
+  wb_alloc_t wb_entry;
+  logic wb_unlock_valid;
+  logic [TRACKERS-1:0] snoop_owed;
+  logic wdat_take, wdat_operand;
+  logic tracker_events_lost, snoop_events_lost;
+
+  assign wb_request_ready = wb_free && !wb_alloc_valid;
+  assign wb_entry_valid = wb_alloc_valid || (wb_request_valid && wb_request_ready);
+  assign wb_entry = wb_alloc_valid ? wb_alloc : '{
+          wb_id: wb_alloc_id,
+          line_addr: wb_request.line_addr,
+          notify: 1'b1,
+          tracker: wb_request.tracker
+      };
+  assign wb_unlock_valid = wb_release_valid && !(wb_done_valid && wb_done.notify);
 
   // Error events
   localparam int unsigned EventSources = 5;
@@ -196,7 +218,7 @@ module smn_slice
       .wb_lock_line_i    (wb_alloc.line_addr),
       .release_valid_i   (release_valid),
       .release_i         (release_request),
-      .wb_release_valid_i(wb_release_valid),
+      .wb_release_valid_i(wb_unlock_valid),
       .wb_release_id_i   (wb_release_id),
       .wake_o            (wake)
   );
@@ -272,8 +294,11 @@ module smn_slice
       .linebuf_write_ready_o    (linebuf_write_ready),
       .wdat_valid_i             (wdat_to_tracker),
       .wdat_i                   (wdat_i),
+      .wdat_take_o              (wdat_take),
+      .wdat_operand_o           (wdat_operand),
       .srsp_valid_i             (srsp_to_tracker),
       .srsp_i                   (srsp_i),
+      .snoop_owed_i             (snoop_owed),
       .rsp_pending_o            (rsp_pending_o),
       .rsp_grant_i              (rsp_grant_i),
       .rsp_valid_o              (rsp_valid_o),
@@ -283,7 +308,12 @@ module smn_slice
       .wb_commit_drop_o         (wb_commit_drop),
       .wb_done_valid_i          (wb_done_valid),
       .wb_done_i                (wb_done),
-      .error_event_o            (unit_events[1])
+      .wb_request_valid_o       (wb_request_valid),
+      .wb_request_o             (wb_request),
+      .wb_request_ready_i       (wb_request_ready),
+      .wb_request_id_i          (wb_alloc_id),
+      .error_event_o            (unit_events[1]),
+      .error_lost_o             (tracker_events_lost)
   );
 
   smn_snoop_engine #(
@@ -310,7 +340,9 @@ module smn_slice
       .linebuf_write_o      (linebuf_write[0]),
       .wb_data_valid_o      (wb_data_valid[1]),
       .wb_data_o            (wb_data[1]),
-      .error_event_o        (unit_events[2])
+      .owed_o               (snoop_owed),
+      .error_event_o        (unit_events[2]),
+      .error_lost_o         (snoop_events_lost)
   );
 
   smn_data_ctrl #(
@@ -352,8 +384,8 @@ module smn_slice
       .rst_ni               (rst_ni),
       .free_o               (wb_free),
       .alloc_id_o           (wb_alloc_id),
-      .alloc_valid_i        (wb_alloc_valid),
-      .alloc_i              (wb_alloc),
+      .alloc_valid_i        (wb_entry_valid),
+      .alloc_i              (wb_entry),
       .wb_data_valid_i      (wb_data_valid),
       .wb_data_i            (wb_data),
       .wb_data_ready_o      (wb_data_ready),
@@ -410,5 +442,7 @@ module smn_slice
   `SMN_ASSERT(PassOnlyAfterInit, pass_valid |-> tag_init_done)
   `SMN_ASSERT(SnoopDataTaken, linebuf_write_valid[0] |-> linebuf_write_ready[0])
   `SMN_COVER(ErrorEventsLost, events_lost)
+  `SMN_COVER(StrayRecordsLost, tracker_events_lost || snoop_events_lost)
+  `SMN_COVER(OperandTaken, wdat_take && wdat_operand)
 
 endmodule

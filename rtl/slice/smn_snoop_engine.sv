@@ -45,7 +45,11 @@ module smn_snoop_engine
     output logic           wb_data_valid_o,
     output wb_data_t       wb_data_o,
 
-    output error_event_t error_event_o
+    // Slots whose timed-out answers have not all arrived yet
+    output logic [TRACKERS-1:0] owed_o,
+
+    output error_event_t error_event_o,
+    output logic         error_lost_o
 );
 
   localparam int unsigned TrackerBits = (TRACKERS > 1) ? unsigned'($clog2(TRACKERS)) : 1;
@@ -73,6 +77,11 @@ module smn_snoop_engine
   logic        [TRACKERS-1:0]               timed_out_q;
   logic        [TRACKERS-1:0][        15:0] timer_q;
 
+  // Answers and data still owed after a timeout
+  core_vec_t   [TRACKERS-1:0]               owed_answer_q;
+  logic        [TRACKERS-1:0][         1:0] owed_beats_q;
+  core_id_t    [TRACKERS-1:0]               owed_core_q;
+
   // Snoops still to send, by core
   logic        [NumCores-1:0][TRACKERS-1:0] send_q;
 
@@ -90,6 +99,10 @@ module smn_snoop_engine
   logic        [   Slots-1:0]            data_core_valid_at;
   core_id_t    [   Slots-1:0]            data_core_at;
   logic        [   Slots-1:0][      1:0] beats_at;
+  line_addr_t  [   Slots-1:0]            line_at;
+  core_vec_t   [   Slots-1:0]            owed_answer_at;
+  logic        [   Slots-1:0][      1:0] owed_beats_at;
+  core_id_t    [   Slots-1:0]            owed_core_at;
   logic        [NumCores-1:0][Slots-1:0] send_at;
 
   for (genvar t = 0; t < Slots; t++) begin : g_view
@@ -104,6 +117,10 @@ module smn_snoop_engine
       assign data_core_valid_at[t] = data_core_valid_q[t];
       assign data_core_at[t] = data_core_q[t];
       assign beats_at[t] = beats_q[t];
+      assign line_at[t] = line_q[t];
+      assign owed_answer_at[t] = owed_answer_q[t];
+      assign owed_beats_at[t] = owed_beats_q[t];
+      assign owed_core_at[t] = owed_core_q[t];
       for (genvar c = 0; c < NumCores; c++) begin : g_send
         assign send_at[c][t] = send_q[c][t];
       end
@@ -118,6 +135,10 @@ module smn_snoop_engine
       assign data_core_valid_at[t] = 1'b0;
       assign data_core_at[t] = '0;
       assign beats_at[t] = '0;
+      assign line_at[t] = '0;
+      assign owed_answer_at[t] = '0;
+      assign owed_beats_at[t] = '0;
+      assign owed_core_at[t] = '0;
       for (genvar c = 0; c < NumCores; c++) begin : g_send
         assign send_at[c][t] = 1'b0;
       end
@@ -139,28 +160,51 @@ module smn_snoop_engine
   // Answers
   // ---------------------------------------------------------------------
 
+  // Every SRSP but CompAck answers a snoop: SrspSnoop for SnpInvalidate and
+  // SnpShared, an accept or decline for SnpStash
   logic                       answer_valid;
   logic     [TrackerBits-1:0] answer_slot;
   core_id_t                   answer_core;
+  logic                       answer_in_range;
+  logic                       answer_stash;
+  logic                       answer_announces;
   logic                       answer_expected;
   logic                       answer_take;
+  logic                       answer_late;
 
-  assign answer_valid = srsp_valid_i && (srsp_i.srsp.kind == SrspSnoop);
+  assign answer_valid = srsp_valid_i && (srsp_i.srsp.kind != SrspCompAck);
   assign answer_slot = TrackerBits'(srsp_i.srsp.handle.tracker);
   assign answer_core = srsp_i.core;
-  assign answer_expected = srsp_i.srsp.handle.snoop
-      && (32'(srsp_i.srsp.handle.tracker) < TRACKERS)
+  assign answer_stash = (srsp_i.srsp.kind != SrspSnoop);
+  assign answer_announces = !answer_stash && srsp_i.srsp.data_follows;
+  assign answer_in_range = srsp_i.srsp.handle.snoop && (32'(srsp_i.srsp.handle.tracker) < TRACKERS);
+  assign answer_expected = answer_in_range
       && active_at[answer_slot] && !timed_out_at[answer_slot]
       && waiting_at[answer_slot][answer_core]
       && !send_at[answer_core][answer_slot]
-      && !(srsp_i.srsp.data_follows && data_core_valid_at[answer_slot]
+      && ((kind_at[answer_slot] == SnpStash) == answer_stash)
+      && !(answer_announces && data_core_valid_at[answer_slot]
            && data_core_at[answer_slot] != answer_core);
   assign answer_take = answer_valid && answer_expected;
+  assign answer_late = answer_valid && !answer_expected && answer_in_range
+      && owed_answer_at[answer_slot][answer_core];
 
-  // A core keeps its copy only when it answers SnpShared with S
+  // A state the snoop kind does not allow is taken as I (a decline for a
+  // stash offer) and logged; data it announces is taken as usual
+  logic answer_malformed;
   logic answer_keeps;
 
-  assign answer_keeps = (srsp_i.srsp.state == PrivS) && (kind_at[answer_slot] == SnpShared);
+  always_comb begin
+    case (kind_at[answer_slot])
+      SnpInvalidate: answer_malformed = (srsp_i.srsp.state != PrivI);
+      SnpShared: answer_malformed = !(srsp_i.srsp.state inside {PrivI, PrivS});
+      default: answer_malformed = (srsp_i.srsp.state != PrivI) || srsp_i.srsp.data_follows;
+    endcase
+  end
+
+  assign answer_keeps = !answer_malformed
+      && (((kind_at[answer_slot] == SnpShared) && (srsp_i.srsp.state == PrivS))
+          || ((kind_at[answer_slot] == SnpStash) && (srsp_i.srsp.kind == SrspStashAccept)));
 
   // ---------------------------------------------------------------------
   // Snoop data, which may come before its answer
@@ -173,15 +217,22 @@ module smn_snoop_engine
   logic                       data_take;
 
   assign data_valid = wdat_valid_i && wdat_i.wdat.handle.snoop;
-  assign data_slot = TrackerBits'(wdat_i.wdat.handle.tracker);
-  assign data_core = wdat_i.agent[CoreW-1:0];
-  assign data_expected = (wdat_i.agent < AgentW'(NumCores))
-      && (32'(wdat_i.wdat.handle.tracker) < TRACKERS)
+  assign data_slot  = TrackerBits'(wdat_i.wdat.handle.tracker);
+  assign data_core  = wdat_i.agent[CoreW-1:0];
+  logic data_in_range;
+  logic data_late;
+
+  assign data_in_range = (wdat_i.agent < AgentW'(NumCores))
+      && (32'(wdat_i.wdat.handle.tracker) < TRACKERS);
+  assign data_expected = data_in_range
       && active_at[data_slot] && !timed_out_at[data_slot]
+      && (kind_at[data_slot] != SnpStash)
       && snooped_at[data_slot][data_core]
       && (!data_core_valid_at[data_slot] || data_core_at[data_slot] == data_core)
       && !beats_at[data_slot][wdat_i.wdat.beat];
   assign data_take = data_valid && data_expected;
+  assign data_late = data_valid && !data_expected && data_in_range
+      && owed_beats_at[data_slot][wdat_i.wdat.beat] && (owed_core_at[data_slot] == data_core);
 
   always_comb begin
     linebuf_write_valid_o = 1'b0;
@@ -223,15 +274,15 @@ module smn_snoop_engine
   end
 
   // A timeout record needs the error port, so it waits for a cycle in which no
-  // unexpected answer or data is logged
+  // stray answer or data is logged
   logic unexpected_answer;
+  logic malformed_answer;
   logic unexpected_data;
-  logic error_port_busy;
-  error_event_t held_q;
+  logic timeout_ready;
 
   assign unexpected_answer = answer_valid && !answer_expected;
+  assign malformed_answer  = answer_take && answer_malformed;
   assign unexpected_data   = data_valid && !data_expected;
-  assign error_port_busy   = unexpected_answer || unexpected_data || held_q.valid;
 
   // The slot to report, selected by the one-hot grant
   logic                             done_timed_out;
@@ -282,7 +333,7 @@ module smn_snoop_engine
   end
 
   assign done_opcode = opcode_e'(done_opcode_bits);
-  assign done_take   = done_any && !(error_port_busy && done_timed_out);
+  assign done_take   = done_any && (timeout_ready || !done_timed_out);
 
   smn_rr_arb #(
       .N(TRACKERS)
@@ -450,13 +501,12 @@ module smn_snoop_engine
           if (answer_keeps) begin
             kept_q[t][answer_core] <= 1'b1;
           end
-          if (srsp_i.srsp.data_follows) begin
+          if (answer_announces) begin
             data_announced_q[t] <= 1'b1;
             data_core_valid_q[t] <= 1'b1;
             data_core_q[t] <= answer_core;
           end
-          // SnpInvalidate must leave the core with nothing
-          if (kind_q[t] == SnpInvalidate && srsp_i.srsp.state != PrivI) begin
+          if (answer_malformed) begin
             odd_q[t] <= 1'b1;
           end
         end
@@ -471,6 +521,40 @@ module smn_snoop_engine
         timer_q[t] <= (active_q[t] && !complete[t]) ? timer_q[t] + 16'd1 : '0;
       end
     end
+
+    // What a timeout leaves owed: the cores that had not answered and the
+    // beats of announced data. A late answer may announce data of its own.
+    logic late_answer_here;
+    logic late_data_here;
+
+    assign late_answer_here = answer_late && (answer_slot == TrackerBits'(unsigned'(t)));
+    assign late_data_here   = data_late && (data_slot == TrackerBits'(unsigned'(t)));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        owed_answer_q[t] <= '0;
+        owed_beats_q[t]  <= '0;
+        owed_core_q[t]   <= '0;
+      end else if (expired[t]) begin
+        owed_answer_q[t] <= waiting_q[t] & ~(answer_here ? core_vec_t'(1) << answer_core : '0);
+        owed_beats_q[t] <= (data_announced_q[t] || (answer_here && answer_announces))
+            ? ~(beats_q[t] | (data_here ? 2'(1) << wdat_i.wdat.beat : 2'b00)) : 2'b00;
+        owed_core_q[t] <= (answer_here && answer_announces) ? answer_core : data_core_q[t];
+      end else begin
+        if (late_answer_here) begin
+          owed_answer_q[t][answer_core] <= 1'b0;
+          if (answer_announces) begin
+            owed_beats_q[t] <= 2'b11;
+            owed_core_q[t]  <= answer_core;
+          end
+        end
+        if (late_data_here) begin
+          owed_beats_q[t][wdat_i.wdat.beat] <= 1'b0;
+        end
+      end
+    end
+
+    assign owed_o[t] = (owed_answer_q[t] != '0) || (owed_beats_q[t] != '0);
   end
 
   // Snoops to send: set by a request, cleared when sent or when the slot
@@ -496,62 +580,39 @@ module smn_snoop_engine
   // Error records
   // ---------------------------------------------------------------------
 
-  // An unexpected answer and unexpected data in one cycle keep the data's
-  // record for the next cycle, so the log sees both
   error_event_t answer_record;
   error_event_t data_record;
   error_event_t timeout_record;
-  error_event_t held_d;
-  error_event_t error_d;
-  error_event_t error_q;
-  logic         held_lost;
 
   always_comb begin
     answer_record = '0;
-    answer_record.valid = unexpected_answer;
+    answer_record.valid = unexpected_answer || malformed_answer;
     answer_record.kind = EvProtocol;
     answer_record.agent = agent_id_t'(answer_core);
+    answer_record.line_addr = malformed_answer ? line_at[answer_slot] : '0;
     data_record = '0;
     data_record.valid = unexpected_data;
     data_record.kind = EvProtocol;
     data_record.agent = wdat_i.agent;
     timeout_record = '0;
-    timeout_record.valid = done_take && done_timed_out;
+    timeout_record.valid = done_any && done_timed_out;
     timeout_record.kind = EvTimeout;
     timeout_record.agent = agent_id_t'(done_silent_core);
     timeout_record.opcode = done_opcode;
     timeout_record.line_addr = done_line;
   end
 
-  always_comb begin
-    error_d = '0;
-    held_d = '0;
-    held_lost = 1'b0;
-    if (held_q.valid) begin
-      error_d = held_q;
-      held_d = unexpected_answer ? answer_record : data_record;
-      held_lost = unexpected_answer && unexpected_data;
-    end else if (unexpected_answer) begin
-      error_d = answer_record;
-      held_d  = data_record;
-    end else if (unexpected_data) begin
-      error_d = data_record;
-    end else begin
-      error_d = timeout_record;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      error_q <= '0;
-      held_q  <= '0;
-    end else begin
-      error_q <= error_d;
-      held_q  <= held_d;
-    end
-  end
-
-  assign error_event_o = error_q;
+  smn_error_record u_error_record (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .first_i      (answer_record),
+      .second_i     (data_record),
+      .other_valid_i(timeout_record.valid),
+      .other_i      (timeout_record),
+      .other_ready_o(timeout_ready),
+      .event_o      (error_event_o),
+      .lost_o       (error_lost_o)
+  );
 
   // Only the timeout is read from the configuration
   logic unused_inputs;
@@ -586,9 +647,10 @@ module smn_snoop_engine
   `SMN_ASSERT_VALID_KNOWN(RequestKnown, request_valid_i, request_i)
   `SMN_ASSERT_VALID_KNOWN(SnpKnown, snp_valid_o, snp_o)
   `SMN_ASSERT_VALID_KNOWN(DoneKnown, done_valid_o, done_o)
-  `SMN_ASSERT(TimeoutRecordSent, done_take && done_timed_out |-> !error_port_busy)
+  `SMN_ASSERT(TimeoutRecordSent, done_take && done_timed_out |-> timeout_ready)
   `SMN_ASSERT(ShortOnlyOnTimeout, done_take && done_short != '0 |-> done_timed_out)
-  `SMN_COVER(StrayRecordHeld, held_q.valid)
-  `SMN_COVER(StrayRecordLost, held_lost)
+  `SMN_COVER(MalformedAnswer, malformed_answer)
+  `SMN_COVER(LateAnswer, answer_late)
+  `SMN_COVER(LateData, data_late)
 
 endmodule

@@ -69,11 +69,17 @@ module smn_tracker
     input  linebuf_write_t [2:0] linebuf_write_i,
     output logic           [2:0] linebuf_write_ready_o,
 
-    // Write data and CompAck from the agents
-    input logic        wdat_valid_i,
-    input slice_wdat_t wdat_i,
-    input logic        srsp_valid_i,
-    input slice_srsp_t srsp_i,
+    // Write data and CompAck from the agents; an atomic's operand beat goes
+    // to the atomics unit instead of the line buffer
+    input  logic        wdat_valid_i,
+    input  slice_wdat_t wdat_i,
+    output logic        wdat_take_o,
+    output logic        wdat_operand_o,
+    input  logic        srsp_valid_i,
+    input  slice_srsp_t srsp_i,
+
+    // Snoop slots that still wait for answers after a timeout
+    input logic [TRACKERS-1:0] snoop_owed_i,
 
     // RSP toward the router
     output agent_vec_t rsp_pending_o,
@@ -88,7 +94,14 @@ module smn_tracker
     input  logic     wb_done_valid_i,
     input  wb_done_t wb_done_i,
 
-    output error_event_t error_event_o
+    // Writeback entries for clean operations
+    output logic        wb_request_valid_o,
+    output wb_request_t wb_request_o,
+    input  logic        wb_request_ready_i,
+    input  wb_id_t      wb_request_id_i,
+
+    output error_event_t error_event_o,
+    output logic         error_lost_o
 );
 
   localparam int unsigned TrackerBits = (TRACKERS > 1) ? unsigned'($clog2(TRACKERS)) : 1;
@@ -112,6 +125,9 @@ module smn_tracker
   lock_release_t  [TRACKERS-1:0]      release_data;
   logic           [TRACKERS-1:0]      release_issued;
 
+  logic           [TRACKERS-1:0]      retire_request;
+  logic           [TRACKERS-1:0]      retire_issued;
+
   logic           [TRACKERS-1:0]      snoop_request;
   snoop_request_t [TRACKERS-1:0]      snoop_data;
   logic           [TRACKERS-1:0]      snoop_issued;
@@ -134,8 +150,22 @@ module smn_tracker
 
   logic           [TRACKERS-1:0]      linebuf_hit;
   logic           [TRACKERS-1:0][1:0] wdat_open;
+  logic           [TRACKERS-1:0]      wdat_operand;
+  logic           [TRACKERS-1:0]      operand_hit;
   logic           [TRACKERS-1:0]      ack_open;
+  agent_id_t      [TRACKERS-1:0]      ack_agent;
   logic           [TRACKERS-1:0]      ack;
+
+  logic           [TRACKERS-1:0][1:0] wdat_owed;
+  logic           [TRACKERS-1:0]      ack_owed;
+  logic           [TRACKERS-1:0]      wdat_late;
+  logic           [TRACKERS-1:0]      ack_late;
+
+  logic           [TRACKERS-1:0]      wb_request;
+  wb_request_t    [TRACKERS-1:0]      wb_data;
+  logic           [TRACKERS-1:0]      wb_issued;
+  logic           [TRACKERS-1:0]      wb_granted;
+  logic           [TRACKERS-1:0]      wb_done;
 
   logic           [TRACKERS-1:0]      rsp_request;
   slice_rsp_t     [TRACKERS-1:0]      rsp_data;
@@ -170,6 +200,10 @@ module smn_tracker
     assign write_done[t] = data_write_done_valid_i
         && (data_write_done_tracker_i == tracker_id_t'(unsigned'(t)));
     assign linebuf_hit[t] = linebuf_we && (linebuf_tracker == tracker_id_t'(unsigned'(t)));
+    assign wb_granted[t] = wb_request_valid_o && wb_request_ready_i
+        && (wb_request_o.tracker == tracker_id_t'(unsigned'(t)));
+    assign wb_done[t] = wb_done_valid_i && wb_done_i.notify
+        && (wb_done_i.tracker == tracker_id_t'(unsigned'(t)));
 
     smn_tracker_entry #(
         .SLICE_INDEX (SLICE_INDEX),
@@ -179,57 +213,75 @@ module smn_tracker
         .WRITE_CYCLES(RETIRE_WRITE_CYCLES),
         .ARRAY_WAIT  (RETIRE_ARRAY_WAIT)
     ) u_entry (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .timeout_i        (cfg_i.timeout),
-        .alloc_i          (alloc_hit[t]),
-        .alloc_data_i     (alloc_i),
-        .result_i         (result_hit[t]),
-        .result_data_i    (result_i),
-        .wake_i           (wake_i[t]),
-        .free_o           (free_o[t]),
-        .agent_o          (agent[t]),
-        .pass_request_o   (pass_request[t]),
-        .pass_complete_o  (pass_complete[t]),
-        .pass_o           (pass_data[t]),
-        .pass_issued_i    (pass_issued[t]),
-        .release_request_o(release_request[t]),
-        .release_o        (release_data[t]),
-        .release_issued_i (release_issued[t]),
-        .snoop_request_o  (snoop_request[t]),
-        .snoop_o          (snoop_data[t]),
-        .snoop_issued_i   (snoop_issued[t]),
-        .snoop_done_i     (snoop_done[t]),
-        .snoop_done_data_i(snoop_done_i),
-        .mem_request_o    (mem_request[t]),
-        .mem_o            (mem_data[t]),
-        .mem_issued_i     (mem_issued[t]),
-        .mem_done_i       (mem_done[t]),
-        .mem_error_i      (mem_read_done_i.error),
-        .read_request_o   (read_request[t]),
-        .read_o           (read_data[t]),
-        .read_issued_i    (read_issued[t]),
-        .read_accepted_i  (read_accepted[t]),
-        .write_request_o  (write_request[t]),
-        .write_o          (write_data[t]),
-        .write_issued_i   (write_issued[t]),
-        .write_done_i     (write_done[t]),
-        .linebuf_write_i  (linebuf_hit[t]),
-        .linebuf_beat_i   (linebuf_beat),
-        .linebuf_error_i  (linebuf_error),
-        .wdat_open_o      (wdat_open[t]),
-        .ack_open_o       (ack_open[t]),
-        .ack_i            (ack[t]),
-        .rsp_request_o    (rsp_request[t]),
-        .rsp_o            (rsp_data[t]),
-        .rsp_issued_i     (rsp_issued[t]),
-        .commit_request_o (commit_request[t]),
-        .commit_id_o      (commit_id[t]),
-        .commit_drop_o    (commit_drop[t]),
-        .commit_issued_i  (commit_issued[t]),
-        .record_request_o (record_request[t]),
-        .record_o         (record_data[t]),
-        .record_issued_i  (record_issued[t])
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .timeout_i          (cfg_i.timeout),
+        .alloc_i            (alloc_hit[t]),
+        .alloc_data_i       (alloc_i),
+        .result_i           (result_hit[t]),
+        .result_data_i      (result_i),
+        .wake_i             (wake_i[t]),
+        .free_o             (free_o[t]),
+        .agent_o            (agent[t]),
+        .pass_request_o     (pass_request[t]),
+        .pass_complete_o    (pass_complete[t]),
+        .pass_o             (pass_data[t]),
+        .pass_issued_i      (pass_issued[t]),
+        .release_request_o  (release_request[t]),
+        .release_o          (release_data[t]),
+        .release_issued_i   (release_issued[t]),
+        .retire_request_o   (retire_request[t]),
+        .retire_issued_i    (retire_issued[t]),
+        .snoop_request_o    (snoop_request[t]),
+        .snoop_o            (snoop_data[t]),
+        .snoop_issued_i     (snoop_issued[t]),
+        .snoop_done_i       (snoop_done[t]),
+        .snoop_done_data_i  (snoop_done_i),
+        .mem_request_o      (mem_request[t]),
+        .mem_o              (mem_data[t]),
+        .mem_issued_i       (mem_issued[t]),
+        .mem_done_i         (mem_done[t]),
+        .mem_error_i        (mem_read_done_i.error),
+        .read_request_o     (read_request[t]),
+        .read_o             (read_data[t]),
+        .read_issued_i      (read_issued[t]),
+        .read_accepted_i    (read_accepted[t]),
+        .write_request_o    (write_request[t]),
+        .write_o            (write_data[t]),
+        .write_issued_i     (write_issued[t]),
+        .write_done_i       (write_done[t]),
+        .linebuf_write_i    (linebuf_hit[t]),
+        .linebuf_beat_i     (linebuf_beat),
+        .linebuf_error_i    (linebuf_error),
+        .wdat_open_o        (wdat_open[t]),
+        .wdat_operand_o     (wdat_operand[t]),
+        .operand_write_i    (operand_hit[t]),
+        .ack_open_o         (ack_open[t]),
+        .ack_agent_o        (ack_agent[t]),
+        .ack_i              (ack[t]),
+        .wdat_owed_o        (wdat_owed[t]),
+        .ack_owed_o         (ack_owed[t]),
+        .wdat_late_i        (wdat_late[t]),
+        .wdat_late_beat_i   (wdat_i.wdat.beat),
+        .ack_late_i         (ack_late[t]),
+        .snoop_owed_i       (snoop_owed_i[t]),
+        .wb_request_o       (wb_request[t]),
+        .wb_o               (wb_data[t]),
+        .wb_request_issued_i(wb_issued[t]),
+        .wb_granted_i       (wb_granted[t]),
+        .wb_granted_id_i    (wb_request_id_i),
+        .wb_done_i          (wb_done[t]),
+        .wb_error_i         (wb_done_i.error),
+        .rsp_request_o      (rsp_request[t]),
+        .rsp_o              (rsp_data[t]),
+        .rsp_issued_i       (rsp_issued[t]),
+        .commit_request_o   (commit_request[t]),
+        .commit_id_o        (commit_id[t]),
+        .commit_drop_o      (commit_drop[t]),
+        .commit_issued_i    (commit_issued[t]),
+        .record_request_o   (record_request[t]),
+        .record_o           (record_data[t]),
+        .record_issued_i    (record_issued[t])
     );
   end
 
@@ -239,7 +291,11 @@ module smn_tracker
   localparam int unsigned AgentSlots = 1 << AgentW;
 
   logic         [Slots-1:0]      ack_open_at;
+  logic         [Slots-1:0]      ack_owed_at;
+  agent_id_t    [Slots-1:0]      ack_agent_at;
   logic         [Slots-1:0][1:0] wdat_open_at;
+  logic         [Slots-1:0][1:0] wdat_owed_at;
+  logic         [Slots-1:0]      wdat_operand_at;
   agent_id_t    [Slots-1:0]      agent_at;
   data_write_t  [Slots-1:0]      write_data_at;
   error_event_t [Slots-1:0]      record_data_at;
@@ -247,13 +303,21 @@ module smn_tracker
   for (genvar t = 0; t < Slots; t++) begin : g_view
     if (t < TRACKERS) begin : g_live
       assign ack_open_at[t] = ack_open[t];
+      assign ack_owed_at[t] = ack_owed[t];
+      assign ack_agent_at[t] = ack_agent[t];
       assign wdat_open_at[t] = wdat_open[t];
+      assign wdat_owed_at[t] = wdat_owed[t];
+      assign wdat_operand_at[t] = wdat_operand[t];
       assign agent_at[t] = agent[t];
       assign write_data_at[t] = write_data[t];
       assign record_data_at[t] = record_data[t];
     end else begin : g_pad
       assign ack_open_at[t] = 1'b0;
+      assign ack_owed_at[t] = 1'b0;
+      assign ack_agent_at[t] = '0;
       assign wdat_open_at[t] = '0;
+      assign wdat_owed_at[t] = '0;
+      assign wdat_operand_at[t] = 1'b0;
       assign agent_at[t] = '0;
       assign write_data_at[t] = '0;
       assign record_data_at[t] = '0;
@@ -363,23 +427,35 @@ module smn_tracker
 
   assign {wb_commit_drop_o, wb_commit_id_o} = commit_out;
 
-  // Retirement goes out with the release
-  agent_id_t retire_agent_q;
+  // A tracker retires toward its agent's allowance once its final RSP has
+  // left, which may be after its locks are released
+  smn_tracker_port #(
+      .T(agent_id_t),
+      .N(TRACKERS)
+  ) u_retire_port (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(retire_request),
+      .data_i   (agent),
+      .issued_o (retire_issued),
+      .valid_o  (retire_valid_o),
+      .data_o   (retire_agent_o),
+      .ready_i  (1'b1)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retire_agent_q <= '0;
-    end else begin
-      for (int unsigned t = 0; t < TRACKERS; t++) begin
-        if (release_issued[t]) begin
-          retire_agent_q <= agent[t];
-        end
-      end
-    end
-  end
-
-  assign retire_valid_o = release_valid_o;
-  assign retire_agent_o = retire_agent_q;
+  smn_tracker_port #(
+      .T(wb_request_t),
+      .N(TRACKERS)
+  ) u_wb_port (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(wb_request),
+      .data_i   (wb_data),
+      .issued_o (wb_issued),
+      .valid_o  (wb_request_valid_o),
+      .data_o   (wb_request_o),
+      .ready_i  (wb_request_ready_i)
+  );
 
   // ---------------------------------------------------------------------
   // CompAck and write data from the agents
@@ -391,29 +467,48 @@ module smn_tracker
   logic        srsp_mine;
   logic        unexpected_srsp;
 
-  assign srsp_mine = srsp_valid_i && (srsp_i.srsp.kind != SrspSnoop);
+  // A CompAck with a state or data_follows set is taken, and logged as well
+  logic        ack_from_agent;
+  logic        ack_malformed;
+  logic        ack_is_late;
+
+  assign srsp_mine = srsp_valid_i && (srsp_i.srsp.kind == SrspCompAck);
   assign ack_tracker = srsp_i.srsp.handle.tracker;
   assign ack_in_range = (32'(ack_tracker) < TRACKERS);
-  assign ack_expected = ack_in_range && (srsp_i.srsp.kind == SrspCompAck)
-      && !srsp_i.srsp.handle.snoop && ack_open_at[TrackerBits'(ack_tracker)]
-      && (agent_at[TrackerBits'(ack_tracker)] == agent_id_t'(srsp_i.core));
-  assign unexpected_srsp = srsp_mine && !ack_expected;
+  assign ack_from_agent = ack_in_range && !srsp_i.srsp.handle.snoop
+      && (ack_agent_at[TrackerBits'(ack_tracker)] == agent_id_t'(srsp_i.core));
+  assign ack_expected = ack_from_agent && ack_open_at[TrackerBits'(ack_tracker)];
+  assign ack_is_late = ack_from_agent && ack_owed_at[TrackerBits'(ack_tracker)];
+  assign ack_malformed = (srsp_i.srsp.state != PrivI) || srsp_i.srsp.data_follows;
+  assign unexpected_srsp = srsp_mine && (!ack_expected || ack_malformed);
 
   for (genvar t = 0; t < TRACKERS; t++) begin : g_ack
     assign ack[t] = srsp_mine && ack_expected && (ack_tracker == tracker_id_t'(unsigned'(t)));
+    assign ack_late[t] = srsp_mine && !ack_expected && ack_is_late
+        && (ack_tracker == tracker_id_t'(unsigned'(t)));
   end
 
   tracker_id_t wdat_tracker;
   logic        wdat_mine;
+  logic        wdat_from_agent;
   logic        wdat_expected;
+  logic        wdat_is_late;
   logic        unexpected_wdat;
 
   assign wdat_mine = wdat_valid_i && !wdat_i.wdat.handle.snoop;
   assign wdat_tracker = wdat_i.wdat.handle.tracker;
-  assign wdat_expected = (32'(wdat_tracker) < TRACKERS)
-      && wdat_open_at[TrackerBits'(wdat_tracker)][wdat_i.wdat.beat]
+  assign wdat_from_agent = (32'(wdat_tracker) < TRACKERS)
       && (agent_at[TrackerBits'(wdat_tracker)] == wdat_i.agent);
+  assign wdat_expected = wdat_from_agent
+      && wdat_open_at[TrackerBits'(wdat_tracker)][wdat_i.wdat.beat];
+  assign wdat_is_late = wdat_from_agent
+      && wdat_owed_at[TrackerBits'(wdat_tracker)][wdat_i.wdat.beat];
   assign unexpected_wdat = wdat_mine && !wdat_expected;
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_late
+    assign wdat_late[t] = unexpected_wdat && wdat_is_late
+        && (wdat_tracker == tracker_id_t'(unsigned'(t)));
+  end
 
   // ---------------------------------------------------------------------
   // Line buffer
@@ -422,8 +517,16 @@ module smn_tracker
   // Request write data and snoop data share the slice's WDAT input, so they
   // never meet; the array and AXI R wait behind them in that order
   logic take_wdat;
+  logic take_operand;
 
-  assign take_wdat = wdat_mine && wdat_expected;
+  assign take_wdat = wdat_mine && wdat_expected && !wdat_operand_at[TrackerBits'(wdat_tracker)];
+  assign take_operand = wdat_mine && wdat_expected && wdat_operand_at[TrackerBits'(wdat_tracker)];
+  assign wdat_take_o = wdat_mine && wdat_expected;
+  assign wdat_operand_o = take_operand;
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_operand
+    assign operand_hit[t] = take_operand && (wdat_tracker == tracker_id_t'(unsigned'(t)));
+  end
   assign linebuf_write_ready_o[0] = 1'b1;
   assign linebuf_write_ready_o[1] = !wdat_mine && !linebuf_write_valid_i[0];
   assign linebuf_write_ready_o[2] = linebuf_write_ready_o[1] && !linebuf_write_valid_i[1];
@@ -655,21 +758,15 @@ module smn_tracker
   // Error records
   // ---------------------------------------------------------------------
 
-  // Unexpected answers are logged in the cycle they arrive. When a stray SRSP
-  // and a stray WDAT meet, the WDAT record is held for a cycle, so the log
-  // still sees both and sets its overflow flag. Tracker records (timeouts and
-  // illegal requests) wait for a free cycle.
+  // Unexpected answers are logged in the cycle they arrive. Tracker records
+  // (timeouts and illegal requests) wait for a free cycle.
   error_event_t srsp_record;
   error_event_t wdat_record;
-  error_event_t held_d;
-  error_event_t held_q;
-  logic held_lost;
+  error_event_t record_picked;
   logic [TRACKERS-1:0] record_grant;
   logic [TrackerBits-1:0] record_index;
   logic record_any;
   logic record_take;
-  error_event_t error_d;
-  error_event_t error_q;
 
   always_comb begin
     srsp_record = '0;
@@ -681,8 +778,6 @@ module smn_tracker
     wdat_record.kind = EvProtocol;
     wdat_record.agent = wdat_i.agent;
   end
-
-  assign record_take = !held_q.valid && !unexpected_srsp && !unexpected_wdat;
 
   smn_rr_arb #(
       .N(TRACKERS)
@@ -697,40 +792,23 @@ module smn_tracker
   );
 
   assign record_issued = record_take ? record_grant : '0;
+  assign record_picked = record_data_at[record_index];
 
-  always_comb begin
-    error_d = '0;
-    held_d = '0;
-    held_lost = 1'b0;
-    if (held_q.valid) begin
-      error_d = held_q;
-      held_d = unexpected_srsp ? srsp_record : wdat_record;
-      held_lost = unexpected_srsp && unexpected_wdat;
-    end else if (unexpected_srsp) begin
-      error_d = srsp_record;
-      held_d  = wdat_record;
-    end else if (unexpected_wdat) begin
-      error_d = wdat_record;
-    end else if (record_any) begin
-      error_d = record_data_at[record_index];
-    end
-  end
+  smn_error_record u_error_record (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .first_i      (srsp_record),
+      .second_i     (wdat_record),
+      .other_valid_i(record_any),
+      .other_i      (record_picked),
+      .other_ready_o(record_take),
+      .event_o      (error_event_o),
+      .lost_o       (error_lost_o)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      error_q <= '0;
-      held_q  <= '0;
-    end else begin
-      error_q <= error_d;
-      held_q  <= held_d;
-    end
-  end
-
-  assign error_event_o = error_q;
-
-  // Victim writebacks do not notify; clean operations will
+  // Only clean operations ask for a notice
   logic unused_inputs;
-  assign unused_inputs = ^{wb_done_valid_i, wb_done_i, queue_full, cfg_i};
+  assign unused_inputs = ^{wb_done_i, queue_full, cfg_i};
 
   // ---------------------------------------------------------------------
   // Checks
@@ -771,7 +849,8 @@ module smn_tracker
                          (data_write_o))
   `SMN_ASSERT(ReleaseOnePerTracker, $onehot0(release_issued))
   `SMN_ASSERT(RecordOnePerCycle, $onehot0(record_issued))
-  `SMN_COVER(StrayRecordHeld, held_q.valid)
-  `SMN_COVER(StrayRecordLost, held_lost)
+  `SMN_ASSERT(RetireOnePerTracker, $onehot0(retire_issued))
+  `SMN_ASSERT(WbDoneHasTracker,
+              wb_done_valid_i && wb_done_i.notify |-> 32'(wb_done_i.tracker) < TRACKERS)
 
 endmodule

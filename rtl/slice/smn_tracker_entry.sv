@@ -44,6 +44,10 @@ module smn_tracker_entry
     output lock_release_t release_o,
     input  logic          release_issued_i,
 
+    // Retirement toward the agent's allowance, once the tracker is free again
+    output logic retire_request_o,
+    input  logic retire_issued_i,
+
     // Snoops
     output logic           snoop_request_o,
     output snoop_request_t snoop_o,
@@ -71,14 +75,35 @@ module smn_tracker_entry
     input  logic        write_done_i,
 
     // Line buffer beats in
-    input logic linebuf_write_i,
-    input logic linebuf_beat_i,
-    input logic linebuf_error_i,
+    input  logic       linebuf_write_i,
+    input  logic       linebuf_beat_i,
+    input  logic       linebuf_error_i,
     output logic [1:0] wdat_open_o,
+    output logic       wdat_operand_o,
+    input  logic       operand_write_i,
 
-    // CompAck
-    output logic ack_open_o,
-    input  logic ack_i,
+    // CompAck, from the requester or the stash target
+    output logic      ack_open_o,
+    output agent_id_t ack_agent_o,
+    input  logic      ack_i,
+
+    // Answers still owed after a timeout; a late one is dropped by the
+    // tracker and only clears the debt
+    output logic [1:0] wdat_owed_o,
+    output logic       ack_owed_o,
+    input  logic       wdat_late_i,
+    input  logic       wdat_late_beat_i,
+    input  logic       ack_late_i,
+    input  logic       snoop_owed_i,
+
+    // Writeback entry of a clean operation's memory write
+    output logic        wb_request_o,
+    output wb_request_t wb_o,
+    input  logic        wb_request_issued_i,
+    input  logic        wb_granted_i,
+    input  wb_id_t      wb_granted_id_i,
+    input  logic        wb_done_i,
+    input  logic        wb_error_i,
 
     // RSP
     output logic       rsp_request_o,
@@ -106,103 +131,146 @@ module smn_tracker_entry
     StParked,
     StRetry,
     StFlow,
-    StRelease
+    StRelease,
+    StDrain,
+    StOwed
   } state_e;
 
   state_e state_q, state_d;
 
   // Request
-  logic               maint_q;
-  maint_req_t         maint_req_q;
-  logic               illegal_q;
-  opcode_e            opcode_q;
-  line_addr_t         line_q;
-  agent_id_t          agent_q;
-  class_id_t          cls_q;
-  txn_id_t            txn_id_q;
-  set_t               set_q;
-  way_t               way_q;
-  logic               woken_q;
+  logic                maint_q;
+  maint_req_t          maint_req_q;
+  logic                illegal_q;
+  opcode_e             opcode_q;
+  line_addr_t          line_q;
+  agent_id_t           agent_q;
+  class_id_t           cls_q;
+  txn_id_t             txn_id_q;
+  atomic_op_e          atomic_op_q;
+  atomic_size_e        atomic_size_q;
+  logic         [ 5:0] offset_q;
+  core_id_t            target_q;
+  set_t                set_q;
+  way_t                way_q;
+  logic                woken_q;
 
   // Decision of the lookup pass
-  logic               keep_way_q;
-  logic               miss_q;
-  logic               fill_q;
-  logic               hit_snoop_q;
-  snp_kind_e          snoop_kind_q;
-  core_vec_t          snoop_mask_q;
-  logic               want_wdat_q;
-  logic               send_comp_q;
-  logic               expect_ack_q;
-  resp_err_e          err_q;
-  priv_state_e        grant_q;
+  logic                keep_way_q;
+  logic                hit_q;
+  logic                miss_q;
+  logic                fill_q;
+  logic                hit_snoop_q;
+  snp_kind_e           snoop_kind_q;
+  core_vec_t           snoop_mask_q;
+  logic                want_wdat_q;
+  logic                send_comp_q;
+  logic                expect_ack_q;
+  logic                stash_q;
+  logic                atomic_q;
+  logic                clean_q;
+  resp_err_e           err_q;
+  priv_state_e         grant_q;
 
   // Victim
-  logic               victim_valid_q;
-  line_addr_t         victim_line_q;
-  core_vec_t          victim_holders_q;
-  logic               victim_dirty_q;
-  logic               victim_wb_q;
-  wb_id_t             victim_wb_id_q;
+  logic                victim_valid_q;
+  line_addr_t          victim_line_q;
+  core_vec_t           victim_holders_q;
+  logic                victim_dirty_q;
+  logic                victim_wb_q;
+  wb_id_t              victim_wb_id_q;
 
   // Progress
-  logic               response_queued_q;
-  logic               snoop_sent_q;
-  logic               snoop_done_q;
-  logic               snoop_dirty_q;
-  logic               complete_needed_q;
-  llc_state_e         previous_state_q;
-  way_update_t        update_q;
-  logic               mem_sent_q;
-  logic               mem_done_q;
-  logic               mem_error_q;
-  logic        [ 1:0] beats_q;
-  logic               linebuf_error_q;
-  logic               read_sent_q;
-  logic               read_accepted_q;
-  logic               write_sent_q;
-  logic               write_done_q;
-  logic               rsp_sent_q;
-  logic               commit_sent_q;
-  logic               complete_sent_q;
-  logic               complete_done_q;
-  logic               ack_done_q;
-  logic               timed_out_q;
-  logic               protocol_q;
-  logic               recorded_q;
-  logic        [15:0] timer_q;
+  logic                response_queued_q;
+  logic                snoop_sent_q;
+  logic                snoop_done_q;
+  logic                snoop_dirty_q;
+  logic                complete_needed_q;
+  llc_state_e          previous_state_q;
+  way_update_t         update_q;
+  logic                mem_sent_q;
+  logic                mem_done_q;
+  logic                mem_error_q;
+  logic         [ 1:0] beats_q;
+  logic                operand_q;
+  logic                linebuf_error_q;
+  logic                read_sent_q;
+  logic                read_accepted_q;
+  logic                write_sent_q;
+  logic                write_done_q;
+  logic                dbid_sent_q;
+  logic                rsp_sent_q;
+  logic                commit_sent_q;
+  logic                complete_sent_q;
+  logic                complete_done_q;
+  logic                ack_done_q;
+  logic                timed_out_q;
+  logic                protocol_q;
+  logic                recorded_q;
+  logic         [15:0] timer_q;
+  logic                invalidated_q;
+  logic                retire_sent_q;
+
+  // Stash offer
+  logic                offer_sent_q;
+  logic                offer_done_q;
+  logic                accepted_q;
+  logic                offer_write_sent_q;
+  logic                offer_write_done_q;
+
+  // Memory write of a clean operation
+  logic                wb_requested_q;
+  logic                wb_taken_q;
+  logic                wb_done_q;
+  logic                wb_error_q;
+  logic                settled_q;
+
+  // Debts after a timeout
+  logic         [ 1:0] wdat_owed_q;
+  logic                ack_owed_q;
 
   // ---------------------------------------------------------------------
   // What the facts allow
   // ---------------------------------------------------------------------
 
-  logic               in_flow;
-  logic               victim_snoop;
-  logic               need_snoop;
-  logic               victim_llc_dirty;
-  logic               victim_read_needed;
-  logic               victim_settled;
-  logic               fill_ready;
-  logic               hit_data;
-  logic               hit_read_needed;
-  logic               read_needed;
-  logic               write_needed;
-  logic               write_ready;
-  logic               write_to_array;
-  logic               write_respond;
-  logic               rsp_needed;
-  logic               rsp_ready;
-  logic               commit_ready;
-  logic               complete_needed;
-  logic               line_complete;
-  logic               wdat_complete;
-  logic               record_needed;
-  logic               done;
+  logic                in_flow;
+  logic                victim_snoop;
+  logic                need_snoop;
+  logic                snoops_settled;
+  logic                victim_llc_dirty;
+  logic                victim_read_needed;
+  logic                victim_settled;
+  logic                fill_ready;
+  logic                line_complete;
+  logic                hit_data;
+  logic                hit_read_needed;
+  logic                atomic_read_needed;
+  logic                clean_write;
+  logic                clean_read_needed;
+  logic                read_needed;
+  logic                write_needed;
+  logic                write_ready;
+  logic                write_to_array;
+  logic                write_respond;
+  logic                comp_needed;
+  logic                comp_ready;
+  logic                rsp_queued;
+  logic                offer_needed;
+  logic                offer_ready;
+  logic                offer_write_needed;
+  logic                commit_needed;
+  logic                commit_ready;
+  logic                complete_needed;
+  logic                wdat_complete;
+  logic                ack_needed;
+  logic                record_needed;
+  logic                done;
 
   assign in_flow = (state_q == StFlow);
 
   assign victim_snoop = fill_q && victim_valid_q && |victim_holders_q;
   assign need_snoop = hit_snoop_q || victim_snoop;
+  assign snoops_settled = !need_snoop || snoop_done_q;
   assign victim_llc_dirty = fill_q && victim_valid_q && victim_dirty_q;
 
   // Dirty snoop data of the victim wins over the array copy
@@ -213,17 +281,35 @@ module smn_tracker_entry
   assign line_complete = (beats_q == 2'b11);
   assign fill_ready = mem_done_q && (mem_error_q || line_complete);
 
-  assign hit_data = hit_snoop_q && !send_comp_q;
+  // A read hit whose owner was snooped gets the array copy when no newer
+  // data came; an atomic hit reads the array into its line buffer the same way
+  assign hit_data = hit_snoop_q && !send_comp_q && !want_wdat_q;
   assign hit_read_needed = hit_data && snoop_done_q && !snoop_dirty_q;
-  assign read_needed = victim_read_needed || hit_read_needed;
+  assign atomic_read_needed = atomic_q && hit_q && snoops_settled && !snoop_dirty_q;
+
+  // A clean operation writes memory when the line was Dirty or the owner
+  // sent data. The array gets the owner's data first, and the writeback
+  // entry is then filled from the array.
+  assign clean_write = clean_q && snoops_settled && (previous_state_q == LlcDirty || snoop_dirty_q);
+  assign clean_read_needed = clean_write && wb_taken_q && (!snoop_dirty_q || write_done_q);
+
+  assign read_needed = victim_read_needed || hit_read_needed || atomic_read_needed
+      || clean_read_needed;
 
   // The fill waits for the victim's array copy to be read first
   always_comb begin
     write_needed = 1'b0;
     write_ready  = 1'b0;
-    if (miss_q) begin
+    if (atomic_q) begin
+      write_needed = 1'b1;
+      write_ready  = (operand_q || timed_out_q)
+          && (miss_q ? (fill_ready && victim_settled) : (snoops_settled && line_complete));
+    end else if (miss_q) begin
       write_needed = 1'b1;
       write_ready  = fill_ready && victim_settled;
+    end else if (stash_q) begin
+      write_needed = line_complete && !timed_out_q;
+      write_ready  = snoops_settled && victim_settled;
     end else if (hit_snoop_q) begin
       write_needed = snoop_done_q && snoop_dirty_q;
       write_ready  = 1'b1;
@@ -233,17 +319,49 @@ module smn_tracker_entry
     end
   end
 
-  assign write_to_array = !(miss_q && mem_error_q);
-  assign write_respond = miss_q || hit_data;
+  // An atomic with nothing worth keeping writes nothing: its line failed, or
+  // the operand timed out on a line no newer than the array
+  always_comb begin
+    write_to_array = !(miss_q && mem_error_q);
+    if (atomic_q) begin
+      write_to_array = !(linebuf_error_q || (miss_q && mem_error_q))
+          && !(timed_out_q && !miss_q && !snoop_dirty_q);
+    end
+  end
+  assign write_respond = miss_q || hit_data || atomic_q;
 
-  assign rsp_needed = send_comp_q || want_wdat_q;
-  assign rsp_ready = !hit_snoop_q || snoop_done_q;
+  // RSP: DBIDResp first when write data is wanted, then a Comp. A WriteStash
+  // gets its Comp once the line is in the array, a clean operation after its
+  // memory write.
+  assign comp_needed   = send_comp_q || stash_q;
 
-  assign commit_ready = (!victim_snoop || snoop_done_q) && (!victim_read_needed || read_accepted_q);
+  always_comb begin
+    comp_ready = !hit_snoop_q || snoop_done_q;
+    if (stash_q) begin
+      comp_ready = dbid_sent_q && (write_done_q || timed_out_q);
+    end else if (clean_q) begin
+      comp_ready = settled_q;
+    end
+  end
+
+  assign rsp_queued = (!want_wdat_q || dbid_sent_q) && (!comp_needed || rsp_sent_q
+      || rsp_request_o);
+
+  // The stash offer follows the Comp, and only a line the I/O agent wrote
+  // is offered
+  assign offer_needed = stash_q && !timed_out_q && rsp_sent_q && write_done_q;
+  assign offer_ready = offer_needed && snoops_settled;
+  assign offer_write_needed = offer_done_q && accepted_q;
+
+  assign commit_needed = victim_wb_q || wb_taken_q;
+  assign commit_ready = (!victim_snoop || snoop_done_q)
+      && (!(victim_read_needed || clean_read_needed) || read_accepted_q);
 
   assign complete_needed = complete_needed_q;
 
-  assign wdat_complete = !want_wdat_q || line_complete || timed_out_q;
+  assign wdat_complete = !want_wdat_q || timed_out_q || (atomic_q ? operand_q : line_complete);
+
+  assign ack_needed = stash_q ? (offer_done_q && accepted_q) : expect_ack_q;
 
   assign record_needed = timed_out_q || protocol_q;
 
@@ -253,15 +371,22 @@ module smn_tracker_entry
       && (!read_needed || read_accepted_q)
       && (!write_needed || (write_sent_q && write_done_q))
       && wdat_complete
-      && (!rsp_needed || rsp_sent_q)
-      && (!victim_wb_q || commit_sent_q)
+      && rsp_queued
+      && (!commit_needed || commit_sent_q)
+      && (!clean_q || settled_q)
+      && (!stash_q || timed_out_q || offer_done_q)
+      && (!offer_write_needed || (offer_write_sent_q && offer_write_done_q))
       && (!complete_needed || complete_done_q)
-      && (!expect_ack_q || ack_done_q || timed_out_q)
+      && (!ack_needed || ack_done_q || timed_out_q)
       && (!record_needed || recorded_q);
 
   // ---------------------------------------------------------------------
   // Requests to the shared ports
   // ---------------------------------------------------------------------
+
+  logic owed;
+
+  assign owed = (wdat_owed_q != '0) || ack_owed_q || snoop_owed_i;
 
   assign free_o = (state_q == StIdle);
   assign agent_o = agent_q;
@@ -286,15 +411,31 @@ module smn_tracker_entry
   end
 
   assign release_request_o = (state_q == StRelease);
-  assign release_o = '{tracker: Self, keep_way: keep_way_q && !(fill_q && mem_error_q)};
+  assign release_o = '{tracker: Self, keep_way: keep_way_q && !invalidated_q};
 
-  assign snoop_request_o = in_flow && need_snoop && !snoop_sent_q;
+  // The final Comp may still wait on the agent's ready after the release
+  assign retire_request_o = ((state_q == StRelease && release_issued_i) || state_q == StDrain)
+      && (!comp_needed || rsp_sent_q) && !retire_sent_q;
+
+  // One snoop slot per tracker: the hit's or victim's snoops, then the offer
+  logic snoop_first;
+  logic offer_request;
+
+  assign snoop_first = need_snoop && !snoop_sent_q;
+  assign offer_request = offer_ready && !offer_sent_q;
+  assign snoop_request_o = in_flow && (snoop_first || offer_request);
 
   always_comb begin
     snoop_o = '0;
     snoop_o.tracker = Self;
     snoop_o.opcode = opcode_q;
-    if (victim_snoop) begin
+    if (!snoop_first) begin
+      snoop_o.kind = SnpStash;
+      snoop_o.line_addr = line_q;
+      snoop_o.cores = core_vec_t'(1) << target_q;
+      snoop_o.sink = SinkDrop;
+      snoop_o.wb_id = '0;
+    end else if (victim_snoop) begin
       snoop_o.kind = SnpInvalidate;
       snoop_o.line_addr = victim_line_q;
       snoop_o.cores = victim_holders_q;
@@ -304,7 +445,7 @@ module smn_tracker_entry
       snoop_o.kind = snoop_kind_q;
       snoop_o.line_addr = line_q;
       snoop_o.cores = snoop_mask_q;
-      snoop_o.sink = SinkLineBuffer;
+      snoop_o.sink = stash_q ? SinkDrop : SinkLineBuffer;
       snoop_o.wb_id = '0;
     end
   end
@@ -312,7 +453,7 @@ module smn_tracker_entry
   assign mem_request_o = in_flow && miss_q && !mem_sent_q;
   assign mem_o = '{tracker: Self, line_addr: line_q};
 
-  // Header of the data that goes to the requester
+  // Header of the data that goes to the requester, or to the stash target
   rdat_header_t header;
 
   always_comb begin
@@ -321,6 +462,12 @@ module smn_tracker_entry
     header.txn_id = txn_id_q;
     header.handle = OwnHandle;
     header.state = (miss_q && mem_error_q) ? PrivI : grant_q;
+    if (offer_write_needed) begin
+      header.agent  = agent_id_t'(target_q);
+      header.txn_id = '0;
+      header.state  = PrivE;
+      header.stash  = 1'b1;
+    end
   end
 
   assign read_request_o = in_flow && read_needed && !read_sent_q;
@@ -329,46 +476,90 @@ module smn_tracker_entry
     read_o = '0;
     read_o.set = set_q;
     read_o.way = way_q;
-    read_o.dest = victim_read_needed ? DestWriteback : DestResponse;
+    read_o.dest = DestResponse;
+    if (victim_read_needed || clean_read_needed) begin
+      read_o.dest = DestWriteback;
+    end else if (atomic_q) begin
+      read_o.dest = DestLineBuffer;
+    end
     read_o.tracker = Self;
-    read_o.wb_id = victim_wb_id_q;
-    read_o.header = header;
+    read_o.wb_id   = victim_wb_id_q;
+    read_o.header  = header;
   end
 
-  assign write_request_o = in_flow && write_needed && write_ready && !write_sent_q;
+  logic line_write;
+  logic offer_write;
+
+  assign line_write = write_needed && write_ready && !write_sent_q;
+  assign offer_write = offer_write_needed && !offer_write_sent_q;
+  assign write_request_o = in_flow && (line_write || offer_write);
 
   always_comb begin
     write_o = '0;
     write_o.set = set_q;
     write_o.way = way_q;
     write_o.tracker = Self;
-    write_o.write = write_to_array;
-    write_o.respond = write_respond;
     write_o.header = header;
-    write_o.error = linebuf_error_q || (miss_q && mem_error_q);
+    if (offer_write_needed) begin
+      write_o.write   = 1'b0;
+      write_o.respond = 1'b1;
+    end else begin
+      write_o.write   = write_to_array;
+      write_o.respond = write_respond;
+      write_o.error   = linebuf_error_q || (miss_q && mem_error_q);
+      if (atomic_q) begin
+        write_o.atomic = '{
+            valid: 1'b1,
+            protocol_error: timed_out_q,
+            op: atomic_op_q,
+            size: atomic_size_q,
+            offset: offset_q
+        };
+      end
+    end
   end
 
-  // Each beat is taken once; a repeated beat is unexpected
-  assign wdat_open_o = {2{in_flow && want_wdat_q && response_queued_q && !line_complete
-      && !timed_out_q}} & ~beats_q;
-  assign ack_open_o = in_flow && expect_ack_q && response_queued_q && !ack_done_q && !timed_out_q;
+  // Each beat is taken once; a repeated beat is unexpected. An atomic's
+  // operand is its only beat and does not go to the line buffer.
+  assign wdat_open_o = {2{in_flow && want_wdat_q && response_queued_q && !timed_out_q}}
+      & (atomic_q ? {1'b0, !operand_q} : ~beats_q);
+  assign wdat_operand_o = atomic_q;
+  assign ack_open_o = in_flow && ack_needed && !ack_done_q && !timed_out_q
+      && (stash_q ? offer_write_sent_q : response_queued_q);
+  assign ack_agent_o = stash_q ? agent_id_t'(target_q) : agent_q;
 
-  assign rsp_request_o = in_flow && rsp_needed && rsp_ready && !rsp_sent_q;
+  assign wdat_owed_o = wdat_owed_q;
+  assign ack_owed_o = ack_owed_q;
+
+  logic dbid_request;
+
+  assign dbid_request = want_wdat_q && !dbid_sent_q;
+  assign rsp_request_o = (state_q inside {StFlow, StRelease, StDrain}) && (dbid_request
+      || (comp_needed && comp_ready && !rsp_sent_q && !(want_wdat_q && !dbid_sent_q)));
 
   always_comb begin
     rsp_o = '0;
     rsp_o.agent = agent_q;
-    rsp_o.rsp.kind = want_wdat_q ? RspDbidResp : RspComp;
+    rsp_o.rsp.kind = dbid_request ? RspDbidResp : RspComp;
     rsp_o.rsp.txn_id = txn_id_q;
     rsp_o.rsp.slice = slice_id_t'(SLICE_INDEX);
     rsp_o.rsp.handle = OwnHandle;
-    rsp_o.rsp.state = want_wdat_q ? PrivI : grant_q;
+    rsp_o.rsp.state = dbid_request ? PrivI : grant_q;
     rsp_o.rsp.err = err_q;
+    if (!dbid_request && wb_error_q) begin
+      rsp_o.rsp.err = ErrWrite;
+    end else if (!dbid_request && stash_q && timed_out_q) begin
+      rsp_o.rsp.err = ErrProtocol;
+    end
   end
 
-  assign commit_request_o = in_flow && victim_wb_q && commit_ready && !commit_sent_q;
+  assign commit_request_o = in_flow && commit_needed && commit_ready && !commit_sent_q;
   assign commit_id_o = victim_wb_id_q;
-  assign commit_drop_o = !((victim_snoop && snoop_dirty_q) || victim_read_needed);
+  assign commit_drop_o = !((victim_snoop && snoop_dirty_q) || victim_read_needed
+      || clean_read_needed);
+
+  assign wb_request_o = in_flow && clean_write && !wb_requested_q;
+  assign wb_o = '{tracker: Self, line_addr: line_q};
 
   assign record_request_o = in_flow && record_needed && !recorded_q;
 
@@ -377,7 +568,7 @@ module smn_tracker_entry
     record_o.valid = 1'b1;
     record_o.kind = protocol_q ? EvProtocol : EvTimeout;
     record_o.line_addr = line_q;
-    record_o.agent = agent_q;
+    record_o.agent = (stash_q && offer_write_sent_q) ? agent_id_t'(target_q) : agent_q;
     record_o.opcode = opcode_q;
   end
 
@@ -434,6 +625,16 @@ module smn_tracker_entry
       end
       StRelease: begin
         if (release_issued_i) begin
+          state_d = StDrain;
+        end
+      end
+      StDrain: begin
+        if (retire_sent_q || retire_issued_i) begin
+          state_d = owed ? StOwed : StIdle;
+        end
+      end
+      StOwed: begin
+        if (!owed) begin
           state_d = StIdle;
         end
       end
@@ -455,13 +656,20 @@ module smn_tracker_entry
     end
   end
 
-  // A core port must carry its own core ID. The pass does not hold the ID, so
-  // we check it here and mark every pass of the request, and the directory
-  // decision refuses a marked pass.
+  // A core port must carry its own core ID, and an atomic must name a
+  // defined operation on an address aligned to its size. The pass does not
+  // hold these fields, so we check them here and mark every pass of the
+  // request, and the directory decision refuses a marked pass.
+  req_t alloc_req;
   logic wrong_core;
+  logic bad_atomic;
 
+  assign alloc_req = alloc_data_i.request.req;
   assign wrong_core = (alloc_data_i.request.agent < AgentW'(NumCores))
-      && (alloc_data_i.request.req.core_id != alloc_data_i.request.agent[CoreW-1:0]);
+      && (alloc_req.core_id != alloc_data_i.request.agent[CoreW-1:0]);
+  assign bad_atomic = (alloc_req.opcode == OpAtomic) && ((alloc_req.atomic_op > AtomicUmin)
+      || (alloc_req.addr[1:0] != 2'b00)
+      || (alloc_req.atomic_size == AtomicSize64 && alloc_req.addr[2]));
 
   // Request, kept for the tracker's life
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -474,18 +682,26 @@ module smn_tracker_entry
       agent_q <= '0;
       cls_q <= '0;
       txn_id_q <= '0;
+      atomic_op_q <= AtomicAdd;
+      atomic_size_q <= AtomicSize32;
+      offset_q <= '0;
+      target_q <= '0;
       set_q <= '0;
       way_q <= '0;
     end else begin
       if (alloc_i) begin
         maint_q <= alloc_data_i.maint;
         maint_req_q <= alloc_data_i.maint_req;
-        illegal_q <= !alloc_data_i.maint && wrong_core;
-        opcode_q <= alloc_data_i.request.req.opcode;
-        line_q <= alloc_data_i.request.req.addr[AddrW-1:LineOffsetW];
+        illegal_q <= !alloc_data_i.maint && (wrong_core || bad_atomic);
+        opcode_q <= alloc_req.opcode;
+        line_q <= alloc_req.addr[AddrW-1:LineOffsetW];
         agent_q <= alloc_data_i.request.agent;
-        cls_q <= alloc_data_i.request.req.cls;
-        txn_id_q <= alloc_data_i.request.req.txn_id;
+        cls_q <= alloc_req.cls;
+        txn_id_q <= alloc_req.txn_id;
+        atomic_op_q <= alloc_req.atomic_op;
+        atomic_size_q <= alloc_req.atomic_size;
+        offset_q <= alloc_req.addr[LineOffsetW-1:0];
+        target_q <= alloc_req.stash_target;
       end
       if (lookup_result) begin
         set_q <= result_data_i.set;
@@ -511,6 +727,7 @@ module smn_tracker_entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       keep_way_q <= 1'b0;
+      hit_q <= 1'b0;
       miss_q <= 1'b0;
       fill_q <= 1'b0;
       hit_snoop_q <= 1'b0;
@@ -519,6 +736,9 @@ module smn_tracker_entry
       want_wdat_q <= 1'b0;
       send_comp_q <= 1'b0;
       expect_ack_q <= 1'b0;
+      stash_q <= 1'b0;
+      atomic_q <= 1'b0;
+      clean_q <= 1'b0;
       err_q <= ErrNone;
       grant_q <= PrivI;
       victim_valid_q <= 1'b0;
@@ -526,10 +746,10 @@ module smn_tracker_entry
       victim_holders_q <= '0;
       victim_dirty_q <= 1'b0;
       victim_wb_q <= 1'b0;
-      victim_wb_id_q <= '0;
     end else if (take_decision) begin
       keep_way_q <= (result_data_i.outcome == OutcomeDone)
           && (result_data_i.hit || result_data_i.action.allocate);
+      hit_q <= 1'b0;
       miss_q <= 1'b0;
       fill_q <= 1'b0;
       hit_snoop_q <= 1'b0;
@@ -538,6 +758,9 @@ module smn_tracker_entry
       want_wdat_q <= 1'b0;
       send_comp_q <= 1'b1;
       expect_ack_q <= 1'b0;
+      stash_q <= 1'b0;
+      atomic_q <= 1'b0;
+      clean_q <= 1'b0;
       err_q <= result_data_i.action.error ? result_data_i.action.err : ErrTag;
       grant_q <= PrivI;
       victim_valid_q <= 1'b0;
@@ -545,11 +768,11 @@ module smn_tracker_entry
       victim_holders_q <= result_data_i.victim_entry.core_valid;
       victim_dirty_q <= (result_data_i.victim_entry.state == LlcDirty);
       victim_wb_q <= 1'b0;
-      victim_wb_id_q <= result_data_i.victim_wb ? result_data_i.victim_wb_id : '0;
       if (result_data_i.kind == PassMaint) begin
         send_comp_q <= 1'b0;
         err_q <= ErrNone;
       end else if (!result_error) begin
+        hit_q <= result_data_i.hit;
         miss_q <= !result_data_i.hit && result_data_i.action.read_memory;
         fill_q <= result_data_i.action.allocate;
         hit_snoop_q <= result_data_i.hit && result_data_i.action.snoop;
@@ -557,6 +780,9 @@ module smn_tracker_entry
         want_wdat_q <= result_data_i.action.want_wdat;
         send_comp_q <= result_data_i.action.send_comp;
         expect_ack_q <= result_data_i.action.expect_ack;
+        stash_q <= (opcode_q == OpWriteStash);
+        atomic_q <= (opcode_q == OpAtomic);
+        clean_q <= result_data_i.action.write_memory;
         err_q <= ErrNone;
         grant_q <= result_data_i.action.grant;
         victim_valid_q <= result_data_i.action.allocate && result_data_i.victim_valid;
@@ -568,8 +794,10 @@ module smn_tracker_entry
 
   // Progress
   logic start;
+  logic offer_phase;
 
   assign start = take_decision;
+  assign offer_phase = offer_sent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -587,6 +815,7 @@ module smn_tracker_entry
       read_accepted_q <= 1'b0;
       write_sent_q <= 1'b0;
       write_done_q <= 1'b0;
+      dbid_sent_q <= 1'b0;
       rsp_sent_q <= 1'b0;
       commit_sent_q <= 1'b0;
       complete_sent_q <= 1'b0;
@@ -596,6 +825,19 @@ module smn_tracker_entry
       protocol_q <= 1'b0;
       recorded_q <= 1'b0;
       timer_q <= '0;
+      invalidated_q <= 1'b0;
+      retire_sent_q <= 1'b0;
+      offer_sent_q <= 1'b0;
+      offer_done_q <= 1'b0;
+      accepted_q <= 1'b0;
+      offer_write_sent_q <= 1'b0;
+      offer_write_done_q <= 1'b0;
+      wb_requested_q <= 1'b0;
+      wb_taken_q <= 1'b0;
+      wb_done_q <= 1'b0;
+      wb_error_q <= 1'b0;
+      settled_q <= 1'b0;
+      victim_wb_id_q <= '0;
     end else if (start) begin
       // A hit whose data the tag pipe already read counts as answered
       response_queued_q <= !result_error && result_data_i.hit && result_data_i.action.read_array;
@@ -617,6 +859,7 @@ module smn_tracker_entry
       read_accepted_q <= 1'b0;
       write_sent_q <= 1'b0;
       write_done_q <= 1'b0;
+      dbid_sent_q <= 1'b0;
       rsp_sent_q <= 1'b0;
       commit_sent_q <= 1'b0;
       complete_sent_q <= 1'b0;
@@ -626,20 +869,54 @@ module smn_tracker_entry
       protocol_q <= refused;
       recorded_q <= 1'b0;
       timer_q <= '0;
+      invalidated_q <= 1'b0;
+      retire_sent_q <= 1'b0;
+      offer_sent_q <= 1'b0;
+      offer_done_q <= 1'b0;
+      accepted_q <= 1'b0;
+      offer_write_sent_q <= 1'b0;
+      offer_write_done_q <= 1'b0;
+      wb_requested_q <= 1'b0;
+      wb_taken_q <= 1'b0;
+      wb_done_q <= 1'b0;
+      wb_error_q <= 1'b0;
+      settled_q <= 1'b0;
+      victim_wb_id_q <= result_data_i.victim_wb ? result_data_i.victim_wb_id : '0;
     end else begin
       if (snoop_issued_i) begin
-        snoop_sent_q <= 1'b1;
+        if (snoop_first) begin
+          snoop_sent_q <= 1'b1;
+        end else begin
+          offer_sent_q <= 1'b1;
+        end
       end
-      if (snoop_done_i) begin
+      if (snoop_done_i && !offer_phase) begin
         snoop_done_q  <= 1'b1;
         snoop_dirty_q <= snoop_done_data_i.dirty;
       end
 
+      // The stash target took the line: it becomes the only holder and
+      // owner once the CompAck is in
+      if (snoop_done_i && offer_phase) begin
+        offer_done_q <= 1'b1;
+        accepted_q   <= snoop_done_data_i.kept[target_q];
+        if (snoop_done_data_i.kept[target_q]) begin
+          complete_needed_q <= 1'b1;
+          update_q <= '{
+              state: LlcDirty,
+              core_valid: core_vec_t'(1) << target_q,
+              owner_valid: 1'b1,
+              owner: target_q
+          };
+        end
+      end
+
       // The final entry of a hit depends on the snoop answers: a core that
-      // did not keep its copy loses its bit, and dirty data makes it Dirty
-      if (snoop_done_i && hit_snoop_q) begin
-        complete_needed_q <= snoop_done_data_i.dirty
-            || |(snoop_mask_q & ~snoop_done_data_i.kept & update_q.core_valid);
+      // did not keep its copy loses its bit, and dirty data makes it Dirty.
+      // A stash or atomic already wrote an entry with no holders.
+      if (snoop_done_i && !offer_phase && hit_snoop_q && !stash_q && !atomic_q) begin
+        complete_needed_q <= !clean_q && (snoop_done_data_i.dirty
+            || |(snoop_mask_q & ~snoop_done_data_i.kept & update_q.core_valid));
         update_q.core_valid <= update_q.core_valid & ~(snoop_mask_q & ~snoop_done_data_i.kept);
         if (snoop_done_data_i.dirty) begin
           update_q.state <= LlcDirty;
@@ -656,6 +933,7 @@ module smn_tracker_entry
       // A fill that memory failed is taken out of the directory
       if (mem_done_i && mem_error_i && fill_q) begin
         complete_needed_q <= 1'b1;
+        invalidated_q <= 1'b1;
         update_q <= '{state: LlcInvalid, core_valid: '0, owner_valid: 1'b0, owner: '0};
       end
       if (read_issued_i) begin
@@ -668,16 +946,28 @@ module smn_tracker_entry
         read_accepted_q <= 1'b1;
       end
       if (write_issued_i) begin
-        write_sent_q <= 1'b1;
+        if (line_write) begin
+          write_sent_q <= 1'b1;
+        end else begin
+          offer_write_sent_q <= 1'b1;
+        end
         if (write_respond) begin
           response_queued_q <= 1'b1;
         end
       end
       if (write_done_i) begin
-        write_done_q <= 1'b1;
+        if (offer_write_sent_q) begin
+          offer_write_done_q <= 1'b1;
+        end else begin
+          write_done_q <= 1'b1;
+        end
       end
       if (rsp_issued_i) begin
-        rsp_sent_q <= 1'b1;
+        if (dbid_request) begin
+          dbid_sent_q <= 1'b1;
+        end else begin
+          rsp_sent_q <= 1'b1;
+        end
       end
       if (rsp_request_o) begin
         response_queued_q <= 1'b1;
@@ -703,29 +993,96 @@ module smn_tracker_entry
       end
 
       // Write data that never came: the line keeps its data and state, and
-      // only the writer's bit and ownership go
-      if (expired && want_wdat_q) begin
+      // only the writer's bit and ownership go. A stash's fill holds no data
+      // at all and is taken out again. An atomic writes its line unchanged.
+      if (expired && want_wdat_q && !atomic_q) begin
         complete_needed_q <= 1'b1;
         update_q.state <= previous_state_q;
+        if (fill_q) begin
+          invalidated_q <= 1'b1;
+          update_q <= '{state: LlcInvalid, core_valid: '0, owner_valid: 1'b0, owner: '0};
+        end
       end
       if (record_issued_i) begin
         recorded_q <= 1'b1;
       end
+      if (retire_issued_i) begin
+        retire_sent_q <= 1'b1;
+      end
       timer_q <= waiting ? timer_q + 16'd1 : '0;
+
+      // Memory write of a clean operation, then its final entry: Clean when
+      // memory took the data, still Dirty when the write failed, gone for
+      // CleanInvalid whatever happened
+      if (wb_request_issued_i) begin
+        wb_requested_q <= 1'b1;
+      end
+      if (wb_granted_i) begin
+        wb_taken_q <= 1'b1;
+        victim_wb_id_q <= wb_granted_id_i;
+      end
+      if (wb_done_i) begin
+        wb_done_q  <= 1'b1;
+        wb_error_q <= wb_error_i;
+      end
+      if (in_flow && clean_q && !settled_q && snoops_settled
+          && (!snoop_dirty_q || write_done_q) && (!clean_write || wb_done_q || wb_done_i)) begin
+        settled_q <= 1'b1;
+        complete_needed_q <= 1'b1;
+        update_q.owner_valid <= 1'b0;
+        if (clean_write) begin
+          update_q.state <= (wb_done_i ? wb_error_i : wb_error_q) ? LlcDirty : LlcClean;
+        end else begin
+          update_q.state <= previous_state_q;
+        end
+        if (opcode_q == OpCleanInvalid) begin
+          invalidated_q <= 1'b1;
+          update_q.state <= LlcInvalid;
+          update_q.core_valid <= '0;
+        end
+      end
     end
   end
 
-  // Line buffer beats, cleared when the tracker is taken
+  // Line buffer beats and the operand, cleared when the tracker is taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beats_q <= '0;
+      operand_q <= 1'b0;
       linebuf_error_q <= 1'b0;
     end else if (alloc_i) begin
       beats_q <= '0;
+      operand_q <= 1'b0;
       linebuf_error_q <= 1'b0;
-    end else if (linebuf_write_i) begin
-      beats_q[linebuf_beat_i] <= 1'b1;
-      linebuf_error_q <= linebuf_error_q || linebuf_error_i;
+    end else begin
+      if (linebuf_write_i) begin
+        beats_q[linebuf_beat_i] <= 1'b1;
+        linebuf_error_q <= linebuf_error_q || linebuf_error_i;
+      end
+      if (operand_write_i) begin
+        operand_q <= 1'b1;
+      end
+    end
+  end
+
+  // Answers a timed-out wait still owes. They keep the tracker from being
+  // taken again, so a late one can never pass for the answer of a new
+  // request; only reset forgives them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wdat_owed_q <= '0;
+      ack_owed_q  <= 1'b0;
+    end else begin
+      if (expired && |wdat_open_o) begin
+        wdat_owed_q <= wdat_open_o;
+      end else if (wdat_late_i) begin
+        wdat_owed_q[wdat_late_beat_i] <= 1'b0;
+      end
+      if (expired && ack_open_o) begin
+        ack_owed_q <= 1'b1;
+      end else if (ack_late_i) begin
+        ack_owed_q <= 1'b0;
+      end
     end
   end
 
@@ -746,6 +1103,7 @@ module smn_tracker_entry
   `SMN_ASSERT(WakeWhenWaiting, wake_i |-> state_q inside {StLookup, StParked})
   `SMN_ASSERT(PassIssuedWhenAsked, pass_issued_i |-> pass_request_o)
   `SMN_ASSERT(ReleaseIssuedWhenAsked, release_issued_i |-> release_request_o)
+  `SMN_ASSERT(RetireIssuedWhenAsked, retire_issued_i |-> retire_request_o)
   `SMN_ASSERT(SnoopIssuedWhenAsked, snoop_issued_i |-> snoop_request_o)
   `SMN_ASSERT(MemIssuedWhenAsked, mem_issued_i |-> mem_request_o)
   `SMN_ASSERT(ReadIssuedWhenAsked, read_issued_i |-> read_request_o)
@@ -753,24 +1111,39 @@ module smn_tracker_entry
   `SMN_ASSERT(RspIssuedWhenAsked, rsp_issued_i |-> rsp_request_o)
   `SMN_ASSERT(CommitIssuedWhenAsked, commit_issued_i |-> commit_request_o)
   `SMN_ASSERT(RecordIssuedWhenAsked, record_issued_i |-> record_request_o)
-  `SMN_ASSERT(SnoopDoneExpected, snoop_done_i |-> in_flow && snoop_sent_q && !snoop_done_q)
+  `SMN_ASSERT(WbIssuedWhenAsked, wb_request_issued_i |-> wb_request_o)
+  `SMN_ASSERT(WbGrantedOnce, wb_granted_i |-> wb_requested_q && !wb_taken_q)
+  `SMN_ASSERT(WbDoneExpected, wb_done_i |-> wb_taken_q && commit_sent_q && !wb_done_q)
+  `SMN_ASSERT(
+      SnoopDoneExpected,
+      snoop_done_i |-> in_flow && (offer_phase ? !offer_done_q : snoop_sent_q && !snoop_done_q))
   `SMN_ASSERT(MemDoneExpected, mem_done_i |-> in_flow && mem_sent_q && !mem_done_q)
-  `SMN_ASSERT(WriteDoneExpected, write_done_i |-> in_flow && write_sent_q && !write_done_q)
+  `SMN_ASSERT(
+      WriteDoneExpected,
+      write_done_i |-> in_flow && (offer_write_sent_q ? !offer_write_done_q : write_sent_q && !write_done_q))
   `SMN_ASSERT(ReadAcceptedOnce, read_accepted_i |-> read_sent_q && !read_accepted_q)
   `SMN_ASSERT(AckWhenOpen, ack_i |-> ack_open_o)
-  `SMN_ASSERT(LinebufWriteInLife, linebuf_write_i |-> state_q != StIdle)
-  `SMN_ASSERT(FillHasData, write_issued_i && miss_q |-> fill_ready && victim_settled)
+  `SMN_ASSERT(OperandWhenOpen, operand_write_i |-> wdat_open_o[0] && atomic_q)
+  `SMN_ASSERT(LinebufWriteInLife, linebuf_write_i |-> !(state_q inside {StIdle, StDrain, StOwed}))
+  `SMN_ASSERT(FillHasData, write_issued_i && miss_q && line_write |-> fill_ready && victim_settled)
   `SMN_ASSERT(DecisionKnown, take_decision |-> !$isunknown(result_data_i.action))
   `SMN_ASSERT(MarkedPassRefused, take_decision && illegal_q |-> refused)
   `SMN_ASSERT(MarkedPassOnly, pass_request_o && illegal_q |-> !pass_complete_o)
   `SMN_ASSERT(OneRecord, !(timed_out_q && protocol_q))
+  `SMN_ASSERT(LateOnlyWhenOwed, wdat_late_i |-> wdat_owed_q[wdat_late_beat_i])
+  `SMN_ASSERT(LateAckOnlyWhenOwed, ack_late_i |-> ack_owed_q)
+  `SMN_COVER(StashAccepted, offer_write_needed && offer_write_done_q)
+  `SMN_COVER(CleanWriteFailed, wb_done_i && wb_error_i)
+  `SMN_COVER(DrainAfterRelease, state_q == StDrain && !retire_request_o)
+  `SMN_COVER(OwedAfterRetire, state_q == StOwed)
 
 `ifndef SYNTHESIS
   // Retirement bound. A tracker holds its line for at most hold_bound cycles:
   // two passes, a memory read and write, four agent waits capped by the
   // timeout, an array write, and the shared ports' round robin. It retires
   // within retire_bound of its allocation, behind at most every other tracker
-  // and every writeback entry.
+  // and every writeback entry. A final Comp that waits on the agent's ready
+  // after the release is the agent's own time and is not counted.
   localparam longint Trackers = longint'(TRACKERS);
   localparam longint Entries = longint'(WbEntries);
   localparam longint PassWait = 5 * Trackers;
@@ -792,7 +1165,8 @@ module smn_tracker_entry
       life_cycles <= 0;
     end else begin
       hold_cycles <= (state_q inside {StFlow, StRelease}) ? hold_cycles + 1 : 0;
-      life_cycles <= (state_q != StIdle) ? life_cycles + 1 : 0;
+      life_cycles <= (state_q inside {StLookup, StParked, StRetry, StFlow, StRelease})
+          ? life_cycles + 1 : 0;
     end
   end
 

@@ -1,3 +1,4 @@
+rtl/slice/smn_error_record.sv
 rtl/slice/smn_dir_decide.sv
 rtl/slice/smn_tracker_port.sv
 rtl/slice/smn_tracker_entry.sv

@@ -81,6 +81,7 @@ module tb_dir_decide;
     if (action.grant !== expected.grant) bad = 1;
     if (action.send_comp !== expected.send_comp) bad = 1;
     if (action.expect_ack !== expected.expect_ack) bad = 1;
+    if (action.write_memory !== expected.write_memory) bad = 1;
     if (bad) begin
       errors++;
       if (errors <= 10) begin

@@ -7,10 +7,6 @@ function automatic core_vec_t ref_core_bit(agent_id_t agent);
   return (agent < AgentW'(NumCores)) ? core_vec_t'(1) << agent[CoreW-1:0] : '0;
 endfunction
 
-function automatic bit ref_unsupported(opcode_e opcode);
-  return opcode inside {OpWriteStash, OpCleanShared, OpCleanInvalid, OpAtomic};
-endfunction
-
 // What the slice must decide for one request, written from the protocol
 // rules: grants, snoops, data source and the entry the lookup writes. A
 // marked pass carries a request whose core ID is not its core port's.
@@ -46,12 +42,6 @@ function automatic dir_action_t ref_decide(opcode_e opcode, agent_id_t agent, cl
                                          OpCleanInvalid, OpAtomic}))) begin
     action.error = 1;
     action.err = ErrProtocol;
-    action.send_comp = 1;
-    return action;
-  end
-  if (ref_unsupported(opcode)) begin
-    action.error = 1;
-    action.err = ErrUnsupported;
     action.send_comp = 1;
     return action;
   end
@@ -147,6 +137,64 @@ function automatic dir_action_t ref_decide(opcode_e opcode, agent_id_t agent, cl
         action.new_entry.owner_valid = 0;
       end else begin
         action.send_comp = 1;
+      end
+    end
+    // WriteStash: the line is replaced, every holder is invalidated and the
+    // offer to the target follows later
+    OpWriteStash: begin
+      action.want_wdat = 1;
+      action.write_way = 1;
+      action.new_entry.state = LlcDirty;
+      action.new_entry.core_valid = '0;
+      action.new_entry.owner_valid = 0;
+      action.new_entry.cls = cls;
+      if (!hit) begin
+        action.allocate = 1;
+        action.new_entry.owner = '0;
+      end else if (entry.core_valid != '0) begin
+        action.snoop = 1;
+        action.snoop_kind = SnpInvalidate;
+        action.snoop_mask = entry.core_valid;
+      end
+    end
+    // CleanShared: the owner is asked for its data and kept if it answers S
+    OpCleanShared: begin
+      action.send_comp = 1;
+      action.write_memory = hit;
+      if (hit && entry.owner_valid) begin
+        action.write_way = 1;
+        action.snoop = 1;
+        action.snoop_kind = SnpShared;
+        action.snoop_mask = core_vec_t'(1) << entry.owner;
+        action.new_entry.owner_valid = 0;
+      end
+    end
+    // CleanInvalid: every holder goes, the requester included
+    OpCleanInvalid: begin
+      action.send_comp = 1;
+      action.write_memory = hit;
+      if (hit && entry.core_valid != '0) begin
+        action.snoop = 1;
+        action.snoop_kind = SnpInvalidate;
+        action.snoop_mask = entry.core_valid;
+      end
+    end
+    // Atomic: runs in the slice with no private copy left
+    OpAtomic: begin
+      action.want_wdat = 1;
+      action.write_way = 1;
+      action.new_entry.state = LlcDirty;
+      action.new_entry.core_valid = '0;
+      action.new_entry.owner_valid = 0;
+      if (!hit) begin
+        action.allocate = 1;
+        action.read_memory = 1;
+        action.new_entry.owner = '0;
+        action.new_entry.cls = cls;
+      end else if (entry.core_valid != '0) begin
+        action.snoop = 1;
+        action.snoop_kind = SnpInvalidate;
+        action.snoop_mask = entry.core_valid;
       end
     end
     default: begin

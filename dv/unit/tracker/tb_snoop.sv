@@ -65,7 +65,9 @@ module tb_snoop;
     .linebuf_write_o      (linebuf_write),
     .wb_data_valid_o      (wb_data_valid),
     .wb_data_o            (wb_data),
-    .error_event_o        (error_event)
+    .owed_o               (),
+    .error_event_o        (error_event),
+    .error_lost_o         ()
   );
 
   initial clk = 1'b0;

@@ -88,6 +88,9 @@ module tb_tracker;
 
   error_event_t tracker_error;
   error_event_t snoop_error;
+  logic tracker_lost;
+  logic snoop_lost;
+  logic [TRACKERS-1:0] snoop_owed;
 
   assign linebuf_valid[0] = snoop_linebuf_valid;
   assign linebuf[0] = snoop_linebuf;
@@ -137,8 +140,11 @@ module tb_tracker;
     .linebuf_write_ready_o    (linebuf_ready),
     .wdat_valid_i             (wdat_valid),
     .wdat_i                   (wdat),
+    .wdat_take_o              (),
+    .wdat_operand_o           (),
     .srsp_valid_i             (srsp_valid),
     .srsp_i                   (srsp),
+    .snoop_owed_i             (snoop_owed),
     .rsp_pending_o            (rsp_pending),
     .rsp_grant_i              (rsp_grant),
     .rsp_valid_o              (rsp_valid),
@@ -148,7 +154,12 @@ module tb_tracker;
     .wb_commit_drop_o         (wb_commit_drop),
     .wb_done_valid_i          (1'b0),
     .wb_done_i                ('0),
-    .error_event_o            (tracker_error)
+    .wb_request_valid_o       (),
+    .wb_request_o             (),
+    .wb_request_ready_i       (1'b0),
+    .wb_request_id_i          ('0),
+    .error_event_o            (tracker_error),
+    .error_lost_o             (tracker_lost)
   );
 
   smn_snoop_engine #(
@@ -175,7 +186,9 @@ module tb_tracker;
     .linebuf_write_o      (snoop_linebuf),
     .wb_data_valid_o      (wb_data_valid),
     .wb_data_o            (wb_data),
-    .error_event_o        (snoop_error)
+    .owed_o               (snoop_owed),
+    .error_event_o        (snoop_error),
+    .error_lost_o         (snoop_lost)
   );
 
   initial begin
@@ -209,7 +222,7 @@ module tb_tracker;
     CovVictimSnoopData,
     CovVictimArrayAfterSnoop,
     CovMemError,
-    CovUnsupported,
+    CovStashFromCore,
     CovIoProtocol,
     CovWrongCore,
     CovReservedOpcode,
@@ -222,6 +235,8 @@ module tb_tracker;
     CovSnoopDataLost,
     CovTimeoutLowered,
     CovLateAck,
+    CovLateWdat,
+    CovLateAnswer,
     CovStrayWdat,
     CovStraySrsp,
     CovStrayPair,
@@ -311,6 +326,7 @@ module tb_tracker;
     bit seen_complete;
     bit complete_result_sent;
     bit response_seen;
+    bit released;
     bit ack_sent;
     bit record_seen;
     longint wait_start;
@@ -469,11 +485,11 @@ module tb_tracker;
     else if (pick < 57) x.opcode = OpReadOnce;
     else if (pick < 70) x.opcode = OpEvictClean;
     else if (pick < 88) x.opcode = OpWriteBackDirty;
-    else if (pick < 91) x.opcode = opcode_e'($urandom_range(6, 9));
+    else if (pick < 91) x.opcode = OpWriteStash;
     else if (pick < 93) x.opcode = opcode_e'($urandom_range(10, 15));
     else x.opcode = opcode_e'($urandom_range(0, 5));
     if (x.opcode == OpReadOnce && chance(30)) x.agent = agent_id_t'(IoAgent);
-    if (pick >= 88 && chance(40)) x.agent = agent_id_t'(IoAgent);
+    if (pick >= 91 && chance(40)) x.agent = agent_id_t'(IoAgent);
     mine = ref_core_bit(x.agent);
 
     // A core port must carry its own core ID; the I/O port's is ignored
@@ -646,9 +662,9 @@ module tb_tracker;
     if (x.error_flow) begin
       if (x.wrong_core) coverage[CovWrongCore]++;
       else if (int'(x.opcode) > 9) coverage[CovReservedOpcode]++;
+      else if (x.opcode == OpWriteStash) coverage[CovStashFromCore]++;
       else if (x.action.err == ErrProtocol) coverage[CovIoProtocol]++;
       else if (x.action.err == ErrTag) coverage[CovTagError]++;
-      else if (x.action.err == ErrUnsupported) coverage[CovUnsupported]++;
       return;
     end
     if (x.hit && x.action.read_array && x.opcode != OpReadOnce) coverage[CovReadArray]++;
@@ -887,7 +903,10 @@ module tb_tracker;
     if (x.exp_read != x.seen_read) fail($sformatf("txn %0d array read %0d, expected %0d", x.id, x.seen_read, x.exp_read));
     if (x.exp_write != x.seen_write) fail($sformatf("txn %0d data write %0d, expected %0d", x.id, x.seen_write, x.exp_write));
     if (x.exp_write && !x.write_done_sent) fail($sformatf("txn %0d released before its data write is done", x.id));
-    if (x.exp_rsp != x.seen_rsp) fail($sformatf("txn %0d RSP %0d, expected %0d", x.id, x.seen_rsp, x.exp_rsp));
+    // Only a final Comp may still wait for its grant after the release
+    if (x.exp_rsp && !x.seen_rsp && x.exp_rsp_kind != RspComp) begin
+      fail($sformatf("txn %0d released before its DBIDResp", x.id));
+    end
     if (x.exp_commit != x.seen_commit) fail($sformatf("txn %0d commit %0d, expected %0d", x.id, x.seen_commit, x.exp_commit));
     if (x.exp_complete != x.seen_complete) fail($sformatf("txn %0d completion pass %0d, expected %0d", x.id, x.seen_complete, x.exp_complete));
     if (x.exp_complete && !x.complete_result_sent) fail($sformatf("txn %0d released before its completion pass", x.id));
@@ -895,24 +914,111 @@ module tb_tracker;
     if (release_data.keep_way != x.keep_way) fail($sformatf("txn %0d keep_way %0d, expected %0d", x.id, release_data.keep_way, x.keep_way));
     if (x.exp_record && !x.record_seen) fail($sformatf("txn %0d illegal request released without its record", x.id));
     if (x.exp_record) exp_tracker_protocol++;
-    if (!retire_valid || retire_agent != x.agent) fail($sformatf("txn %0d retire agent %0d", x.id, retire_agent));
+    x.released = 1;
+  endfunction
+
+  // The tracker retires toward its agent once its final RSP has left. The
+  // retirement names only the agent, so any released transaction of that
+  // agent whose RSP is out may take it.
+  function automatic void check_retire();
+    Txn x;
+    int t;
+    t = -1;
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (t < 0 && active[i] != null && active[i].released && active[i].agent == retire_agent
+          && (!active[i].exp_rsp || active[i].seen_rsp)) begin
+        t = i;
+      end
+    end
+    if (t < 0) begin
+      fail($sformatf("retirement of agent %0d matches no released transaction", retire_agent));
+      return;
+    end
+    x = active[t];
     note_coverage(x);
     active[t] = null;
     finished++;
+    send_late(x, t);
+  endfunction
 
-    // A CompAck after the timeout must be refused
-    if (x.ack_never && !any_quarantine() && chance(50)) begin
-      slice_srsp_t item;
+  // Answers that timed out come late, well apart, and each is dropped and
+  // logged. Until the last has arrived the tracker must not be taken again.
+  longint late_next;
+  longint late_until[TRACKERS];
+  longint late_last;
+
+  function automatic longint late_due();
+    late_next = ((late_next > cycle) ? late_next : cycle) + $urandom_range(3, 40);
+    late_last = late_next;
+    return late_next;
+  endfunction
+
+  function automatic void check_owed();
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (free[t] && cycle <= late_until[t]) begin
+        fail($sformatf("tracker %0d free while a late answer is owed until cycle %0d", t,
+                       late_until[t]));
+        late_until[t] = 0;
+      end
+    end
+  endfunction
+
+  function automatic void send_late(Txn x, int t);
+    slice_srsp_t item;
+    slice_wdat_t beat;
+    if (x.error_flow) return;
+    late_last = 0;
+    if (x.ack_never) begin
       item = '0;
       item.srsp.kind = SrspCompAck;
       item.srsp.slice = slice_id_t'(SliceIndex);
       item.srsp.handle = '{snoop: 1'b0, tracker: tracker_id_t'(t)};
       item.core = x.agent[CoreW-1:0];
-      quarantine[t] = 1;
-      srsp_queue.push_back('{due: cycle + 2, srsp: item});
+      srsp_queue.push_back('{due: late_due(), srsp: item});
       exp_tracker_protocol++;
       coverage[CovLateAck]++;
     end
+    if (x.wdat_never) begin
+      for (int b = 0; b < 2; b++) begin
+        beat = '0;
+        beat.wdat.data = ~ref_wdat_beat(x.line, b[0]);
+        beat.wdat.beat = b[0];
+        beat.wdat.slice = slice_id_t'(SliceIndex);
+        beat.wdat.handle = '{snoop: 1'b0, tracker: tracker_id_t'(t)};
+        beat.agent = x.agent;
+        wdat_queue.push_back('{due: late_due(), wdat: beat});
+        exp_tracker_protocol++;
+      end
+      coverage[CovLateWdat]++;
+    end
+    if (x.exp_snoop) begin
+      for (int c = 0; c < NumCores; c++) begin
+        if (!x.exp_snoop_request.cores[c]) continue;
+        if (x.answer_never[c]) begin
+          item = '0;
+          item.srsp.kind = SrspSnoop;
+          item.srsp.slice = slice_id_t'(SliceIndex);
+          item.srsp.handle = '{snoop: 1'b1, tracker: tracker_id_t'(t)};
+          item.core = core_id_t'(c);
+          srsp_queue.push_back('{due: late_due(), srsp: item});
+          exp_snoop_protocol++;
+          coverage[CovLateAnswer]++;
+        end else if (x.data_lost[c]) begin
+          for (int b = 0; b < 2; b++) begin
+            beat = '0;
+            beat.wdat.data = ~ref_snoop_beat(x.exp_snoop_request.line_addr, core_id_t'(c), b[0]);
+            beat.wdat.beat = b[0];
+            beat.wdat.slice = slice_id_t'(SliceIndex);
+            beat.wdat.handle = '{snoop: 1'b1, tracker: tracker_id_t'(t)};
+            beat.agent = agent_id_t'(c);
+            wdat_queue.push_back('{due: late_due(), wdat: beat});
+            exp_snoop_protocol++;
+          end
+          coverage[CovLateAnswer]++;
+        end
+      end
+    end
+    if (late_last > 0) late_until[t] = late_last;
   endfunction
 
   function automatic void check_pass();
@@ -1420,7 +1526,12 @@ module tb_tracker;
     if (wb_data_valid) check_wb_data();
     count_error(tracker_error, 0);
     count_error(snoop_error, 1);
+    // A stray that met two others is flagged lost instead of logged
+    if (tracker_lost) got_tracker_protocol++;
+    if (snoop_lost) got_snoop_protocol++;
     if (release_valid) check_release();
+    if (retire_valid) check_retire();
+    check_owed();
   endtask
 
   // Timeout records name the transaction's line and opcode, and the agent
@@ -1556,6 +1667,13 @@ module tb_tracker;
     end
 
     // Drain the late and stray messages
+    for (int k = 0; k < 20000 && (srsp_queue.size() > 0 || wdat_queue.size() > 0); k++) begin
+      @(negedge clk);
+      cycle++;
+      drive();
+      #1;
+      observe();
+    end
     repeat (50) begin
       @(negedge clk);
       cycle++;
@@ -1639,6 +1757,7 @@ module tb_tracker;
       if (active[t] != null) abandoned++;
       active[t] = null;
       quarantine[t] = 0;
+      late_until[t] = 0;
     end
     result_queue.delete();
     srsp_queue.delete();

@@ -1,0 +1,75 @@
+// Error record of a unit that can see two stray messages in one cycle
+
+`include "smn_assert.svh"
+
+module smn_error_record
+  import smn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Strays of two input channels, logged in the cycle they arrive
+    input error_event_t first_i,
+    input error_event_t second_i,
+
+    // A record that can wait for a free cycle, such as a timeout
+    input  logic         other_valid_i,
+    input  error_event_t other_i,
+    output logic         other_ready_o,
+
+    output error_event_t event_o,
+    output logic         lost_o
+);
+
+  // When both channels have a stray in one cycle, the second is held for a
+  // cycle so the log still sees both and sets its overflow flag. Only a third
+  // stray that meets the held one is lost, and lost_o says so.
+  error_event_t held_d;
+  error_event_t held_q;
+  error_event_t event_d;
+  error_event_t event_q;
+  logic         lost_d;
+  logic         lost_q;
+
+  assign other_ready_o = !held_q.valid && !first_i.valid && !second_i.valid;
+
+  always_comb begin
+    event_d = '0;
+    held_d  = '0;
+    lost_d  = 1'b0;
+    if (held_q.valid) begin
+      event_d = held_q;
+      held_d  = first_i.valid ? first_i : second_i;
+      lost_d  = first_i.valid && second_i.valid;
+    end else if (first_i.valid) begin
+      event_d = first_i;
+      held_d  = second_i;
+    end else if (second_i.valid) begin
+      event_d = second_i;
+    end else if (other_valid_i) begin
+      event_d = other_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q  <= '0;
+      event_q <= '0;
+      lost_q  <= 1'b0;
+    end else begin
+      held_q  <= held_d;
+      event_q <= event_d;
+      lost_q  <= lost_d;
+    end
+  end
+
+  assign event_o = event_q;
+  assign lost_o  = lost_q;
+
+  `SMN_ASSERT(OtherOnlyWhenFree, other_valid_i && other_ready_o |=> event_o.valid)
+  `SMN_ASSERT_KNOWN(FirstKnown, first_i.valid)
+  `SMN_ASSERT_KNOWN(SecondKnown, second_i.valid)
+  `SMN_COVER(RecordHeld, held_q.valid)
+  `SMN_COVER(RecordLost, lost_q)
+
+endmodule
