@@ -186,6 +186,11 @@ module smn_tracker
   logic                               linebuf_beat;
   logic                               linebuf_error;
   beat_t                              linebuf_wdata;
+  logic                               linebuf_we_q;
+  tracker_id_t                        linebuf_tracker_q;
+  logic                               linebuf_beat_q;
+  logic                               linebuf_error_q;
+  beat_t                              linebuf_wdata_q;
 
   // ---------------------------------------------------------------------
   // Trackers
@@ -199,7 +204,7 @@ module smn_tracker
     assign mem_done[t] = mem_read_done_valid_i && (mem_read_done_i.tracker == tracker_id_t'(unsigned'(t)));
     assign write_done[t] = data_write_done_valid_i
         && (data_write_done_tracker_i == tracker_id_t'(unsigned'(t)));
-    assign linebuf_hit[t] = linebuf_we && (linebuf_tracker == tracker_id_t'(unsigned'(t)));
+    assign linebuf_hit[t] = linebuf_we_q && (linebuf_tracker_q == tracker_id_t'(unsigned'(t)));
     assign wb_granted[t] = wb_request_valid_o && wb_request_ready_i
         && (wb_request_o.tracker == tracker_id_t'(unsigned'(t)));
     assign wb_done[t] = wb_done_valid_i && wb_done_i.notify
@@ -251,8 +256,8 @@ module smn_tracker
         .write_issued_i     (write_issued[t]),
         .write_done_i       (write_done[t]),
         .linebuf_write_i    (linebuf_hit[t]),
-        .linebuf_beat_i     (linebuf_beat),
-        .linebuf_error_i    (linebuf_error),
+        .linebuf_beat_i     (linebuf_beat_q),
+        .linebuf_error_i    (linebuf_error_q),
         .wdat_open_o        (wdat_open[t]),
         .wdat_operand_o     (wdat_operand[t]),
         .operand_write_i    (operand_hit[t]),
@@ -499,7 +504,12 @@ module smn_tracker
   assign wdat_tracker = wdat_i.wdat.handle.tracker;
   assign wdat_from_agent = (32'(wdat_tracker) < TRACKERS)
       && (agent_at[TrackerBits'(wdat_tracker)] == wdat_i.agent);
-  assign wdat_expected = wdat_from_agent
+  // A beat still on its way into the line buffer is not open again
+  logic wdat_in_flight;
+
+  assign wdat_in_flight = linebuf_we_q && (linebuf_tracker_q == wdat_tracker)
+      && (linebuf_beat_q == wdat_i.wdat.beat);
+  assign wdat_expected = wdat_from_agent && !wdat_in_flight
       && wdat_open_at[TrackerBits'(wdat_tracker)][wdat_i.wdat.beat];
   assign wdat_is_late = wdat_from_agent
       && wdat_owed_at[TrackerBits'(wdat_tracker)][wdat_i.wdat.beat];
@@ -561,6 +571,26 @@ module smn_tracker
     end
   end
 
+  // Beats reach the RAM a cycle after they arrive, because the inputs come
+  // late in the cycle and the macro's data setup is long. A tracker counts
+  // a beat only when it is written, and reads its line later still.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      linebuf_we_q <= 1'b0;
+    end else begin
+      linebuf_we_q <= linebuf_we;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (linebuf_we) begin
+      linebuf_tracker_q <= linebuf_tracker;
+      linebuf_beat_q <= linebuf_beat;
+      linebuf_error_q <= linebuf_error;
+      linebuf_wdata_q <= linebuf_wdata;
+    end
+  end
+
   logic             linebuf_re;
   logic  [RowW-1:0] linebuf_raddr;
   beat_t            linebuf_rdata;
@@ -570,9 +600,9 @@ module smn_tracker
       .DEPTH(TRACKERS * 2)
   ) u_linebuf (
       .clk_i  (clk_i),
-      .we_i   (linebuf_we),
-      .waddr_i({linebuf_tracker[TrackerBits-1:0], linebuf_beat}),
-      .wdata_i(linebuf_wdata),
+      .we_i   (linebuf_we_q),
+      .waddr_i({linebuf_tracker_q[TrackerBits-1:0], linebuf_beat_q}),
+      .wdata_i(linebuf_wdata_q),
       .re_i   (linebuf_re),
       .raddr_i(linebuf_raddr),
       .rdata_o(linebuf_rdata)

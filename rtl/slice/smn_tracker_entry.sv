@@ -1074,9 +1074,12 @@ module smn_tracker_entry
       ack_owed_q  <= 1'b0;
     end else begin
       if (expired && |wdat_open_o) begin
-        wdat_owed_q <= wdat_open_o;
+        wdat_owed_q <= wdat_open_o & ~(linebuf_write_i ? 2'(1) << linebuf_beat_i : 2'b00);
       end else if (wdat_late_i) begin
         wdat_owed_q[wdat_late_beat_i] <= 1'b0;
+      end else if (linebuf_write_i && !atomic_q) begin
+        // A beat taken just before the timeout lands just after it
+        wdat_owed_q[linebuf_beat_i] <= 1'b0;
       end
       if (expired && ack_open_o) begin
         ack_owed_q <= 1'b1;
