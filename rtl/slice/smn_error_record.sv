@@ -17,13 +17,13 @@ module smn_error_record
     input  error_event_t other_i,
     output logic         other_ready_o,
 
-    output error_event_t event_o,
-    output logic         lost_o
+    output error_event_t event_o
 );
 
   // When both channels have a stray in one cycle, the second is held for a
   // cycle so the log still sees both and sets its overflow flag. Only a third
-  // stray that meets the held one is lost, and lost_o says so.
+  // stray that meets the held one is lost, and the next event counts it as
+  // dropped.
   error_event_t held_d;
   error_event_t held_q;
   error_event_t event_d;
@@ -63,8 +63,10 @@ module smn_error_record
     end
   end
 
-  assign event_o = event_q;
-  assign lost_o  = lost_q;
+  always_comb begin
+    event_o = event_q;
+    event_o.dropped = $bits(event_o.dropped)'(lost_q);
+  end
 
   `SMN_ASSERT(OtherOnlyWhenFree, other_valid_i && other_ready_o |=> event_o.valid)
   `SMN_ASSERT_KNOWN(FirstKnown, first_i.valid)

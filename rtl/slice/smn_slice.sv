@@ -155,7 +155,6 @@ module smn_slice
   logic wb_unlock_valid;
   logic [TRACKERS-1:0] snoop_owed;
   logic wdat_take, wdat_operand;
-  logic tracker_events_lost, snoop_events_lost;
 
   assign wb_request_ready = wb_free && !wb_alloc_valid;
   assign wb_entry_valid = wb_alloc_valid || (wb_request_valid && wb_request_ready);
@@ -312,8 +311,7 @@ module smn_slice
       .wb_request_o             (wb_request),
       .wb_request_ready_i       (wb_request_ready),
       .wb_request_id_i          (wb_alloc_id),
-      .error_event_o            (unit_events[1]),
-      .error_lost_o             (tracker_events_lost)
+      .error_event_o            (unit_events[1])
   );
 
   smn_snoop_engine #(
@@ -341,8 +339,7 @@ module smn_slice
       .wb_data_valid_o      (wb_data_valid[1]),
       .wb_data_o            (wb_data[1]),
       .owed_o               (snoop_owed),
-      .error_event_o        (unit_events[2]),
-      .error_lost_o         (snoop_events_lost)
+      .error_event_o        (unit_events[2])
   );
 
   smn_data_ctrl #(
@@ -442,7 +439,6 @@ module smn_slice
   `SMN_ASSERT(PassOnlyAfterInit, pass_valid |-> tag_init_done)
   `SMN_ASSERT(SnoopDataTaken, linebuf_write_valid[0] |-> linebuf_write_ready[0])
   `SMN_COVER(ErrorEventsLost, events_lost)
-  `SMN_COVER(StrayRecordsLost, tracker_events_lost || snoop_events_lost)
   `SMN_COVER(OperandTaken, wdat_take && wdat_operand)
 
 endmodule

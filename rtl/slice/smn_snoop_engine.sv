@@ -48,8 +48,7 @@ module smn_snoop_engine
     // Slots whose timed-out answers have not all arrived yet
     output logic [TRACKERS-1:0] owed_o,
 
-    output error_event_t error_event_o,
-    output logic         error_lost_o
+    output error_event_t error_event_o
 );
 
   localparam int unsigned TrackerBits = (TRACKERS > 1) ? unsigned'($clog2(TRACKERS)) : 1;
@@ -610,8 +609,7 @@ module smn_snoop_engine
       .other_valid_i(timeout_record.valid),
       .other_i      (timeout_record),
       .other_ready_o(timeout_ready),
-      .event_o      (error_event_o),
-      .lost_o       (error_lost_o)
+      .event_o      (error_event_o)
   );
 
   // Only the timeout is read from the configuration

@@ -100,8 +100,7 @@ module smn_tracker
     input  logic        wb_request_ready_i,
     input  wb_id_t      wb_request_id_i,
 
-    output error_event_t error_event_o,
-    output logic         error_lost_o
+    output error_event_t error_event_o
 );
 
   localparam int unsigned TrackerBits = (TRACKERS > 1) ? unsigned'($clog2(TRACKERS)) : 1;
@@ -832,8 +831,7 @@ module smn_tracker
       .other_valid_i(record_any),
       .other_i      (record_picked),
       .other_ready_o(record_take),
-      .event_o      (error_event_o),
-      .lost_o       (error_lost_o)
+      .event_o      (error_event_o)
   );
 
   // Only clean operations ask for a notice

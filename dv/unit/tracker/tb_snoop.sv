@@ -66,8 +66,7 @@ module tb_snoop;
     .wb_data_valid_o      (wb_data_valid),
     .wb_data_o            (wb_data),
     .owed_o               (),
-    .error_event_o        (error_event),
-    .error_lost_o         ()
+    .error_event_o        (error_event)
   );
 
   initial clk = 1'b0;

@@ -88,8 +88,6 @@ module tb_tracker;
 
   error_event_t tracker_error;
   error_event_t snoop_error;
-  logic tracker_lost;
-  logic snoop_lost;
   logic [TRACKERS-1:0] snoop_owed;
 
   assign linebuf_valid[0] = snoop_linebuf_valid;
@@ -158,8 +156,7 @@ module tb_tracker;
     .wb_request_o             (),
     .wb_request_ready_i       (1'b0),
     .wb_request_id_i          ('0),
-    .error_event_o            (tracker_error),
-    .error_lost_o             (tracker_lost)
+    .error_event_o            (tracker_error)
   );
 
   smn_snoop_engine #(
@@ -187,8 +184,7 @@ module tb_tracker;
     .wb_data_valid_o      (wb_data_valid),
     .wb_data_o            (wb_data),
     .owed_o               (snoop_owed),
-    .error_event_o        (snoop_error),
-    .error_lost_o         (snoop_lost)
+    .error_event_o        (snoop_error)
   );
 
   initial begin
@@ -1527,8 +1523,8 @@ module tb_tracker;
     count_error(tracker_error, 0);
     count_error(snoop_error, 1);
     // A stray that met two others is flagged lost instead of logged
-    if (tracker_lost) got_tracker_protocol++;
-    if (snoop_lost) got_snoop_protocol++;
+    got_tracker_protocol += tracker_error.dropped;
+    got_snoop_protocol += snoop_error.dropped;
     if (release_valid) check_release();
     if (retire_valid) check_retire();
     check_owed();
