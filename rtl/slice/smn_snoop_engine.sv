@@ -390,13 +390,30 @@ module smn_snoop_engine
   logic                                          snp_valid_q;
   slice_snp_t                                    snp_q;
 
-  for (genvar c = 0; c < NumCores; c++) begin : g_pending
-    assign snp_pending_o[c] = |send_q[c];
-  end
+  // Each core's pick is made a cycle ahead and registered, so the router's
+  // late grant only selects a ready one-hot vector. A slot that is sent or
+  // gives up in this cycle is left out of the next pick.
+  logic       [   NumCores-1:0][   TRACKERS-1:0] snp_pick_q;
 
   assign snp_grant_ok = snp_grant_i.valid && (snp_grant_i.agent < AgentW'(NumCores));
   assign snp_core = snp_grant_i.agent[CoreW-1:0];
-  assign snp_pick = snp_grant_ok ? pick_from(send_q[snp_core], snp_pointer_q[snp_core]) : '0;
+  assign snp_pick = snp_grant_ok ? snp_pick_q[snp_core] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_pick_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        logic [TRACKERS-1:0] sent;
+        sent = (snp_grant_ok && snp_core == core_id_t'(c)) ? snp_pick : '0;
+        snp_pick_q[c] <= pick_from(send_q[c] & ~sent & ~expired, snp_pointer_q[c]);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_pending
+    assign snp_pending_o[c] = |snp_pick_q[c];
+  end
 
   // The pick is one-hot, so the message is an AND-OR of the slots and the
   // index is only needed for the handle and the pointer

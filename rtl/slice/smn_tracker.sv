@@ -718,32 +718,38 @@ module smn_tracker
     return candidates & (~candidates + TRACKERS'(1'b1));
   endfunction
 
-  logic [AgentSlots-1:0][TRACKERS-1:0] rsp_by_agent;
-  logic [AgentSlots-1:0][TrackerBits-1:0] rsp_pointer_at;
+  // The pick of every destination is made a cycle ahead and registered, so
+  // the router's late grant only selects a ready one-hot vector. A tracker
+  // just issued is left out of the next pick, and a new message waits one
+  // more cycle to be offered.
+  logic [AgentSlots-1:0][TRACKERS-1:0] rsp_pick_q;
   logic [NumAgents-1:0][TrackerBits-1:0] rsp_pointer_q;
-  logic [TRACKERS-1:0] rsp_candidates;
   logic [TRACKERS-1:0] rsp_pick;
   logic [TrackerBits-1:0] rsp_pick_index;
   logic rsp_grant_ok;
   logic rsp_valid_q;
   slice_rsp_t rsp_q;
 
-  for (genvar a = 0; a < AgentSlots; a++) begin : g_rsp_agent
-    if (a < NumAgents) begin : g_live
-      for (genvar t = 0; t < TRACKERS; t++) begin : g_rsp_tracker
-        assign rsp_by_agent[a][t] = rsp_request[t] && (rsp_data[t].agent == agent_id_t'(a));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_pick_q <= '0;
+    end else begin
+      for (int unsigned a = 0; a < NumAgents; a++) begin
+        logic [TRACKERS-1:0] waiting;
+        for (int unsigned t = 0; t < TRACKERS; t++) begin
+          waiting[t] = rsp_request[t] && !rsp_issued[t] && (rsp_data[t].agent == agent_id_t'(a));
+        end
+        rsp_pick_q[a] <= pick_from(waiting, rsp_pointer_q[a]);
       end
-      assign rsp_pending_o[a]  = |rsp_by_agent[a];
-      assign rsp_pointer_at[a] = rsp_pointer_q[a];
-    end else begin : g_pad
-      assign rsp_by_agent[a]   = '0;
-      assign rsp_pointer_at[a] = '0;
     end
   end
 
+  for (genvar a = 0; a < NumAgents; a++) begin : g_rsp_pending
+    assign rsp_pending_o[a] = |rsp_pick_q[a];
+  end
+
   assign rsp_grant_ok = rsp_grant_i.valid && (32'(rsp_grant_i.agent) < NumAgents);
-  assign rsp_candidates = rsp_grant_ok ? rsp_by_agent[rsp_grant_i.agent] : '0;
-  assign rsp_pick = pick_from(rsp_candidates, rsp_pointer_at[rsp_grant_i.agent]);
+  assign rsp_pick = rsp_grant_ok ? rsp_pick_q[rsp_grant_i.agent] : '0;
   assign rsp_issued = rsp_pick;
 
   // One-hot pick, AND-OR of the messages
