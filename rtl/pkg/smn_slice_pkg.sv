@@ -206,6 +206,8 @@ package smn_slice_pkg;
     handle_t     handle;
     priv_state_e state;
     logic        stash;
+    logic        single;          // one beat marked last, an atomic's old value
+    logic        protocol_error;  // the beats carry ErrProtocol
   } rdat_header_t;
 
   typedef struct packed {
