@@ -347,7 +347,7 @@ module smn_slice
   );
 
   // Operands of atomics are kept from every beat 0 of request write data
-  assign atomic_operand_valid = wdat_to_tracker && !wdat_i.wdat.beat;
+  assign atomic_operand_valid = wdat_take && wdat_operand;
 
   smn_atomic #(
       .TRACKERS(TRACKERS)
@@ -470,6 +470,5 @@ module smn_slice
   `SMN_ASSERT(PassOnlyAfterInit, pass_valid |-> tag_init_done)
   `SMN_ASSERT(SnoopDataTaken, linebuf_write_valid[0] |-> linebuf_write_ready[0])
   `SMN_COVER(ErrorEventsLost, events_lost)
-  `SMN_COVER(OperandTaken, wdat_take && wdat_operand)
 
 endmodule

@@ -355,7 +355,7 @@ module smn_tracker_entry
 
   assign commit_needed = victim_wb_q || wb_taken_q;
   assign commit_ready = (!victim_snoop || snoop_done_q)
-      && (!(victim_read_needed || clean_read_needed) || read_accepted_q);
+      && (!(victim_read_needed || wb_taken_q) || read_accepted_q);
 
   assign complete_needed = complete_needed_q;
 
@@ -944,6 +944,12 @@ module smn_tracker_entry
       end
       if (read_accepted_i) begin
         read_accepted_q <= 1'b1;
+      end
+      // An atomic on an uncorrectable array copy changes no data, so the
+      // line keeps its old Clean or Dirty state, now with no holder
+      if (write_issued_i && line_write && atomic_q && !miss_q && linebuf_error_q) begin
+        complete_needed_q <= 1'b1;
+        update_q.state <= previous_state_q;
       end
       if (write_issued_i) begin
         if (line_write) begin
