@@ -267,6 +267,7 @@ module smn_slice
       .free_o                   (tracker_free),
       .retire_valid_o           (retire_valid),
       .retire_agent_o           (retire_agent),
+      .maint_done_o             (maint_done_o),
       .result_i                 (result),
       .wake_i                   (wake),
       .pass_request_valid_o     (pass_request_valid),
@@ -462,8 +463,6 @@ module smn_slice
       .lost_o (events_lost)
   );
 
-  // Maintenance completions come with the flush engine
-  assign maint_done_o = '0;
   assign init_done_o  = tag_init_done;
 
   `SMN_ASSERT_INIT(SupportedSlices, NUM_SLICES == 4 || NUM_SLICES == 16)

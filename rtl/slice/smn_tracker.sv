@@ -30,6 +30,7 @@ module smn_tracker
     output logic           [TRACKERS-1:0] free_o,
     output logic                          retire_valid_o,
     output agent_id_t                     retire_agent_o,
+    output maint_done_t                   maint_done_o,
 
     // Tag pipe T5 and lock table
     input  lookup_result_t                result_i,
@@ -125,6 +126,8 @@ module smn_tracker
   logic           [TRACKERS-1:0]      release_issued;
 
   logic           [TRACKERS-1:0]      retire_request;
+  logic           [TRACKERS-1:0]      retire_maint;
+  logic           [TRACKERS-1:0]      retire_error;
   logic           [TRACKERS-1:0]      retire_issued;
 
   logic           [TRACKERS-1:0]      snoop_request;
@@ -235,6 +238,8 @@ module smn_tracker
         .release_o          (release_data[t]),
         .release_issued_i   (release_issued[t]),
         .retire_request_o   (retire_request[t]),
+        .retire_maint_o     (retire_maint[t]),
+        .retire_error_o     (retire_error[t]),
         .retire_issued_i    (retire_issued[t]),
         .snoop_request_o    (snoop_request[t]),
         .snoop_o            (snoop_data[t]),
@@ -432,20 +437,39 @@ module smn_tracker
   assign {wb_commit_drop_o, wb_commit_id_o} = commit_out;
 
   // A tracker retires toward its agent's allowance once its final RSP has
-  // left, which may be after its locks are released
+  // left, which may be after its locks are released. A maintenance tracker
+  // reports the end of its step to the flush engine instead.
+  typedef struct packed {
+    logic      maint;
+    logic      error;
+    agent_id_t agent;
+  } retire_t;
+
+  retire_t [TRACKERS-1:0] retire_data;
+  retire_t                retire_out;
+  logic                   retire_any;
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_retire
+    assign retire_data[t] = '{maint: retire_maint[t], error: retire_error[t], agent: agent[t]};
+  end
+
   smn_tracker_port #(
-      .T(agent_id_t),
+      .T(retire_t),
       .N(TRACKERS)
   ) u_retire_port (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .request_i(retire_request),
-      .data_i   (agent),
+      .data_i   (retire_data),
       .issued_o (retire_issued),
-      .valid_o  (retire_valid_o),
-      .data_o   (retire_agent_o),
+      .valid_o  (retire_any),
+      .data_o   (retire_out),
       .ready_i  (1'b1)
   );
+
+  assign retire_valid_o = retire_any && !retire_out.maint;
+  assign retire_agent_o = retire_out.agent;
+  assign maint_done_o   = '{valid: retire_any && retire_out.maint, err: retire_out.error};
 
   smn_tracker_port #(
       .T(wb_request_t),

@@ -44,8 +44,11 @@ module smn_tracker_entry
     output lock_release_t release_o,
     input  logic          release_issued_i,
 
-    // Retirement toward the agent's allowance, once the tracker is free again
+    // Retirement toward the agent's allowance once the final RSP has left,
+    // or the end of a maintenance step and its memory write error
     output logic retire_request_o,
+    output logic retire_maint_o,
+    output logic retire_error_o,
     input  logic retire_issued_i,
 
     // Snoops
@@ -413,9 +416,12 @@ module smn_tracker_entry
   assign release_request_o = (state_q == StRelease);
   assign release_o = '{tracker: Self, keep_way: keep_way_q && !invalidated_q};
 
-  // The final Comp may still wait on the agent's ready after the release
+  // The final Comp may still wait on the agent's ready after the release. A
+  // maintenance step counts against no agent and reports its end instead.
   assign retire_request_o = ((state_q == StRelease && release_issued_i) || state_q == StDrain)
       && (!comp_needed || rsp_sent_q) && !retire_sent_q;
+  assign retire_maint_o = maint_q;
+  assign retire_error_o = wb_error_q;
 
   // One snoop slot per tracker: the hit's or victim's snoops, then the offer
   logic snoop_first;
@@ -656,6 +662,36 @@ module smn_tracker_entry
     end
   end
 
+  // Decision, loaded when the lookup pass is done
+  logic take_decision;
+  logic result_error;
+
+  assign take_decision = (state_q == StLookup) && lookup_result
+      && (result_data_i.outcome inside {OutcomeDone, OutcomeError});
+  assign result_error = (result_data_i.outcome == OutcomeError) || result_data_i.action.error;
+
+  // Illegal requests are answered with ErrProtocol and logged
+  logic       refused;
+
+  // A maintenance step is a CleanShared or CleanInvalid of the line it finds,
+  // decided here from the way's entry because there is no requester
+  dir_entry_t maint_entry;
+  logic       maint_flush;
+  logic       maint_shared;
+  logic       maint_hit;
+  logic       maint_snoop;
+  core_vec_t  maint_mask;
+
+  assign maint_entry = result_data_i.old_entry;
+  assign maint_flush = maint_q && (maint_req_q.kind == MaintFlushWay);
+  assign maint_shared = (maint_req_q.kind == MaintCleanShared);
+  assign maint_hit = maint_flush ? (maint_entry.state != LlcInvalid) : result_data_i.hit;
+  assign maint_snoop = maint_shared ? maint_entry.owner_valid : (maint_entry.core_valid != '0);
+  assign maint_mask = maint_shared ? (core_vec_t'(1) << maint_entry.owner) : maint_entry.core_valid;
+
+  assign refused = !maint_q && result_data_i.action.error
+      && (result_data_i.action.err == ErrProtocol);
+
   // A core port must carry its own core ID, and an atomic must name a
   // defined operation on an address aligned to its size. The pass does not
   // hold these fields, so we check them here and mark every pass of the
@@ -695,6 +731,11 @@ module smn_tracker_entry
         illegal_q <= !alloc_data_i.maint && (wrong_core || bad_atomic);
         opcode_q <= alloc_req.opcode;
         line_q <= alloc_req.addr[AddrW-1:LineOffsetW];
+        if (alloc_data_i.maint) begin
+          opcode_q <= (alloc_data_i.maint_req.kind == MaintCleanShared) ? OpCleanShared
+              : OpCleanInvalid;
+          line_q <= alloc_data_i.maint_req.line_addr;
+        end
         agent_q <= alloc_data_i.request.agent;
         cls_q <= alloc_req.cls;
         txn_id_q <= alloc_req.txn_id;
@@ -707,22 +748,12 @@ module smn_tracker_entry
         set_q <= result_data_i.set;
         way_q <= result_data_i.way;
       end
+      // A flush of one way learns its line from the tag it finds there
+      if (take_decision && maint_flush) begin
+        line_q <= result_data_i.victim_line;
+      end
     end
   end
-
-  // Decision, loaded when the lookup pass is done
-  logic take_decision;
-  logic result_error;
-
-  assign take_decision = (state_q == StLookup) && lookup_result
-      && (result_data_i.outcome inside {OutcomeDone, OutcomeError});
-  assign result_error = (result_data_i.outcome == OutcomeError) || result_data_i.action.error;
-
-  // Illegal requests are answered with ErrProtocol and logged
-  logic refused;
-
-  assign refused = !maint_q && result_data_i.action.error
-      && (result_data_i.action.err == ErrProtocol);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -771,6 +802,13 @@ module smn_tracker_entry
       if (result_data_i.kind == PassMaint) begin
         send_comp_q <= 1'b0;
         err_q <= ErrNone;
+        if (result_data_i.outcome == OutcomeDone && maint_hit) begin
+          hit_q <= 1'b1;
+          clean_q <= 1'b1;
+          hit_snoop_q <= maint_snoop;
+          snoop_kind_q <= maint_shared ? SnpShared : SnpInvalidate;
+          snoop_mask_q <= maint_mask;
+        end
       end else if (!result_error) begin
         hit_q <= result_data_i.hit;
         miss_q <= !result_data_i.hit && result_data_i.action.read_memory;
@@ -852,6 +890,14 @@ module smn_tracker_entry
           owner_valid: result_data_i.action.new_entry.owner_valid,
           owner: result_data_i.action.new_entry.owner
       };
+      if (maint_q) begin
+        update_q <= '{
+            state: maint_entry.state,
+            core_valid: maint_entry.core_valid,
+            owner_valid: maint_entry.owner_valid,
+            owner: maint_entry.owner
+        };
+      end
       mem_sent_q <= 1'b0;
       mem_done_q <= 1'b0;
       mem_error_q <= 1'b0;

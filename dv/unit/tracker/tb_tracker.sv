@@ -108,6 +108,7 @@ module tb_tracker;
     .free_o                   (free),
     .retire_valid_o           (retire_valid),
     .retire_agent_o           (retire_agent),
+    .maint_done_o             (),
     .result_i                 (result),
     .wake_i                   (wake),
     .pass_request_valid_o     (pass_valid),
