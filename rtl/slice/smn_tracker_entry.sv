@@ -1143,7 +1143,7 @@ module smn_tracker_entry
 
   // Fields the flows of this tracker do not read
   logic unused_inputs;
-  assign unused_inputs = ^{alloc_data_i, result_data_i, snoop_done_data_i, maint_req_q};
+  assign unused_inputs = ^{alloc_data_i, result_data_i, snoop_done_data_i, maint_req_q, maint_entry};
 
   // ---------------------------------------------------------------------
   // Checks
