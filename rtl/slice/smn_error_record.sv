@@ -20,10 +20,13 @@ module smn_error_record
     output error_event_t event_o
 );
 
-  // When both channels have a stray in one cycle, the second is held for a
-  // cycle so the log still sees both and sets its overflow flag. Only a third
-  // stray that meets the held one is lost, and the next event counts it as
-  // dropped.
+  // Strays are registered on arrival, because they are found by matching
+  // inputs against every tracker late in the cycle. When both channels have
+  // one in a cycle, the second is held for a cycle so the log still sees
+  // both and sets its overflow flag. Only a third stray that meets the held
+  // one is lost, and the next event counts it as dropped.
+  error_event_t first_q;
+  error_event_t second_q;
   error_event_t held_d;
   error_event_t held_q;
   error_event_t event_d;
@@ -31,7 +34,7 @@ module smn_error_record
   logic         lost_d;
   logic         lost_q;
 
-  assign other_ready_o = !held_q.valid && !first_i.valid && !second_i.valid;
+  assign other_ready_o = !held_q.valid && !first_q.valid && !second_q.valid;
 
   always_comb begin
     event_d = '0;
@@ -39,13 +42,13 @@ module smn_error_record
     lost_d  = 1'b0;
     if (held_q.valid) begin
       event_d = held_q;
-      held_d  = first_i.valid ? first_i : second_i;
-      lost_d  = first_i.valid && second_i.valid;
-    end else if (first_i.valid) begin
-      event_d = first_i;
-      held_d  = second_i;
-    end else if (second_i.valid) begin
-      event_d = second_i;
+      held_d  = first_q.valid ? first_q : second_q;
+      lost_d  = first_q.valid && second_q.valid;
+    end else if (first_q.valid) begin
+      event_d = first_q;
+      held_d  = second_q;
+    end else if (second_q.valid) begin
+      event_d = second_q;
     end else if (other_valid_i) begin
       event_d = other_i;
     end
@@ -53,13 +56,17 @@ module smn_error_record
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q  <= '0;
-      event_q <= '0;
-      lost_q  <= 1'b0;
+      first_q  <= '0;
+      second_q <= '0;
+      held_q   <= '0;
+      event_q  <= '0;
+      lost_q   <= 1'b0;
     end else begin
-      held_q  <= held_d;
-      event_q <= event_d;
-      lost_q  <= lost_d;
+      first_q  <= first_i.valid ? first_i : '0;
+      second_q <= second_i.valid ? second_i : '0;
+      held_q   <= held_d;
+      event_q  <= event_d;
+      lost_q   <= lost_d;
     end
   end
 

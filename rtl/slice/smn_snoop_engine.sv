@@ -390,47 +390,55 @@ module smn_snoop_engine
   logic                                          snp_valid_q;
   slice_snp_t                                    snp_q;
 
-  // Each core's pick is made a cycle ahead and registered, so the router's
-  // late grant only selects a ready one-hot vector. A slot that is sent or
-  // gives up in this cycle is left out of the next pick.
-  logic       [   NumCores-1:0][   TRACKERS-1:0] snp_pick_q;
+  // Each core's pick and its message are made a cycle ahead and registered,
+  // so the router's late grant only selects among ready flops. A slot that
+  // is sent or gives up in this cycle is left out of the next pick.
+  typedef struct packed {
+    logic [TrackerBits-1:0] index;
+    snp_kind_e              kind;
+    line_addr_t             line;
+  } snp_offer_t;
+
+  logic       [NumCores-1:0][TRACKERS-1:0] snp_pick_q;
+  snp_offer_t [NumCores-1:0]               snp_offer_q;
+  snp_offer_t                              snp_offer;
 
   assign snp_grant_ok = snp_grant_i.valid && (snp_grant_i.agent < AgentW'(NumCores));
   assign snp_core = snp_grant_i.agent[CoreW-1:0];
   assign snp_pick = snp_grant_ok ? snp_pick_q[snp_core] : '0;
+  assign snp_offer = snp_offer_q[snp_core];
+  assign snp_pick_index = snp_offer.index;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snp_pick_q <= '0;
+      snp_pick_q  <= '0;
+      snp_offer_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumCores; c++) begin
         logic [TRACKERS-1:0] sent;
-        sent = (snp_grant_ok && snp_core == core_id_t'(c)) ? snp_pick : '0;
-        snp_pick_q[c] <= pick_from(send_q[c] & ~sent & ~expired, snp_pointer_q[c]);
+        logic [TRACKERS-1:0] next;
+        logic [KindW-1:0] kind;
+        snp_offer_t offer;
+        sent  = (snp_grant_ok && snp_core == core_id_t'(c)) ? snp_pick : '0;
+        next  = pick_from(send_q[c] & ~sent & ~expired, snp_pointer_q[c]);
+        offer = '0;
+        kind  = '0;
+        for (int unsigned t = 0; t < TRACKERS; t++) begin
+          if (next[t]) begin
+            offer.index |= TrackerBits'(t);
+            kind |= KindW'(kind_q[t]);
+            offer.line |= line_q[t];
+          end
+        end
+        offer.kind = snp_kind_e'(kind);
+        snp_pick_q[c]  <= next;
+        snp_offer_q[c] <= offer;
       end
     end
   end
 
   for (genvar c = 0; c < NumCores; c++) begin : g_pending
     assign snp_pending_o[c] = |snp_pick_q[c];
-  end
-
-  // The pick is one-hot, so the message is an AND-OR of the slots and the
-  // index is only needed for the handle and the pointer
-  logic       [$bits(snp_kind_e)-1:0] snp_pick_kind;
-  line_addr_t                         snp_pick_line;
-
-  always_comb begin
-    snp_pick_index = '0;
-    snp_pick_kind  = '0;
-    snp_pick_line  = '0;
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      if (snp_pick[t]) begin
-        snp_pick_index |= TrackerBits'(t);
-        snp_pick_kind |= KindW'(kind_q[t]);
-        snp_pick_line |= line_q[t];
-      end
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -449,8 +457,8 @@ module smn_snoop_engine
   always_ff @(posedge clk_i) begin
     if (|snp_pick) begin
       snp_q.core <= snp_core;
-      snp_q.snp.kind <= snp_kind_e'(snp_pick_kind);
-      snp_q.snp.line_addr <= snp_pick_line;
+      snp_q.snp.kind <= snp_offer.kind;
+      snp_q.snp.line_addr <= snp_offer.line;
       snp_q.snp.slice <= slice_id_t'(SLICE_INDEX);
       snp_q.snp.handle <= '{snoop: 1'b1, tracker: tracker_id_t'(snp_pick_index)};
     end

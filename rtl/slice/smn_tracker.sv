@@ -30,6 +30,7 @@ module smn_tracker
     output logic           [TRACKERS-1:0] free_o,
     output logic                          retire_valid_o,
     output agent_id_t                     retire_agent_o,
+    output tracker_id_t                   retire_tracker_o,
     output maint_done_t                   maint_done_o,
 
     // Tag pipe T5 and lock table
@@ -440,9 +441,10 @@ module smn_tracker
   // left, which may be after its locks are released. A maintenance tracker
   // reports the end of its step to the flush engine instead.
   typedef struct packed {
-    logic      maint;
-    logic      error;
-    agent_id_t agent;
+    logic        maint;
+    logic        error;
+    agent_id_t   agent;
+    tracker_id_t tracker;
   } retire_t;
 
   retire_t [TRACKERS-1:0] retire_data;
@@ -450,7 +452,12 @@ module smn_tracker
   logic                   retire_any;
 
   for (genvar t = 0; t < TRACKERS; t++) begin : g_retire
-    assign retire_data[t] = '{maint: retire_maint[t], error: retire_error[t], agent: agent[t]};
+    assign retire_data[t] = '{
+            maint: retire_maint[t],
+            error: retire_error[t],
+            agent: agent[t],
+            tracker: tracker_id_t'(unsigned'(t))
+        };
   end
 
   smn_tracker_port #(
@@ -469,7 +476,8 @@ module smn_tracker
 
   assign retire_valid_o = retire_any && !retire_out.maint;
   assign retire_agent_o = retire_out.agent;
-  assign maint_done_o   = '{valid: retire_any && retire_out.maint, err: retire_out.error};
+  assign retire_tracker_o = retire_out.tracker;
+  assign maint_done_o = '{valid: retire_any && retire_out.maint, err: retire_out.error};
 
   smn_tracker_port #(
       .T(wb_request_t),
@@ -527,11 +535,12 @@ module smn_tracker
   assign wdat_tracker = wdat_i.wdat.handle.tracker;
   assign wdat_from_agent = (32'(wdat_tracker) < TRACKERS)
       && (agent_at[TrackerBits'(wdat_tracker)] == wdat_i.agent);
-  // A beat still on its way into the line buffer is not open again
+  // A beat still on its way into the line buffer is not open again. An
+  // operand never goes there.
   logic wdat_in_flight;
 
   assign wdat_in_flight = linebuf_we_q && (linebuf_tracker_q == wdat_tracker)
-      && (linebuf_beat_q == wdat_i.wdat.beat);
+      && (linebuf_beat_q == wdat_i.wdat.beat) && !wdat_operand_at[TrackerBits'(wdat_tracker)];
   assign wdat_expected = wdat_from_agent && !wdat_in_flight
       && wdat_open_at[TrackerBits'(wdat_tracker)][wdat_i.wdat.beat];
   assign wdat_is_late = wdat_from_agent
@@ -746,7 +755,14 @@ module smn_tracker
   // the router's late grant only selects a ready one-hot vector. A tracker
   // just issued is left out of the next pick, and a new message waits one
   // more cycle to be offered.
+  typedef struct packed {
+    logic [TrackerBits-1:0] index;
+    slice_rsp_t             message;
+  } rsp_offer_t;
+
   logic [AgentSlots-1:0][TRACKERS-1:0] rsp_pick_q;
+  rsp_offer_t [AgentSlots-1:0] rsp_offer_q;
+  rsp_offer_t rsp_offer;
   logic [NumAgents-1:0][TrackerBits-1:0] rsp_pointer_q;
   logic [TRACKERS-1:0] rsp_pick;
   logic [TrackerBits-1:0] rsp_pick_index;
@@ -756,14 +772,26 @@ module smn_tracker
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_pick_q <= '0;
+      rsp_pick_q  <= '0;
+      rsp_offer_q <= '0;
     end else begin
       for (int unsigned a = 0; a < NumAgents; a++) begin
         logic [TRACKERS-1:0] waiting;
+        logic [TRACKERS-1:0] next;
+        rsp_offer_t offer;
         for (int unsigned t = 0; t < TRACKERS; t++) begin
           waiting[t] = rsp_request[t] && !rsp_issued[t] && (rsp_data[t].agent == agent_id_t'(a));
         end
-        rsp_pick_q[a] <= pick_from(waiting, rsp_pointer_q[a]);
+        next  = pick_from(waiting, rsp_pointer_q[a]);
+        offer = '0;
+        for (int unsigned t = 0; t < TRACKERS; t++) begin
+          if (next[t]) begin
+            offer.index |= TrackerBits'(t);
+            offer.message = offer.message | rsp_data[t];
+          end
+        end
+        rsp_pick_q[a]  <= next;
+        rsp_offer_q[a] <= offer;
       end
     end
   end
@@ -775,20 +803,8 @@ module smn_tracker
   assign rsp_grant_ok = rsp_grant_i.valid && (32'(rsp_grant_i.agent) < NumAgents);
   assign rsp_pick = rsp_grant_ok ? rsp_pick_q[rsp_grant_i.agent] : '0;
   assign rsp_issued = rsp_pick;
-
-  // One-hot pick, AND-OR of the messages
-  slice_rsp_t rsp_picked;
-
-  always_comb begin
-    rsp_pick_index = '0;
-    rsp_picked = '0;
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      if (rsp_pick[t]) begin
-        rsp_pick_index |= TrackerBits'(t);
-        rsp_picked = rsp_picked | rsp_data[t];
-      end
-    end
-  end
+  assign rsp_offer = rsp_offer_q[rsp_grant_i.agent];
+  assign rsp_pick_index = rsp_offer.index;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -806,7 +822,7 @@ module smn_tracker
 
   always_ff @(posedge clk_i) begin
     if (|rsp_pick) begin
-      rsp_q <= rsp_picked;
+      rsp_q <= rsp_offer.message;
     end
   end
 

@@ -286,7 +286,7 @@ module smn_tracker_entry
 
   // A read hit whose owner was snooped gets the array copy when no newer
   // data came; an atomic hit reads the array into its line buffer the same way
-  assign hit_data = hit_snoop_q && !send_comp_q && !want_wdat_q;
+  assign hit_data = hit_snoop_q && !send_comp_q && !want_wdat_q && !clean_q;
   assign hit_read_needed = hit_data && snoop_done_q && !snoop_dirty_q;
   assign atomic_read_needed = atomic_q && hit_q && snoops_settled && !snoop_dirty_q;
 

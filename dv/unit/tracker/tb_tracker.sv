@@ -108,6 +108,7 @@ module tb_tracker;
     .free_o                   (free),
     .retire_valid_o           (retire_valid),
     .retire_agent_o           (retire_agent),
+    .retire_tracker_o         (),
     .maint_done_o             (),
     .result_i                 (result),
     .wake_i                   (wake),
