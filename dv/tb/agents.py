@@ -10,6 +10,7 @@ from cocotb.triggers import Event
 from .messages import (REQ, WDAT, SRSP, RDAT, RSP, SNP, Op, Priv, Err, SrspKind, RspKind,
                        SnpKind, NUM_AGENTS, NUM_CORES, TXN_IDS, REQ_CREDITS,
                        WDAT_CREDITS, SRSP_CREDITS, beat_of, line_from_beats, snoop_handle)
+from .model import atomic_legal
 
 NEEDS_COMP_ACK = {Op.READ_SHARED, Op.READ_UNIQUE, Op.CLEAN_UNIQUE}
 # accesses a core serves from a line it received by stash, once the data is in
@@ -267,6 +268,10 @@ class Agent:
                                                  slice=fields["slice"], handle=fields["handle"]))
             return
         if kind == RspKind.DBID_RESP and txn.op == Op.ATOMIC:
+            if not atomic_legal(txn.atomic_op, txn.atomic_size, txn.offset):
+                raise ProtocolError(f"{txn.describe()}: DBIDResp for an illegal atomic (operation "
+                                    f"{txn.atomic_op}, size {txn.atomic_size}, offset "
+                                    f"{txn.offset}), expected Comp with ErrProtocol")
             if txn.dbid_received:
                 raise ProtocolError(f"{txn.describe()}: second DBIDResp")
             txn.dbid_received = True
