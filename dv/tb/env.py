@@ -164,6 +164,7 @@ class Env:
                           for agent in self.agents)
                       or any(core.pending_snoops for core in self.cores)
                       or self.io.offers_due
+                      or any(core.stash_offers for core in self.cores)
                       or self.memory.busy())
             quiet = 0 if active else quiet + 1
             if self.cycle - start > limit:
