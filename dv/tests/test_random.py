@@ -217,7 +217,7 @@ async def every_type_mix(env, lines, count, io_count, **stream_settings):
     for txn in sent:
         if txn.op in served and txn.err == Err.NONE:
             served[txn.op] += 1
-    wrong = [txn.describe() for txn in sent if txn.err != Err.NONE]
+    wrong = [f"{txn.describe()} {Err(txn.err).name}" for txn in sent if txn.err != Err.NONE]
     assert not wrong, f"{len(wrong)} requests answered with errors, first {wrong[:4]}"
     assert all(served.values()), f"request types served without error: {served}"
     env.report("every-type requests served", " ".join(f"{op.name}={count}"
