@@ -69,7 +69,11 @@ The set has one way and two lines. A version with two ways and three lines
 passed 12 million states in nine minutes without finishing. With one way
 every miss evicts the other line, so back-invalidation meets every request
 type, but the model never chooses between ways and never sees a hit in one
-way while the other way fills. The model also leaves out
+way while the other way fills. A version in which the I/O agent also sends
+atomics, each a write of the whole line once every holder has answered, found
+no error in 10.1 million states, but took 474 s (445 s of CPU time on two
+threads), too long for the five-minute budget, so atomics stay out. The model
+also leaves out
 CleanShared, CleanInvalid, atomics, errors, timeouts, classes and way masks,
 data beats, the router and more than one slice. Cores send no ReadOnce, since
 the slice serves it exactly as it serves the I/O agent's.
