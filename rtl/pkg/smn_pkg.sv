@@ -388,11 +388,13 @@ package smn_pkg;
     logic [3:0]  dropped;
   } error_event_t;
 
-  // Maintenance: flush of one (set, way) or a clean by address
+  // Maintenance: flush of one (set, way) or a clean by address, or a scrub
+  // step of one (set, way)
   typedef enum logic [1:0] {
     MaintFlushWay     = 2'd0,
     MaintCleanShared  = 2'd1,
-    MaintCleanInvalid = 2'd2
+    MaintCleanInvalid = 2'd2,
+    MaintScrub        = 2'd3
   } maint_kind_e;
 
   typedef struct packed {
@@ -430,6 +432,50 @@ package smn_pkg;
       2: return {2'b00, hash[3:2] ^ hash[1:0]};
       default: return hash;
     endcase
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // RAM macro choice
+  // ---------------------------------------------------------------------
+
+  // One macro a RAM wrapper may tile with: its size and its footprint in
+  // units of 0.01 um2
+  typedef struct packed {
+    int unsigned words;
+    int unsigned bits;
+    int unsigned area;
+  } ram_macro_t;
+
+  localparam int unsigned RamMacroSlots = 4;
+  typedef ram_macro_t [RamMacroSlots-1:0] ram_macro_table_t;
+
+  function automatic ram_macro_t ram_macro(int unsigned words, int unsigned bits,
+                                           int unsigned area);
+    ram_macro_t macro;
+    macro.words = words;
+    macro.bits  = bits;
+    macro.area  = area;
+    return macro;
+  endfunction
+
+  // Index of the first of `count` macros that tiles a depth-by-width array
+  // in the least area
+  function automatic int unsigned ram_macro_pick(ram_macro_table_t macros, int unsigned count,
+                                                 int unsigned width, int unsigned depth);
+    int unsigned best;
+    int unsigned best_area;
+    int unsigned area;
+    best = 0;
+    best_area = '1;
+    for (int unsigned index = 0; index < count; index++) begin
+      area = ((depth + macros[index].words - 1) / macros[index].words) *
+          ((width + macros[index].bits - 1) / macros[index].bits) * macros[index].area;
+      if (area < best_area) begin
+        best_area = area;
+        best = index;
+      end
+    end
+    return best;
   endfunction
 
 endpackage

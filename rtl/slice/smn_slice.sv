@@ -132,6 +132,8 @@ module smn_slice
   logic wb_claim_valid;
   wb_id_t wb_claim_id;
   agent_vec_t rdat_agent_full;
+  localparam int unsigned AgentLines = 8;
+  logic [NumAgents-1:0][$clog2(AgentLines+1)-1:0] rdat_agent_room;
   logic atomic_operand_valid;
   logic array_write_valid, array_write_ready;
   data_write_t array_write;
@@ -149,39 +151,45 @@ module smn_slice
   assign srsp_to_snoop = srsp_valid_i && (srsp_i.srsp.kind == SrspSnoop);
   assign srsp_to_tracker = srsp_valid_i && (srsp_i.srsp.kind != SrspSnoop);
 
+  // Victim events
+  victim_event_t victim_event;
+
   // Error events
   localparam int unsigned EventSources = 6;
   error_event_t [EventSources-1:0] unit_events;
   logic events_lost;
 
   smn_slice_arb #(
-      .NUM_SLICES(NUM_SLICES),
-      .SETS      (SETS),
-      .TRACKERS  (TRACKERS)
+      .NUM_SLICES (NUM_SLICES),
+      .SETS       (SETS),
+      .TRACKERS   (TRACKERS),
+      .AGENT_LINES(AgentLines)
   ) u_arb (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .init_done_i           (tag_init_done),
-      .cfg_i                 (cfg_i),
-      .req_valid_i           (req_valid_i),
-      .req_i                 (req_i),
-      .req_ready_o           (req_ready_o),
-      .req_allowance_o       (req_allowance_o),
-      .pass_request_valid_i  (pass_request_valid),
-      .pass_request_i        (pass_request),
-      .pass_request_ready_o  (pass_request_ready),
-      .maint_valid_i         (maint_valid_i),
-      .maint_i               (maint_i),
-      .maint_ready_o         (maint_ready_o),
-      .rdat_full_i           (rdat_agent_full),
-      .hit_read_ready_i      (data_read_ready[0]),
-      .tracker_free_i        (tracker_free),
-      .tracker_retire_valid_i(retire_valid),
-      .tracker_retire_agent_i(retire_agent),
-      .alloc_valid_o         (alloc_valid),
-      .alloc_o               (alloc),
-      .pass_valid_o          (pass_valid),
-      .pass_o                (pass)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .init_done_i             (tag_init_done),
+      .cfg_i                   (cfg_i),
+      .req_valid_i             (req_valid_i),
+      .req_i                   (req_i),
+      .req_ready_o             (req_ready_o),
+      .req_allowance_o         (req_allowance_o),
+      .pass_request_valid_i    (pass_request_valid),
+      .pass_request_i          (pass_request),
+      .pass_request_ready_o    (pass_request_ready),
+      .maint_valid_i           (maint_valid_i),
+      .maint_i                 (maint_i),
+      .maint_ready_o           (maint_ready_o),
+      .rdat_room_i             (rdat_agent_room),
+      .rdat_full_i             (rdat_agent_full),
+      .hit_read_ready_i        (data_read_ready[0]),
+      .tracker_free_i          (tracker_free),
+      .tracker_retire_valid_i  (retire_valid),
+      .tracker_retire_tracker_i(release_request.tracker),
+      .tracker_retire_agent_i  (retire_agent),
+      .alloc_valid_o           (alloc_valid),
+      .alloc_o                 (alloc),
+      .pass_valid_o            (pass_valid),
+      .pass_o                  (pass)
   );
 
   smn_lock_table #(
@@ -230,7 +238,7 @@ module smn_slice
       .wb_alloc_id_i    (wb_alloc_id),
       .wb_alloc_valid_o (wb_alloc_valid),
       .wb_alloc_o       (wb_alloc),
-      .victim_event_o   (victim_event_o),
+      .victim_event_o   (victim_event),
       .error_event_o    (unit_events[0])
   );
 
@@ -340,7 +348,8 @@ module smn_slice
   smn_data_ctrl #(
       .SETS       (SETS),
       .TRACKERS   (TRACKERS),
-      .SLICE_INDEX(SLICE_INDEX)
+      .SLICE_INDEX(SLICE_INDEX),
+      .AGENT_LINES(AgentLines)
   ) u_data_ctrl (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -370,7 +379,7 @@ module smn_slice
       .wb_claim_valid_o     (wb_claim_valid),
       .wb_claim_id_o        (wb_claim_id),
       .rdat_agent_full_o    (rdat_agent_full),
-      .rdat_agent_room_o    (),
+      .rdat_agent_room_o    (rdat_agent_room),
       .inject_i             (inject_i),
       .error_event_o        (unit_events[3])
   );
@@ -432,6 +441,16 @@ module smn_slice
       .event_o(error_event_o),
       .lost_o (events_lost)
   );
+
+  // Victim events leave the slice from a flop, because the monitor sits
+  // across the die from most slices
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_event_o <= '0;
+    end else begin
+      victim_event_o <= victim_event;
+    end
+  end
 
   // Maintenance completions come with the flush engine
   assign maint_done_o = '0;
