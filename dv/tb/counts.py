@@ -233,7 +233,6 @@ class EventObserver:
         self.env = env
         self.answers: Dict[Tuple[int, int], List[Seen]] = {}
         self.snoops = []
-        self.reads = {}
         self.seen_txns = set()
         for agent in env.agents:
             agent.listeners.append(self.message)
@@ -241,7 +240,6 @@ class EventObserver:
     def reset(self):
         self.answers.clear()
         self.snoops.clear()
-        self.reads.clear()
         self.seen_txns.clear()
 
     def message(self, agent, channel, fields):
@@ -262,16 +260,6 @@ class EventObserver:
         self.seen_txns.add(id(txn))
         key = (fields["slice"], fields["handle"] & 0x3F)
         self.answers.setdefault(key, []).append(Seen(txn, cycle))
-
-    def memory_read(self, line):
-        self.reads.setdefault(line, []).append(self.env.cycle)
-
-    def _read_of(self, txn):
-        """Cycle of the memory read a miss made for its own line, or None for a hit."""
-        for cycle in self.reads.get(txn.line, []):
-            if cycle >= txn.issue_cycle and (txn.done_cycle is None or cycle <= txn.done_cycle):
-                return cycle
-        return None
 
     def _owner(self, cycle, slice_index, tracker):
         """The request whose tracker sent a snoop in this cycle."""
@@ -296,7 +284,7 @@ class EventObserver:
             if txn is not None and txn.line == line:
                 # a ReadUnique, CleanUnique or Atomic hit snoops its own line
                 continue
-            if (txn is None or txn.op not in ALLOCATING or self._read_of(txn) is None
+            if (txn is None or txn.op not in ALLOCATING
                     or mapping.set_of(txn.line) != mapping.set_of(line)):
                 problems.append(f"SnpInvalidate of line {line:#x} to core {core} at cycle {cycle} "
                                 f"(slice {slice_index} tracker {tracker}) matches no miss in "

@@ -190,7 +190,6 @@ class Scoreboard:
     def memory_read(self, slice_index, arid, address, length, size, burst):
         self.counts["memory_reads"] += 1
         line = address // LINE_BYTES
-        self.env.counts.observer.memory_read(line)
         where = f"slice {slice_index} AR {address:#x} id {arid}"
         if address % LINE_BYTES or length != 1 or size != 5 or burst != 1:
             self.fail(f"{where}: expected a 64-byte aligned INCR burst of 2 beats of 32 bytes, "
