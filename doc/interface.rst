@@ -671,7 +671,9 @@ reason given with it.
    has room for one pending change of a core's state per line, and a core
    answers a snoop from its current state and that one request. With two
    requests outstanding, their answers could arrive in any order and the core
-   could not tell which state the cache believes it holds.
+   could not tell which state the cache believes it holds. A stash that a
+   core has accepted counts as its request for that line from the
+   SrspStashAccept until the core sends its CompAck (rule 8).
 
 2. **A private cache never drops a line silently.** It sends EvictClean for a
    line in S or E and WriteBackDirty for a line in M. The core-valid bits then
@@ -715,10 +717,20 @@ reason given with it.
    ErrProtocol so that the fault is seen rather than hidden.
 
 8. **A core declines SnpStash for any line on which it has a request
-   outstanding, a WriteBackDirty or EvictClean included.** Otherwise a late
-   writeback or EvictClean from that core, waiting behind the stash, would
-   overwrite the stashed data or clear the bit of a core that holds the line
-   again.
+   outstanding, a WriteBackDirty or EvictClean included, and once it has
+   accepted a stash it sends no request for that line until the stash data
+   has arrived.** Otherwise a late writeback or EvictClean from that core,
+   waiting behind the stash, would overwrite the stashed data or clear the
+   bit of a core that holds the line again. The second half covers the
+   opposite order. Take core 2, which accepts SnpStash for X and then misses
+   on a store to X before the data arrives. A ReadUnique X sent then would
+   wait behind the stash's lock, and by the time it runs core 2 holds X from
+   the stash and may have written it. The slice would find core 2 already
+   the owner and send its own older copy, which core 2 would install over
+   its modified line. So the core holds such an access until the stash data
+   arrives, and then serves it from the line it now holds in E. A request
+   that still needs the cache afterwards (CleanShared, CleanInvalid or
+   Atomic) is sent after the CompAck.
 
 Snoop answers
 -------------
@@ -754,6 +766,10 @@ at most ``TRACKERS - 1`` other snoops from that slice to that core.
      - not sent
      - not sent
      - Decline
+   * - I, stash accepted, data not yet arrived
+     - not sent
+     - not sent
+     - not sent
    * - S, with or without a request outstanding
      - I
      - not sent
@@ -1006,7 +1022,15 @@ SrspStashAccept or SrspStashDecline.
   until the CompAck.
 - On decline, nothing more happens. The line stays Dirty with no holder.
 
-The current RTL answers WriteStash with a Comp carrying ErrUnsupported.
+The target's answer is waited for like any answer from an agent (see `Slice
+configuration`_). When it times out, the offer counts as declined and the
+line stays Dirty with no holder. A WriteStash answered with an error Comp
+(ErrTag on a miss in a set with an uncorrectable tag way, or ErrProtocol when
+its write data timed out) sends no SnpStash. In the ErrTag case the Comp goes
+out in the lookup instead of the DBIDResp, so the I/O agent sends no data.
+When the I/O agent's data times out, a hit keeps its previous data and Clean
+or Dirty state with every holder invalidated, so data that a modified holder
+returned to the stash is lost. A miss leaves its way invalid.
 
 CleanShared
 ~~~~~~~~~~~
@@ -1037,9 +1061,16 @@ place.
 
 The data written is *o*'s data if it sent any, and otherwise the array's copy
 if the line is Dirty. *o*'s data is also written into the array. If the
-memory write fails, the Comp carries ErrWrite and the line stays Dirty.
+memory write fails, the Comp carries ErrWrite and the line stays Dirty. The
+failure is logged as a memory write error (kind 6) and raises the error
+interrupt.
 
-The current RTL answers CleanShared with a Comp carrying ErrUnsupported.
+A miss whose line still has a memory write outstanding, for example a victim
+waiting for its B in the writeback buffer, waits behind that write's lock, so
+memory holds the line by the time the Comp arrives. The requester may itself
+be the owner or a holder. It is then snooped by its own request like any
+other holder. CleanShared leaves the class and the RRPV of the way as they
+were.
 
 CleanInvalid
 ~~~~~~~~~~~~
@@ -1067,9 +1098,10 @@ private cache and from the cache itself.
 
 The data written is the owner's data if it sent any, and otherwise the
 array's copy if the line is Dirty. If the memory write fails, the Comp
-carries ErrWrite and the data is lost. The error is also logged.
-
-The current RTL answers CleanInvalid with a Comp carrying ErrUnsupported.
+carries ErrWrite and the data is lost. The failure is logged as a memory
+write error (kind 6) and raises the error interrupt. A miss waits for an
+outstanding memory write of its line as CleanShared does, and a later
+request for the line misses and reads memory.
 
 Atomic
 ~~~~~~
@@ -1100,7 +1132,28 @@ state I, and there is no CompAck. If the line's data is uncorrectable or the
 memory read fails, the operation is not performed, nothing is written, and
 the RDAT beat carries ErrData.
 
-The current RTL answers Atomic with a Comp carrying ErrUnsupported.
+The cases of ErrData are these. On a hit without data from an owner, the
+array's copy is uncorrectable when either of its beats is, and the error is
+logged as for any uncorrectable read. The holders have been invalidated by
+then, so the line stays in the cache with no holder and its previous Clean
+or Dirty state. On a miss whose memory read fails, nothing is installed and
+the way is left invalid, as for any failed fill. Data from an owner is never
+uncorrectable. It is written into the line, and the operation uses it.
+
+An Atomic with operation 7 or an address not aligned to its size is illegal.
+It gets a Comp with ErrProtocol and no DBIDResp, changes nothing and is
+logged as a protocol error (kind 7, opcode 9). A miss in a set with an
+uncorrectable tag way gets a Comp with ErrTag in place of the DBIDResp. When
+the operand does not arrive within the timeout, the RDAT beat carries
+ErrProtocol and the operation is not performed. Data snooped from an owner,
+or read from memory on a miss, is still written into the line, which is left
+Dirty with no holder. In every error case the answer is a
+single message, so the requester can free its transaction ID on the Comp or
+on the RDAT beat.
+
+For example, an AtomicSmin of 32 bits at ``addr[5:0] = 0x24`` with operand
+``0xFFFF_FFFE`` (-2) on a line whose bytes 0x24 to 0x27 hold 5 returns 5 in
+bits 31:0 of the RDAT beat and leaves ``0xFFFF_FFFE`` in those bytes.
 
 Victim eviction
 ~~~~~~~~~~~~~~~
@@ -1960,7 +2013,10 @@ busy. A step for a line that is not in the cache completes at once, after any
 outstanding memory write of that line. RegFlushStatus shows ``BUSY`` from the
 start until every step has completed, then ``DONE``. ``ERROR`` is set if any
 step had a memory write error, and each such error is also logged. A start
-clears ``DONE`` and ``ERROR``.
+clears ``DONE`` and ``ERROR``. ``START`` reads as zero and ``KIND`` reads back
+the last value written. A start copies RegFlushWay or the range, so writes to
+those registers while ``BUSY`` do not change the running flush. A ``DONE`` or
+``ERROR`` bit that is set in the cycle of a write that clears it stays set.
 
 ``BUSY`` is set from the end of the start's access cycle, so a read of
 RegFlushStatus right after the start sees it unless the flush has already
@@ -1970,10 +2026,10 @@ and every flush register, the status included, returns to its reset value. A
 start is accepted from the first cycle after reset, and its steps wait at the
 maintenance inputs until the slices have finished initialization.
 
-Invalid values, answered with ``PSLVERR``: a start while ``BUSY``, ``KIND``
-3, a RegFlushWay write with ``SLICE`` at or above ``NUM_SLICES`` or ``SET``
-at or above ``SETS``, and a range start whose end line is below its start
-line.
+Invalid values, answered with ``PSLVERR``: a start while ``BUSY``, a
+RegFlushCtrl write with ``KIND`` 3 (with or without ``START``), a RegFlushWay
+write with ``SLICE`` at or above ``NUM_SLICES`` or ``SET`` at or above
+``SETS``, and a range start whose end line is below its start line.
 
 The current RTL has no flush engine. Its registers read as zero and accept
 and ignore every write, so none of the values above is refused yet (see the
@@ -2130,9 +2186,9 @@ each request behaving as if it had run alone.
      - Their lookups never overlap in the pipeline, so the second sees the
        first's fill as a valid, locked way.
    * - A miss whose winning tier is all locked
-     - The miss waits behind the line in the way the order would choose
-       (see `Locked ways`_), and runs its lookup again when that line's
-       earlier holders are done.
+     - The miss waits for the way the order would choose, behind the misses
+       that began to wait for it earlier (see `Locked ways`_), and runs its
+       lookup again when the way's holder has finished.
    * - A configuration write during misses
      - Each miss uses the old or the new configuration as a whole, by the
        cycle it enters T3 (see `Configuration timing`_). Way masks and
@@ -2371,11 +2427,10 @@ within ::
 
    R = N * H + E * (LW + 2 * E)
 
-cycles of its allocation. A miss that parks behind a way is in that line's
-chain like any waiter, and later requests for the line queue behind it, so
-the same bound holds for it. Misses parked behind one way take it in the order
-they parked, even when the line in the way changes while they wait, so no
-miss is overtaken by one that parked after it.
+cycles of its allocation. A miss that waits for a way has at most N - 1
+trackers ahead of it, the way's holder and the misses that began to wait
+earlier, and later misses and later requests for the line in the way queue
+behind it, so the same bound holds for it.
 
 The bound assumes nothing about ``rsp_ready_i`` and ``rdat_ready_i`` for a
 request's final message, the last Comp or RDAT that is answered by no

@@ -11,7 +11,8 @@
 // and two trackers are kept back for maintenance. Per agent we also tell the
 // router how many more requests we can take (its tracker limit less what it
 // holds and has buffered here), so requests of an agent at its limit wait in
-// that agent's own port buffer and never fill ours.
+// that agent's own port buffer. A buffered request is never held back by its
+// agent's limit, so it cannot block the buffer even after the limit drops.
 
 `include "smn_assert.svh"
 
@@ -21,7 +22,9 @@ module smn_slice_arb
 #(
     parameter int unsigned NUM_SLICES = 16,
     parameter int unsigned SETS = 2048,
-    parameter int unsigned TRACKERS = 48
+    parameter int unsigned TRACKERS = 48,
+    parameter int unsigned AGENT_LINES = 8,
+    localparam int unsigned RoomW = $clog2(AGENT_LINES + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -51,12 +54,15 @@ module smn_slice_arb
     // Room for a hit's array read four cycles on; completion passes never read
     input logic hit_read_ready_i,
 
-    // Agents at their response-line cap in the data array admit nothing new
-    input agent_vec_t rdat_full_i,
+    // Room under each agent's response-line cap in the data array, and the
+    // agents at the cap
+    input logic       [NumAgents-1:0][RoomW-1:0] rdat_room_i,
+    input agent_vec_t                            rdat_full_i,
 
     // Trackers
     input  logic           [TRACKERS-1:0] tracker_free_i,
     input  logic                          tracker_retire_valid_i,
+    input  tracker_id_t                   tracker_retire_tracker_i,
     input  agent_id_t                     tracker_retire_agent_i,
     output logic                          alloc_valid_o,
     output tracker_alloc_t                alloc_o,
@@ -186,26 +192,6 @@ module smn_slice_arb
   assign free_for_request = free_count > 3'(ReservedTrackers);
   assign free_for_maint = free_count != '0;
 
-  // Busy trackers per agent. The count leaves out last cycle's pick, and the
-  // limit is tested with and without it, to keep the pick off the path into
-  // the compare.
-  count_t     [NumAgents-1:0] busy_q;
-  count_t     [NumAgents-1:0] busy_d;
-  agent_vec_t                 picked_agent_q;
-  agent_vec_t                 picked_agent_d;
-  agent_vec_t                 full_with;
-  agent_vec_t                 full_without;
-  agent_vec_t                 at_limit;
-
-  always_comb begin
-    for (int unsigned a = 0; a < NumAgents; a++) begin
-      full_without[a] = busy_q[a] >= cfg_i.agent_tracker_limit;
-      full_with[a] = {1'b0, busy_q[a]} + 1'b1 >= {1'b0, cfg_i.agent_tracker_limit};
-    end
-  end
-
-  assign at_limit = (picked_agent_q & full_with) | (~picked_agent_q & full_without);
-
   // ---------------------------------------------------------------------
   // Input buffer
   // ---------------------------------------------------------------------
@@ -263,7 +249,6 @@ module smn_slice_arb
   logic       [              ClassW:0] class_ptr_q;
   logic                                buffer_empty;
   logic                                arrival_ok;
-  logic                                arrival_limited;
   logic                                arrival_blocked;
   entry_vec_t                          cand_waits;
   entry_vec_t                          cand_blocked;
@@ -276,17 +261,15 @@ module smn_slice_arb
   logic       [$bits(slice_req_t)-1:0] picked_bits;
 
   assign buffer_empty = !(|valid_q);
-  assign arrival_limited = |(agent_onehot(req_i.agent) & at_limit);
   assign arrival_blocked = set_blocked(set_of(req_i.req.addr), flight_valid_q, flight_set_q);
-  assign arrival_ok = accept && buffer_empty && !arrival_limited && !arrival_blocked;
+  assign arrival_ok = accept && buffer_empty && !arrival_blocked;
 
   always_comb begin
     for (int unsigned i = 0; i < Entries; i++) begin
       cand_waits[i] = |(depends_q[i] & valid_q);
       cand_blocked[i] = blocked_next_q[i] ||
           (flight_valid_q[0] && flight_set_q[0] == set_of(entry_q[i].req.addr));
-      cand_ok[i] = valid_q[i] && !cand_waits[i] && !cand_blocked[i] &&
-                   !(|(entry_agent_q[i] & at_limit));
+      cand_ok[i] = valid_q[i] && !cand_waits[i] && !cand_blocked[i];
       rank[i] = {
         !old_q[i],
         entry_q[i].agent < agent_ptr_q,
@@ -475,26 +458,8 @@ module smn_slice_arb
   // Counters and pipeline registers
   // ---------------------------------------------------------------------
 
-  always_comb begin
-    for (int unsigned a = 0; a < NumAgents; a++) begin
-      busy_d[a] = busy_q[a] + count_t'(picked_agent_q[a]);
-      if (tracker_retire_valid_i && tracker_retire_agent_i == agent_id_t'(a)) begin
-        busy_d[a] = busy_d[a] - 1'b1;
-      end
-    end
-    picked_agent_d = '0;
-    if (take_new) begin
-      picked_agent_d = buffer_empty ? agent_onehot(req_i.agent) : '0;
-      for (int unsigned i = 0; i < Entries; i++) begin
-        picked_agent_d |= entry_agent_q[i] & {NumAgents{pick[i]}};
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= '0;
-      picked_agent_q <= '0;
       free_count_q <= '0;
       maint_wait_q <= '0;
       flight_valid_q <= '0;
@@ -505,8 +470,6 @@ module smn_slice_arb
       alloc_q <= '0;
       alloc_mask_q <= '0;
     end else begin
-      busy_q <= busy_d;
-      picked_agent_q <= picked_agent_d;
       free_count_q <= free_count_d;
       if (take_maint || !maint_valid_i) begin
         maint_wait_q <= '0;
@@ -547,22 +510,107 @@ module smn_slice_arb
   typedef logic [HeldW-1:0] held_t;
   typedef logic [AllowanceW-1:0] allowance_t;
 
+  // Owner of every tracker, written when a request takes it. Maintenance
+  // trackers count for no agent.
+  tracker_vec_t counted_q;
+  agent_id_t [TRACKERS-1:0] owner_q;
+
+  tracker_vec_t retire_tracker;
+
+  assign retire_tracker = tracker_retire_valid_i ? tracker_vec_t'(1) << tracker_retire_tracker_i :
+      '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counted_q <= '0;
+    end else begin
+      counted_q <= counted_q & ~retire_tracker;
+      if (take_new || take_maint) begin
+        counted_q[free_index] <= take_new;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_new) begin
+      owner_q[free_index] <= picked.agent;
+    end
+  end
+
+  logic       retire_counted;
+  agent_id_t  retire_owner;
+  agent_vec_t accept_onehot;
+  agent_vec_t retire_onehot;
+
+  assign retire_counted = |(counted_q & retire_tracker);
+
+  smn_onehot_mux #(
+      .N(TRACKERS),
+      .T(agent_id_t)
+  ) u_retire_owner (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .in_i    (owner_q),
+      .select_i(retire_tracker),
+      .out_o   (retire_owner)
+  );
+  assign accept_onehot = accept ? agent_onehot(req_i.agent) : '0;
+  assign retire_onehot = retire_counted ? agent_onehot(retire_owner) : '0;
+
+  // Requests that the data array's line room does not count yet: accepted,
+  // and picked less than two cycles ago, since the array counts a request
+  // from the cycle after its allocation. Each counts for its agent and a
+  // WriteStash also for its target, whatever the opcode, because the router
+  // cannot tell which of the requests it holds will return data.
+  function automatic agent_vec_t line_agents(slice_req_t request);
+    agent_vec_t agents;
+    agents = agent_onehot(request.agent);
+    if (request.req.opcode == OpWriteStash) begin
+      agents |= agent_onehot(agent_id_t'(request.req.stash_target));
+    end
+    return agents;
+  endfunction
+
+  typedef logic [$clog2(Entries + 4)-1:0] unseen_t;
+
+  agent_vec_t                 accept_lines;
+  agent_vec_t                 pick_lines;
+  agent_vec_t                 pick_lines_q;
+  agent_vec_t                 pick_lines_qq;
+  unseen_t    [NumAgents-1:0] unseen_q;
+  unseen_t    [NumAgents-1:0] unseen_d;
+
+  assign accept_lines = accept ? line_agents(req_i) : '0;
+  assign pick_lines   = take_new ? line_agents(picked) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_lines_q  <= '0;
+      pick_lines_qq <= '0;
+    end else begin
+      pick_lines_q  <= pick_lines;
+      pick_lines_qq <= pick_lines_q;
+    end
+  end
+
   held_t      [NumAgents-1:0] held_q;
   held_t      [NumAgents-1:0] held_d;
   allowance_t [NumAgents-1:0] allowance_q;
   allowance_t [NumAgents-1:0] allowance_d;
-  agent_vec_t                 accept_onehot;
-  agent_vec_t                 retire_onehot;
 
-  assign accept_onehot = accept ? agent_onehot(req_i.agent) : '0;
-  assign retire_onehot = tracker_retire_valid_i ? agent_onehot(tracker_retire_agent_i) : '0;
-
+  // Room under the tracker limit, and under the response-line cap as if
+  // every request in flight would return data
   always_comb begin
     for (int unsigned a = 0; a < NumAgents; a++) begin
+      logic [HeldW:0] limit_room;
+      logic [HeldW:0] line_room;
       logic [HeldW:0] room;
       held_d[a] = held_q[a] + held_t'(accept_onehot[a]) - held_t'(retire_onehot[a]);
-      room = {1'b0, HeldW'(cfg_i.agent_tracker_limit)} - {1'b0, held_d[a]};
-      if (room[HeldW] || rdat_full_i[a]) begin
+      unseen_d[a] = unseen_q[a] + unseen_t'(accept_lines[a]) - unseen_t'(pick_lines_qq[a]);
+      limit_room = {1'b0, HeldW'(cfg_i.agent_tracker_limit)} - {1'b0, held_d[a]};
+      line_room = (HeldW + 1)'(rdat_room_i[a]) - (HeldW + 1)'(unseen_d[a]);
+      room = (line_room < limit_room) ? line_room : limit_room;
+      if (limit_room[HeldW] || line_room[HeldW] || rdat_full_i[a]) begin
         allowance_d[a] = '0;
       end else if (room > (HeldW + 1)'(AllowanceMax)) begin
         allowance_d[a] = allowance_t'(AllowanceMax);
@@ -575,9 +623,11 @@ module smn_slice_arb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
+      unseen_q <= '0;
       allowance_q <= '0;
     end else begin
       held_q <= held_d;
+      unseen_q <= unseen_d;
       allowance_q <= allowance_d;
     end
   end
@@ -596,7 +646,9 @@ module smn_slice_arb
   `SMN_ASSERT_VALID_KNOWN(MaintKnown, maint_valid_i, maint_i)
   `SMN_ASSERT_KNOWN(FreeKnown, tracker_free_i)
   `SMN_ASSERT_KNOWN(RetireValidKnown, tracker_retire_valid_i)
-  `SMN_ASSERT_VALID_KNOWN(RetireKnown, tracker_retire_valid_i, tracker_retire_agent_i)
+  `SMN_ASSERT_VALID_KNOWN(RetireKnown, tracker_retire_valid_i, {tracker_retire_tracker_i,
+                                                                tracker_retire_agent_i})
+  `SMN_ASSERT_KNOWN(RoomKnown, rdat_room_i)
   `SMN_ASSERT_KNOWN(InitDoneKnown, init_done_i)
   `SMN_ASSERT_KNOWN(PassValidKnown, pass_valid_o)
   `SMN_ASSERT_VALID_KNOWN(PassKnown, pass_valid_o, pass_o)
@@ -606,6 +658,9 @@ module smn_slice_arb
   `SMN_ASSERT(ReqAgentInRange, req_valid_i |-> 32'(req_i.agent) < NumAgents)
   `SMN_ASSERT(RetireAgentInRange,
               tracker_retire_valid_i |-> 32'(tracker_retire_agent_i) < NumAgents)
+  `SMN_ASSERT(RetireTrackerInRange,
+              tracker_retire_valid_i |-> 32'(tracker_retire_tracker_i) < TRACKERS)
+  `SMN_ASSERT(RetireOfOwner, retire_counted |-> tracker_retire_agent_i == retire_owner)
   `SMN_ASSERT(OneCandidate, $onehot0(pick))
   `SMN_ASSERT(OnePassSource, $onehot0({take_track, take_maint, take_new}))
   `SMN_ASSERT(WriteIntoFreeSlot, (written & valid_q) == '0)
@@ -638,6 +693,44 @@ module smn_slice_arb
   `SMN_COVER(CoverTrackerBlocked, pass_request_valid_i && init_done_i && !track_ok)
 
 `ifndef SYNTHESIS
+  // Busy trackers per agent, kept for the checks only
+  count_t     [NumAgents-1:0] busy_q;
+  count_t     [NumAgents-1:0] busy_d;
+  agent_vec_t                 picked_agent_q;
+  agent_vec_t                 picked_agent_d;
+
+  always_comb begin
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      busy_d[a] = busy_q[a] + count_t'(picked_agent_q[a]);
+      if (retire_counted && retire_owner == agent_id_t'(a)) begin
+        busy_d[a] = busy_d[a] - 1'b1;
+      end
+    end
+    picked_agent_d = '0;
+    if (take_new) begin
+      picked_agent_d = buffer_empty ? agent_onehot(req_i.agent) : '0;
+      for (int unsigned i = 0; i < Entries; i++) begin
+        picked_agent_d |= entry_agent_q[i] & {NumAgents{pick[i]}};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      picked_agent_q <= '0;
+    end else begin
+      busy_q <= busy_d;
+      picked_agent_q <= picked_agent_d;
+    end
+  end
+
+  // A buffered request waits only for a tracker, its set or bank, or an
+  // older request for its line, never for its agent's limit
+  `SMN_ASSERT(
+      BufferedPassesWhenFree,
+      init_done_i && hit_read_ready_i && free_for_request && !track_ok && !maint_ok && |cand_ok |-> take_new)
+
   // Same-line order and the per-entry copies, from the entries themselves
   logic line_order_ok;
   logic copies_ok;
@@ -677,9 +770,8 @@ module smn_slice_arb
       busy_nonzero[a] = busy_q[a] != '0;
       total += 32'(busy_q[a]) + 32'(picked_agent_q[a]);
     end
-    busy_ok = total <= TRACKERS;
-    retire_ok = !tracker_retire_valid_i ||
-        |(agent_onehot(tracker_retire_agent_i) & (picked_agent_q | busy_nonzero));
+    busy_ok   = total <= TRACKERS;
+    retire_ok = !retire_counted || |(agent_onehot(retire_owner) & (picked_agent_q | busy_nonzero));
   end
 
   `SMN_ASSERT(BufferedSameLineInOrder, line_order_ok)
@@ -687,27 +779,37 @@ module smn_slice_arb
   `SMN_ASSERT(BusyWithinTrackers, busy_ok)
   `SMN_ASSERT(RetireOfBusyAgent, retire_ok)
 
-  // The held count is the busy, picked and buffered requests of the agent
+  // The held count is the busy, picked and buffered requests of the agent,
+  // and the unseen count those buffered or picked in the last two cycles
   logic held_ok;
+  logic unseen_ok;
   agent_vec_t allowance_spent;
 
   always_comb begin
     held_ok = 1'b1;
+    unseen_ok = 1'b1;
     allowance_spent = '0;
     for (int unsigned a = 0; a < NumAgents; a++) begin
       int unsigned queued;
+      int unsigned unseen;
       queued = 0;
+      unseen = 32'(pick_lines_q[a]) + 32'(pick_lines_qq[a]);
       for (int unsigned i = 0; i < Entries; i++) begin
         queued += 32'(valid_q[i] && entry_agent_q[i][a]);
+        unseen += 32'(valid_q[i] && line_agents(entry_q[i]) [a]);
       end
       if (32'(held_q[a]) != 32'(busy_q[a]) + 32'(picked_agent_q[a]) + queued) begin
         held_ok = 1'b0;
+      end
+      if (32'(unseen_q[a]) != unseen) begin
+        unseen_ok = 1'b0;
       end
       allowance_spent[a] = (allowance_q[a] == '0) && (held_q[a] != '0);
     end
   end
 
   `SMN_ASSERT(HeldMatchesBusyAndBuffered, held_ok)
+  `SMN_ASSERT(UnseenMatchesBufferedAndPicked, unseen_ok)
   `SMN_COVER(CoverAllowanceSpent, |allowance_spent)
 `endif
 
