@@ -1,15 +1,14 @@
 """Secure-mode accounting: class counts in windows, thresholds, alarms, interrupts, agent counts."""
 
-from dataclasses import dataclass, field
-from typing import Dict, List, Optional, Tuple
+from dataclasses import dataclass
+from typing import Dict, List, Tuple
 
 from . import regs
-from .messages import Op, SnpKind, Tier, NUM_CORES, NUM_AGENTS, IO_AGENT
+from .messages import Op, SnpKind, Tier, NUM_CORES, NUM_AGENTS
 
 COUNT_MAX = (1 << 32) - 1
 RANDOM = 0
 CROSS = 1
-COUNTER_NAMES = ("random-tier", "cross-core")
 COUNT_BASE = (regs.RAND_COUNT, regs.XCORE_COUNT)
 THRESH_BASE = (regs.RAND_THRESH, regs.XCORE_THRESH)
 ALARM = (regs.RAND_ALARM, regs.XCORE_ALARM)
@@ -196,11 +195,8 @@ class CountModel:
                   regs.IRQ_STATUS: self.irq_status}
         return simple[address]
 
-    def irq_lines(self):
-        return self.irq_status & self.irq_enable & IRQ_CORE_MASK
 
-
-# Port-level reconstruction of events in concurrent traffic
+# Events rebuilt from the ports
 
 @dataclass
 class Seen:
@@ -218,7 +214,6 @@ class Observed:
     core_valid: int = 0
     earliest: int = 0
     latest: int = 0
-    requests: List[object] = field(default_factory=list)
 
 
 class EventObserver:
