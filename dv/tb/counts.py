@@ -279,6 +279,10 @@ class EventObserver:
             if txn is not None and txn.line == line:
                 # a ReadUnique, CleanUnique or Atomic hit snoops its own line
                 continue
+            if txn is None and (slice_index, tracker) not in self.answers:
+                # flush and scrub steps run in trackers that never answer an agent, and their
+                # evictions are no victim choices
+                continue
             if (txn is None or txn.op not in ALLOCATING
                     or mapping.set_of(txn.line) != mapping.set_of(line)):
                 problems.append(f"SnpInvalidate of line {line:#x} to core {core} at cycle {cycle} "
