@@ -49,11 +49,14 @@ catching_test() {
     rtl/slice/smn_lock_table.sv | rtl/slice/smn_slice_arb.sv)
       printf 'lock_table\tdv/unit/lock_table/run.sh' ;;
     rtl/slice/smn_data_ctrl.sv | rtl/slice/smn_data_bank.sv | rtl/slice/smn_resp_queue.sv | \
-      rtl/slice/smn_wb_axi.sv)
+      rtl/slice/smn_wb_axi.sv | rtl/slice/smn_scrub_walk.sv)
       printf 'data\tdv/unit/data/run.sh' ;;
+    rtl/slice/smn_atomic.sv)
+      printf 'atomic\tdv/unit/atomic/run.sh' ;;
     rtl/slice/smn_tag_pipe.sv | rtl/slice/smn_tag_ecc_stage.sv | rtl/slice/smn_victim_sel.sv)
       printf 'tag_pipe\tdv/unit/tag_pipe/run.sh' ;;
-    rtl/slice/smn_dir_decide.sv | rtl/slice/smn_tracker*.sv | rtl/slice/smn_snoop_engine.sv)
+    rtl/slice/smn_dir_decide.sv | rtl/slice/smn_tracker*.sv | rtl/slice/smn_snoop_engine.sv | \
+      rtl/slice/smn_error_record.sv)
       printf 'tracker\tdv/unit/tracker/run.sh' ;;
     rtl/slice/*)
       printf 'slice\tpython3 dv/run.py test_flows' ;;
@@ -63,6 +66,8 @@ catching_test() {
       printf 'monitor\tdv/unit/monitor/run.sh' ;;
     rtl/common/smn_fifo.sv | rtl/common/smn_rr_arb.sv)
       printf 'common\tdv/unit/router/run.sh' ;;
+    rtl/common/smn_onehot_mux.sv)
+      printf 'common\tdv/unit/lock_table/run.sh' ;;
     rtl/common/*)
       printf 'common\tdv/unit/tag_pipe/run.sh' ;;
     *)
