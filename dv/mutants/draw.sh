@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Draw mutant lines from the unit RTL into dv/mutants/mutants.tsv: draw.sh [--list | --add COUNT]
+# Draw mutant lines from the unit RTL into dv/mutants/mutants.tsv: draw.sh [--list | --add COUNT [FILE...]]
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -8,18 +8,21 @@ seed=semnan-mutants
 folders=(slice router monitor common)
 
 usage() {
-  echo "usage: $0 [--list | --add COUNT]" >&2
+  echo "usage: $0 [--list | --add COUNT [FILE...]]" >&2
   exit 2
 }
 
 add=0
 list=0
+only=()
 case "${1:-}" in
   "") ;;
   --list) list=1 ;;
   --add)
     [[ "${2:-}" =~ ^[1-9][0-9]*$ ]] || usage
     add=$2
+    shift 2
+    only=("$@")
     ;;
   *) usage ;;
 esac
@@ -360,6 +363,16 @@ git archive HEAD "${folders[@]/#/rtl/}" | tar -x -C "$work/tree"
 if [ "$list" -eq 1 ]; then
   cat "$work/all.tsv"
   exit 0
+fi
+# A later draw can be kept to the files named after its count, for units built
+# after the first draw
+if [ "${#only[@]}" -gt 0 ]; then
+  for file in "${only[@]}"; do
+    [ -e "$work/tree/$file" ] || { echo "$file is not in the committed tree" >&2; exit 1; }
+  done
+  awk -F '\t' 'NR == FNR { keep[$0] = 1; next } $2 in keep' \
+    <(printf '%s\n' "${only[@]}") "$work/all.tsv" >"$work/only.tsv"
+  mv "$work/only.tsv" "$work/all.tsv"
 fi
 if [ "$add" -gt 0 ]; then
   awk -F '\t' 'NR == FNR { if ($1 ~ /^[0-9]+$/) { taken[$3 "\t" $4] = 1; taken[$3 "\t" $5] = 1 }; next }
