@@ -384,24 +384,80 @@ reset walk.
 Monitor
 =======
 
-The monitor decodes APB4 and holds the configuration, which it passes to the
-slices through registers timed so that a write reaches victim selection
-exactly ``ConfigDelay`` cycles after the APB transfer completes. Each slice
-sends at most one victim event a cycle. The monitor adds them into the
-per-class windowed counts and the per-agent counts. A 32-bit add takes a
-whole stage at the slow corner, so a threshold crossing is found by a
-compare that runs beside the add, not after it.
+The monitor decodes APB4 in the setup phase and registers the read data, the
+error answer and the decoded write, so the access phase never waits and every
+write lands at the end of it from flops. Configuration reaches the slices
+through registers timed so that a write is seen by victim selection exactly
+``ConfigDelay`` cycles after the APB transfer completes.
 
-Slice error events are registered on entry. The error log keeps the first
-error, taking the lowest slice when several arrive together, and a clear in
-the cycle of a new error leaves the new one logged. The corrected counts take
-two stages, a population count over the slices and then a saturating add. A
-software write replaces the count in the second stage, and the increment
-waiting there is lost.
+Victim event counts
+-------------------
 
-An error injection write sends a one-cycle arm to the named slice in the next
-cycle. The tag pipe and the data array controller each hold their own arm
-until the next row or line write they can apply it to.
+Every slice registers its victim event before it leaves the slice, and all
+16 can land in one cycle on one count. The monitor combines them in a
+pipeline, so an event that commits in T5 in cycle E is in the count update
+of cycle E + 2.
+
+===== =============================================================
+Stage Work
+===== =============================================================
+1     Slice output register
+2     Per count, the events that hit it and their number; per event,
+      its rank among the events of its own count in slice order; per
+      agent, the caused and received increments
+3     Saturating add into every count. The window close, plain count
+      writes and the swap act here
+4     Alarm and interrupt bits set from the crossings of stage 3
+===== =============================================================
+
+A 32-bit add takes a whole stage at the slow corner, so a crossing is found
+beside the add, not after it. The count crosses when the gap between the
+threshold and the old count is between 1 and the increment, and the
+increment is below 32, so stage 3 takes the gap from the low five bits of
+each (three in the reduced build) and checks with an equality of the high
+bits that the gap is not larger. The event that brings the count to the
+threshold is the one whose rank equals the gap, so naming the core to
+interrupt needs only a 5-bit compare per event. For example, with a
+threshold of 10, a count of 8 and random-tier events of class 1 from slices
+2, 5 and 9 in one update, the gap is 2 and the crossing belongs to the
+requester of the event from slice 5. The window's last-cycle flag is
+computed a cycle ahead, so the close that reaches all 32 class counts comes
+from a flop.
+
+The swap register latches the sum of stage 3 for the selected count, that
+cycle's events included, and loads the written value in its place, so every
+event is in exactly one of the two values.
+
+Error events
+------------
+
+Each slice passes its units' error events through one short queue per unit
+(``smn_event_merge``). A full queue still takes an event in the cycle its
+head leaves. An event that finds no room is dropped, and the number dropped
+in a cycle, together with the drops the units report themselves, travels in
+the ``dropped`` field of the next output event, whatever its ``valid`` bit.
+The monitor registers the slice events on entry. The error log keeps the
+first error, taking the lowest slice when several arrive together, and a
+clear in the cycle of a new error leaves the new one logged. Every error the
+log turns away and every dropped event is added to RegErrDropCount. The
+corrected counts and RegErrDropCount take two stages, a sum over the slices
+and then a saturating add. A software write replaces the count in the second
+stage, and the increment waiting there is lost.
+
+An error injection write sends a one-cycle arm to the named slice in the
+next cycle. The tag pipe and the data array controller each hold their own
+arm until the next row or line write they can apply it to.
+
+Flush engine
+------------
+
+A start copies RegFlushWay or the range into the engine, so register writes
+during a flush do not change it. A range is walked one line a cycle in
+increasing line address. The step for the current line is held on its
+slice's maintenance port until the slice takes it, and the next line's slice
+is computed from the address hash while the current step waits. The engine
+counts steps taken less steps reported done, and BUSY clears the cycle after
+the walk has ended and that number is zero.
 
 
 Budgets
