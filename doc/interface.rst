@@ -586,7 +586,7 @@ Value Name             Meaning
 2     ErrTag           Miss in a set that holds an uncorrectable tag way
 3     ErrProtocol      Illegal request, or its own write data timed out
 4     ErrWrite         Memory write error of a CleanShared or CleanInvalid
-5     ErrUnsupported   Request type not built in this release
+5     ErrUnsupported   Never sent by this design
 6, 7  reserved
 ===== ================ ======================================================
 
@@ -1828,15 +1828,8 @@ Indexed registers are 4 bytes apart: *s* is a slice (0 to
      - 0
      - ``CLASS`` [15:0]: class crossed its cross-core threshold
 
-In the current RTL the counter, window, threshold, swap and flush registers
-are not built yet, and all of them read as zero. RegRandThresh,
-RegXcoreThresh, RegRandCount, RegXcoreCount, RegSwapSelect, RegSwapData,
-RegWindowLength, RegIoIrqCore, RegCausedCount, RegReceivedCount, the seven
-flush registers, RegRandAlarm, RegXcoreAlarm and bits 15:0 of RegIrqStatus
-and RegIrqEnable accept writes and ignore them, and none of their invalid
-values is refused yet. RegWindowLength therefore reads zero, not its reset
-value, until the window is built. RegWindowSeq is read-only and refuses
-writes with ``PSLVERR`` like every read-only register.
+RegWindowSeq is read-only and refuses writes with ``PSLVERR`` like every
+read-only register.
 
 Slice configuration
 -------------------
@@ -2323,11 +2316,6 @@ Errors
      - None
      - Agent, opcode
      - Error
-   * - Request type not built in this release
-     - Nothing changes
-     - Comp with ErrUnsupported
-     - No
-     - No
 
 A request is illegal when its opcode is reserved or not allowed on its port,
 its core ID differs from the port index on a core port, or it is an Atomic
