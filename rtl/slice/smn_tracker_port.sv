@@ -43,14 +43,16 @@ module smn_tracker_port #(
   assign issued_o = load ? grant : '0;
 
   // One-hot select, which keeps the encoder off the path
-  always_comb begin
-    picked = '0;
-    for (int unsigned i = 0; i < N; i++) begin
-      if (grant[i]) begin
-        picked = picked | data_i[i];
-      end
-    end
-  end
+  smn_onehot_mux #(
+      .N(N),
+      .T(T)
+  ) u_select (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .in_i    (data_i),
+      .select_i(grant),
+      .out_o   (picked)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

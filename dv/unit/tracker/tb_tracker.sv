@@ -956,6 +956,7 @@ module tb_tracker;
       if (free[t] && cycle <= late_until[t]) begin
         fail($sformatf("tracker %0d free while a late answer is owed until cycle %0d", t,
                        late_until[t]));
+
         late_until[t] = 0;
       end
     end
@@ -1017,6 +1018,7 @@ module tb_tracker;
       end
     end
     if (late_last > 0) late_until[t] = late_last;
+
   endfunction
 
   function automatic void check_pass();
@@ -1650,6 +1652,15 @@ module tb_tracker;
       end
     end
 
+    // Late answers first, so that no tracker is still owed one
+    for (int k = 0; k < 20000 && (srsp_queue.size() > 0 || wdat_queue.size() > 0); k++) begin
+      @(negedge clk);
+      cycle++;
+      drive();
+      #1;
+      observe();
+    end
+
     // Stray pairs with every tracker idle, so that each pair meets in one cycle
     for (int k = 0; k < 4 && TRACKERS >= 2; k++) begin
       repeat (8) begin
@@ -1659,7 +1670,7 @@ module tb_tracker;
         #1;
         observe();
       end
-      if (!any_quarantine() && active[0] == null && active[1] == null) begin
+      if (!any_quarantine() && active[0] == null && active[1] == null && free[0] && free[1]) begin
         send_stray_pair(0, 1, k[0]);
       end
     end
