@@ -327,18 +327,22 @@ async def collect_logged(env, wanted, limit):
 
 @cocotb.test()
 async def test_scrub_walk_finds_errors(dut):
-    """Double-bit data errors in the last way of a late set per slice, a single-bit tag error each."""
+    """Double-bit data errors spread over the walk of every slice, its last way included."""
     env = await setup(dut)
     wanted = {}
+    quarter = env.sets // env.num_slices
     for slice_index in range(env.num_slices):
-        set_index = (slice_index + 1) * env.sets // env.num_slices - 1
-        lines = env.lines_in_set(slice_index, set_index, 16)
-        for way, line in enumerate(lines):
-            if way == 15:
-                await env.apb.write(regs.ERR_INJECT, inject(slice_index, INJECT_DATA_DOUBLE))
-                await env.cycles(8)
-            await env.run(16, Op.READ_ONCE, line)
-        wanted[(slice_index, set_index, 15)] = lines[15]
+        # distinct sets everywhere, so no two errors are found in the same cycle
+        places = [(64 * k + 16 * slice_index + 3, (5 * k + slice_index) % 16) for k in range(4)]
+        places.append(((slice_index + 1) * quarter - 1, 15))
+        for set_index, bad_way in places:
+            lines = env.lines_in_set(slice_index, set_index, bad_way + 1)
+            for way, line in enumerate(lines):
+                if way == bad_way:
+                    await env.apb.write(regs.ERR_INJECT, inject(slice_index, INJECT_DATA_DOUBLE))
+                    await env.cycles(8)
+                await env.run(16, Op.READ_ONCE, line)
+            wanted[(slice_index, set_index, bad_way)] = lines[bad_way]
         await env.apb.write(regs.ERR_INJECT, inject(slice_index, INJECT_TAG_SINGLE))
         await env.cycles(8)
         await env.run(16, Op.READ_ONCE, env.lines_in_set(slice_index, 5, 1)[0])
@@ -351,7 +355,7 @@ async def test_scrub_walk_finds_errors(dut):
     found = await collect_logged(env, wanted, bound + 200)
     await env.apb.write(regs.SCRUB_CTRL, interval << 16)
     for key, (cycles, kind, beat) in sorted(found.items()):
-        env.report(f"cycles until the scrub logged slice {key[0]} set {key[1]} way 15", cycles)
+        env.report(f"cycles until the scrub logged slice {key[0]} set {key[1]} way {key[2]}", cycles)
     missing = [key for key in wanted if key not in found]
     assert not missing, f"not logged within {bound + 200} cycles: {missing}"
     late = {key: value[0] for key, value in found.items() if value[0] > bound}
