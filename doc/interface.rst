@@ -1983,7 +1983,8 @@ count therefore equal the errors that occurred, whatever the burst. For
 example, 16 cores that send an unexpected CompAck to one slice in the same
 cycle, with the log clear, leave one protocol error logged, ``OVERFLOW`` set
 and RegErrDropCount at 15. The count saturates at 2\ :sup:`32` - 1 and behaves
-like the corrected counts below when written. Corrected errors are not in it.
+like the corrected counts below when written. A corrected error is in it only
+when a slice could not pass it on.
 
 Corrected errors are only counted, in RegTagCorrCount and RegDataCorrCount,
 which saturate at 2\ :sup:`32` - 1. A pass that corrects tag ways counts one,
