@@ -671,7 +671,9 @@ reason given with it.
    has room for one pending change of a core's state per line, and a core
    answers a snoop from its current state and that one request. With two
    requests outstanding, their answers could arrive in any order and the core
-   could not tell which state the cache believes it holds.
+   could not tell which state the cache believes it holds. A stash that a
+   core has accepted counts as its request for that line from the
+   SrspStashAccept until the core sends its CompAck (rule 8).
 
 2. **A private cache never drops a line silently.** It sends EvictClean for a
    line in S or E and WriteBackDirty for a line in M. The core-valid bits then
@@ -715,10 +717,20 @@ reason given with it.
    ErrProtocol so that the fault is seen rather than hidden.
 
 8. **A core declines SnpStash for any line on which it has a request
-   outstanding, a WriteBackDirty or EvictClean included.** Otherwise a late
-   writeback or EvictClean from that core, waiting behind the stash, would
-   overwrite the stashed data or clear the bit of a core that holds the line
-   again.
+   outstanding, a WriteBackDirty or EvictClean included, and once it has
+   accepted a stash it sends no request for that line until the stash data
+   has arrived.** Otherwise a late writeback or EvictClean from that core,
+   waiting behind the stash, would overwrite the stashed data or clear the
+   bit of a core that holds the line again. The second half covers the
+   opposite order. Take core 2, which accepts SnpStash for X and then misses
+   on a store to X before the data arrives. A ReadUnique X sent then would
+   wait behind the stash's lock, and by the time it runs core 2 holds X from
+   the stash and may have written it. The slice would find core 2 already
+   the owner and send its own older copy, which core 2 would install over
+   its modified line. So the core holds such an access until the stash data
+   arrives, and then serves it from the line it now holds in E. A request
+   that still needs the cache afterwards (CleanShared, CleanInvalid or
+   Atomic) is sent after the CompAck.
 
 Snoop answers
 -------------
@@ -754,6 +766,10 @@ at most ``TRACKERS - 1`` other snoops from that slice to that core.
      - not sent
      - not sent
      - Decline
+   * - I, stash accepted, data not yet arrived
+     - not sent
+     - not sent
+     - not sent
    * - S, with or without a request outstanding
      - I
      - not sent
@@ -1006,7 +1022,15 @@ SrspStashAccept or SrspStashDecline.
   until the CompAck.
 - On decline, nothing more happens. The line stays Dirty with no holder.
 
-The current RTL answers WriteStash with a Comp carrying ErrUnsupported.
+The target's answer is waited for like any answer from an agent (see `Slice
+configuration`_). When it times out, the offer counts as declined and the
+line stays Dirty with no holder. A WriteStash answered with an error Comp
+(ErrTag on a miss in a set with an uncorrectable tag way, or ErrProtocol when
+its write data timed out) sends no SnpStash. In the ErrTag case the Comp goes
+out in the lookup instead of the DBIDResp, so the I/O agent sends no data.
+When the I/O agent's data times out, a hit keeps its previous data and Clean
+or Dirty state with every holder invalidated, so data that a modified holder
+returned to the stash is lost. A miss leaves its way invalid.
 
 CleanShared
 ~~~~~~~~~~~
@@ -1037,9 +1061,16 @@ place.
 
 The data written is *o*'s data if it sent any, and otherwise the array's copy
 if the line is Dirty. *o*'s data is also written into the array. If the
-memory write fails, the Comp carries ErrWrite and the line stays Dirty.
+memory write fails, the Comp carries ErrWrite and the line stays Dirty. The
+failure is logged as a memory write error (kind 6) and raises the error
+interrupt.
 
-The current RTL answers CleanShared with a Comp carrying ErrUnsupported.
+A miss whose line still has a memory write outstanding, for example a victim
+waiting for its B in the writeback buffer, waits behind that write's lock, so
+memory holds the line by the time the Comp arrives. The requester may itself
+be the owner or a holder. It is then snooped by its own request like any
+other holder. CleanShared leaves the class and the RRPV of the way as they
+were.
 
 CleanInvalid
 ~~~~~~~~~~~~
@@ -1067,9 +1098,10 @@ private cache and from the cache itself.
 
 The data written is the owner's data if it sent any, and otherwise the
 array's copy if the line is Dirty. If the memory write fails, the Comp
-carries ErrWrite and the data is lost. The error is also logged.
-
-The current RTL answers CleanInvalid with a Comp carrying ErrUnsupported.
+carries ErrWrite and the data is lost. The failure is logged as a memory
+write error (kind 6) and raises the error interrupt. A miss waits for an
+outstanding memory write of its line as CleanShared does, and a later
+request for the line misses and reads memory.
 
 Atomic
 ~~~~~~
@@ -1100,7 +1132,28 @@ state I, and there is no CompAck. If the line's data is uncorrectable or the
 memory read fails, the operation is not performed, nothing is written, and
 the RDAT beat carries ErrData.
 
-The current RTL answers Atomic with a Comp carrying ErrUnsupported.
+The cases of ErrData are these. On a hit without data from an owner, the
+array's copy is uncorrectable when either of its beats is, and the error is
+logged as for any uncorrectable read. The holders have been invalidated by
+then, so the line stays in the cache with no holder and its previous Clean
+or Dirty state. On a miss whose memory read fails, nothing is installed and
+the way is left invalid, as for any failed fill. Data from an owner is never
+uncorrectable. It is written into the line, and the operation uses it.
+
+An Atomic with operation 7 or an address not aligned to its size is illegal.
+It gets a Comp with ErrProtocol and no DBIDResp, changes nothing and is
+logged as a protocol error (kind 7, opcode 9). A miss in a set with an
+uncorrectable tag way gets a Comp with ErrTag in place of the DBIDResp. When
+the operand does not arrive within the timeout, the RDAT beat carries
+ErrProtocol and the operation is not performed. Data snooped from an owner,
+or read from memory on a miss, is still written into the line, which is left
+Dirty with no holder. In every error case the answer is a
+single message, so the requester can free its transaction ID on the Comp or
+on the RDAT beat.
+
+For example, an AtomicSmin of 32 bits at ``addr[5:0] = 0x24`` with operand
+``0xFFFF_FFFE`` (-2) on a line whose bytes 0x24 to 0x27 hold 5 returns 5 in
+bits 31:0 of the RDAT beat and leaves ``0xFFFF_FFFE`` in those bytes.
 
 Victim eviction
 ~~~~~~~~~~~~~~~
@@ -1291,6 +1344,13 @@ A privately held line of class *k* is *shielded* while *P(k)* is at most
 ``RegQuota[k]``. A quota of 16 shields every held line of the class, and a
 quota of 0 shields none.
 
+The class is the ``cls`` field of each request, and the cache does not check
+it against the requesting core. A core that sends another class can fill that
+class past its quota, so that the other class's held lines lose their shield
+and go to tier 2, and its own evictions are counted in that class. Software
+must therefore control which classes each core may use. RegCausedCount still
+charges every cross-core back-invalidation to the agent that caused it.
+
 Tiers
 -----
 
@@ -1387,7 +1447,9 @@ choose if nothing were locked:
 
 The parked miss holds the lock of its own line as well. Requests for either
 line that arrive later queue behind it, so the way is free for the miss when
-the holders ahead of it are done. The miss then runs its lookup again, with
+the holders ahead of it are done. Misses parked behind one way take it in
+the order they parked, even when the line in the way changes (see `Where
+requests meet`_). The miss then runs its lookup again, with
 the state of that moment, and takes that way. Falling through
 instead would let misses in flight push the random tier onto shielded lines,
 which is how a set-pinning attacker would defeat the quota.
@@ -1500,6 +1562,32 @@ attackers' held lines beyond their quota are tier 2 for everyone, the
 victim's own lines (at most 8) stay shielded, and attacker misses that find
 tier 2 locked wait instead of taking the random tier. The victim then keeps
 at least 8 of the 16 ways in steady state.
+
+Prime and reprime patterns
+--------------------------
+
+Secure mode does not stop the occupancy attacks of *How Sharp is SHARP?*. It
+changes which lines they evict and makes them visible in the counts.
+
+In Prime+Reprime+Probe (section 3.3) the attackers prime a set from their
+private caches, drop their private copies, let the victim run and then probe
+their lines. Because the dropped lines are unheld, the victim's misses evict
+them through tier 2 in either mode, and the probe sees one extra miss for
+each of them. The modes differ in the prime. In DRRIP mode the prime
+back-invalidates the victim's lines. In secure mode, with the attackers'
+class past its quota and the victim's lines within its own, the priming
+misses evict the attackers' own held lines through tier 2 and never a
+shielded victim line. Every such eviction of another attacker core's line is
+a cross-core back-invalidation of the attackers' class, so its cross-core
+count crosses a threshold set for it and interrupts the core whose miss
+crossed it.
+
+In Prime+Reprime+Reprime (section 4.1) the attackers fill a set with 16 held
+lines and count how many of them survive. In secure mode exactly ``16 - h``
+survive when the victim holds *h* shielded lines in the set, so the attack
+reads the victim's private occupancy of the set, up to its class's quota. In
+DRRIP mode the priming misses back-invalidate some of the victim's lines
+instead, and the number that survive depends on the RRPVs.
 
 
 Registers
@@ -1827,6 +1915,16 @@ When events from several slices land in one update, they are taken in
 increasing slice order, and the crossing belongs to the event that brings the
 count to ``T``.
 
+The counts run two cycles behind the slices. An event whose victim choice
+commits in cycle *E* is taken by the update of cycle *E + 2*, and that cycle
+decides its window. A register write, a swap or a window close in cycle *C*
+therefore meets the events committed in cycle *C - 2*. A crossing sets its
+alarm and interrupt bits at the end of the cycle after its update, with
+RegIoIrqCore as it is then. A bit that is set in the cycle of a write that
+clears it stays set. Seen from the ports, the update that takes an event
+comes after the request is accepted and no later than two cycles after the
+first SNP for its victim is offered.
+
 A crossing in the last cycle of a window is reported like any other. The
 alarm and interrupt bits are set, and the count is then cleared with the
 window. Nothing is lost when a window closes on a crossing.
@@ -1834,16 +1932,17 @@ window. Nothing is lost when a window closes on a crossing.
 A write to a threshold applies to updates from the next cycle on and never
 causes a crossing by itself. A plain write to a count replaces the count at
 the end of the access cycle. Events of that same cycle are discarded, and the
-write never causes a crossing. The swap register exists so that save and
-restore lose nothing.
+write never causes a crossing. When the window closes at the end of the
+access cycle, the written value becomes the first count of the new window,
+as with a swap. The swap register exists so that save and restore lose
+nothing.
 
 RegCausedCount and RegReceivedCount are free-running 32-bit counts that
-wrap. They are not windowed and have no thresholds. A write replaces the
+wrap. They are not windowed and have no thresholds, so they keep the total
+of an agent that stays below a class threshold in every window (the
+threshold-aware attack of *How Sharp is SHARP?*, section 6.1). A write replaces the
 count, and events of the same cycle are discarded. The I/O agent holds no
 lines, so RegReceivedCount for agent 16 only changes when written.
-
-The current RTL does not build these counts, windows or thresholds. Their
-registers read as zero and no core interrupt is raised.
 
 Count save and restore
 ----------------------
@@ -1865,8 +1964,7 @@ closing window's final count and the written value becomes the first count of
 the new window. The swap itself never causes a crossing.
 
 A context switch saves a class's two counts by swapping in the incoming
-process's values, and reads RegWindowSeq to tag what it saved. The current
-RTL reads RegSwapSelect and RegSwapData as zero and ignores their writes.
+process's values, and reads RegWindowSeq to tag what it saved.
 
 Interrupts
 ----------
