@@ -293,6 +293,40 @@ async def test_reset_in_mid_flush(dut):
     assert memory_is_latest(env, line)
 
 
+@cocotb.test()
+async def test_flush_steps_do_not_count_for_agent_zero(dut):
+    """Maintenance trackers retire beside core 0 at its limit; core 0 gets no extra tracker."""
+    env = await setup(dut)
+    await env.apb.write(regs.TIMEOUT, 60000)
+    await env.apb.write(regs.TRACKER_LIMIT, 2)
+    await env.cycles(regs.CONFIG_DELAY + 4)
+    lines = list(range(0x4_0000, 0x4_0000 + 1024))
+    for core, line in enumerate(lines[:256:8]):
+        await env.run(1 + core % 15, Op.READ_UNIQUE, line)
+        env.cores[1 + core % 15].store(line)
+
+    first = env.cores[0]
+    first.withhold_comp_ack = True
+    mine = [env.lines_in_set(0, 200 + index, 1, first_tag=90)[0] for index in range(6)]
+    txns = [first.issue(Op.READ_SHARED, line) for line in mine]
+    await env.cycles(400)
+    await set_range(env, lines[0], lines[-1])
+    status, cycles = await flush(env, FLUSH_CLEAN_INVALID)
+    await env.cycles(200)
+    served = sum(txn.done.is_set() for txn in txns)
+    env.report("core 0 requests served at limit 2 during a flush", served)
+    release = [txn for txn in txns if txn.done.is_set()]
+    first.withhold_comp_ack = False
+    for txn in release:
+        first.send_comp_ack(txn)
+    for txn in txns:
+        await txn.done.wait()
+    await env.quiesce()
+    assert served == 2, f"core 0 had {served} requests served at once with a limit of 2"
+    assert not status & ERROR
+    await final_sweep(env, lines[:256:8])
+
+
 # Scrub
 
 SCRUB_Q = 5  # per tracker: Q is 5 * TRACKERS cycles
