@@ -440,9 +440,14 @@ async def test_error_burst_not_lost(dut):
                 core.wdat_queue.append(WDAT.pack(data=core.index, beat=0, slice=slice_index,
                                                  handle=handle))
 
+    async def settle():
+        # a slice passes on one event a cycle, so a burst drains well after the ports go quiet
+        await env.quiesce()
+        await env.cycles(100)
+
     assert await env.apb.read(ERR_DROP_COUNT) == 0
     burst(5)
-    await env.quiesce()
+    await settle()
     status = await env.apb.read(regs.ERR_STATUS)
     lost = await env.apb.read(ERR_DROP_COUNT)
     env.report("errors logged and counted after a burst of 16", f"valid {status & 1} lost {lost}")
@@ -452,7 +457,7 @@ async def test_error_burst_not_lost(dut):
 
     # 16 stray CompAcks and 16 stray data beats in one cycle, with the log still full
     burst(9, with_data=True)
-    await env.quiesce()
+    await settle()
     lost = await env.apb.read(ERR_DROP_COUNT)
     assert lost == 47, f"{lost - 15} of 32 errors of a burst on a full log were counted"
     info = await env.apb.read(regs.ERR_INFO)
@@ -462,7 +467,7 @@ async def test_error_burst_not_lost(dut):
     await env.apb.write(ERR_DROP_COUNT, 0)
     env.cores[7].srsp_queue.append(SRSP.pack(kind=SrspKind.COMP_ACK, slice=slice_index,
                                              handle=11, state=0, data_follows=0))
-    await env.quiesce()
+    await settle()
     await expect_log(env, KIND_PROTOCOL, agent=7, opcode=0, slice_index=slice_index)
     assert await env.apb.read(ERR_DROP_COUNT) == 0
 
