@@ -2080,9 +2080,9 @@ same cycle, and one that a slice could not pass on. Logged errors plus this
 count therefore equal the errors that occurred, whatever the burst. For
 example, 16 cores that send an unexpected CompAck to one slice in the same
 cycle, with the log clear, leave one protocol error logged, ``OVERFLOW`` set
-and RegErrDropCount at 15. Each slice passes on one event a cycle, so such a
-burst is only accounted for some 20 cycles after it reached the slice. The
-count saturates at 2\ :sup:`32` - 1 and behaves
+and RegErrDropCount at 15. Each slice passes on one event a cycle, so the log
+and the count take in a burst of n events of one slice over the n cycles
+after it, plus the two cycles of the count. The count saturates at 2\ :sup:`32` - 1 and behaves
 like the corrected counts below when written. A corrected error is in it only
 when a slice could not pass it on.
 
