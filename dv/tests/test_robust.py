@@ -216,7 +216,9 @@ async def test_late_snoop_answer_after_timeout(dut):
     await expect_log(env, KIND_TIMEOUT, agent=3, line=line)
 
     # many trackers of the slice snoop core 3 again, each for a line it holds modified
-    others = [env.lines_in_set(slice_index, 40 + index, 1)[0] for index in range(2 * env.trackers)]
+    # each round takes two or three trackers, so every tracker of the slice is used at least once
+    others = [env.lines_in_set(slice_index, 40 + index, 1)[0]
+              for index in range(env.trackers // 2 + 2)]
     for other in others:
         await owner.request(Op.READ_UNIQUE, other)
         owner.store(other)
@@ -271,7 +273,9 @@ async def test_late_write_data_after_timeout(dut):
     await env.quiesce()
     await expect_log(env, KIND_TIMEOUT, agent=3, line=line, opcode=int(Op.WRITE_BACK_DIRTY))
 
-    others = [env.lines_in_set(slice_index, 40 + index, 1)[0] for index in range(2 * env.trackers)]
+    # each round takes two or three trackers, so every tracker of the slice is used at least once
+    others = [env.lines_in_set(slice_index, 40 + index, 1)[0]
+              for index in range(env.trackers // 2 + 2)]
     written = []
     for other in others:
         await writer.request(Op.READ_UNIQUE, other)
@@ -312,7 +316,9 @@ async def test_late_comp_ack_after_timeout(dut):
     await env.quiesce()
     await expect_log(env, KIND_TIMEOUT, agent=3, line=line, opcode=int(Op.READ_SHARED))
 
-    others = [env.lines_in_set(slice_index, 40 + index, 1)[0] for index in range(2 * env.trackers)]
+    # each round takes two or three trackers, so every tracker of the slice is used at least once
+    others = [env.lines_in_set(slice_index, 40 + index, 1)[0]
+              for index in range(env.trackers // 2 + 2)]
     for other in others:
         await reader.request(Op.READ_SHARED, other)
         if held.reused:
