@@ -2031,10 +2031,6 @@ RegFlushCtrl write with ``KIND`` 3 (with or without ``START``), a RegFlushWay
 write with ``SLICE`` at or above ``NUM_SLICES`` or ``SET`` at or above
 ``SETS``, and a range start whose end line is below its start line.
 
-The current RTL has no flush engine. Its registers read as zero and accept
-and ignore every write, so none of the values above is refused yet (see the
-end of `Register map`_).
-
 Scrub
 -----
 
