@@ -2024,10 +2024,6 @@ RegFlushCtrl write with ``KIND`` 3 (with or without ``START``), a RegFlushWay
 write with ``SLICE`` at or above ``NUM_SLICES`` or ``SET`` at or above
 ``SETS``, and a range start whose end line is below its start line.
 
-The current RTL has no flush engine. Its registers read as zero and accept
-and ignore every write, so none of the values above is refused yet (see the
-end of `Register map`_).
-
 Scrub
 -----
 
@@ -2076,8 +2072,11 @@ same cycle, and one that a slice could not pass on. Logged errors plus this
 count therefore equal the errors that occurred, whatever the burst. For
 example, 16 cores that send an unexpected CompAck to one slice in the same
 cycle, with the log clear, leave one protocol error logged, ``OVERFLOW`` set
-and RegErrDropCount at 15. The count saturates at 2\ :sup:`32` - 1 and behaves
-like the corrected counts below when written. Corrected errors are not in it.
+and RegErrDropCount at 15. Each slice passes on one event a cycle, so the log
+and the count take in a burst of n events of one slice over the n cycles
+after it, plus the two cycles of the count. The count saturates at 2\ :sup:`32` - 1 and behaves
+like the corrected counts below when written. A corrected error is in it only
+when a slice could not pass it on.
 
 Corrected errors are only counted, in RegTagCorrCount and RegDataCorrCount,
 which saturate at 2\ :sup:`32` - 1. A pass that corrects tag ways counts one,

@@ -216,7 +216,9 @@ async def test_late_snoop_answer_after_timeout(dut):
     await expect_log(env, KIND_TIMEOUT, agent=3, line=line)
 
     # many trackers of the slice snoop core 3 again, each for a line it holds modified
-    others = [env.lines_in_set(slice_index, 40 + index, 1)[0] for index in range(2 * env.trackers)]
+    # each round takes two or three trackers, so every tracker of the slice is used at least once
+    others = [env.lines_in_set(slice_index, 40 + index, 1)[0]
+              for index in range(env.trackers // 2 + 2)]
     for other in others:
         await owner.request(Op.READ_UNIQUE, other)
         owner.store(other)
@@ -271,7 +273,9 @@ async def test_late_write_data_after_timeout(dut):
     await env.quiesce()
     await expect_log(env, KIND_TIMEOUT, agent=3, line=line, opcode=int(Op.WRITE_BACK_DIRTY))
 
-    others = [env.lines_in_set(slice_index, 40 + index, 1)[0] for index in range(2 * env.trackers)]
+    # each round takes two or three trackers, so every tracker of the slice is used at least once
+    others = [env.lines_in_set(slice_index, 40 + index, 1)[0]
+              for index in range(env.trackers // 2 + 2)]
     written = []
     for other in others:
         await writer.request(Op.READ_UNIQUE, other)
@@ -312,7 +316,9 @@ async def test_late_comp_ack_after_timeout(dut):
     await env.quiesce()
     await expect_log(env, KIND_TIMEOUT, agent=3, line=line, opcode=int(Op.READ_SHARED))
 
-    others = [env.lines_in_set(slice_index, 40 + index, 1)[0] for index in range(2 * env.trackers)]
+    # each round takes two or three trackers, so every tracker of the slice is used at least once
+    others = [env.lines_in_set(slice_index, 40 + index, 1)[0]
+              for index in range(env.trackers // 2 + 2)]
     for other in others:
         await reader.request(Op.READ_SHARED, other)
         if held.reused:
@@ -440,9 +446,14 @@ async def test_error_burst_not_lost(dut):
                 core.wdat_queue.append(WDAT.pack(data=core.index, beat=0, slice=slice_index,
                                                  handle=handle))
 
+    async def settle():
+        # a slice passes on one event a cycle, so a burst drains well after the ports go quiet
+        await env.quiesce()
+        await env.cycles(100)
+
     assert await env.apb.read(ERR_DROP_COUNT) == 0
     burst(5)
-    await env.quiesce()
+    await settle()
     status = await env.apb.read(regs.ERR_STATUS)
     lost = await env.apb.read(ERR_DROP_COUNT)
     env.report("errors logged and counted after a burst of 16", f"valid {status & 1} lost {lost}")
@@ -452,7 +463,7 @@ async def test_error_burst_not_lost(dut):
 
     # 16 stray CompAcks and 16 stray data beats in one cycle, with the log still full
     burst(9, with_data=True)
-    await env.quiesce()
+    await settle()
     lost = await env.apb.read(ERR_DROP_COUNT)
     assert lost == 47, f"{lost - 15} of 32 errors of a burst on a full log were counted"
     info = await env.apb.read(regs.ERR_INFO)
@@ -462,7 +473,7 @@ async def test_error_burst_not_lost(dut):
     await env.apb.write(ERR_DROP_COUNT, 0)
     env.cores[7].srsp_queue.append(SRSP.pack(kind=SrspKind.COMP_ACK, slice=slice_index,
                                              handle=11, state=0, data_follows=0))
-    await env.quiesce()
+    await settle()
     await expect_log(env, KIND_PROTOCOL, agent=7, opcode=0, slice_index=slice_index)
     assert await env.apb.read(ERR_DROP_COUNT) == 0
 
