@@ -92,8 +92,10 @@ Units
 
 Common pieces live in ``rtl/common``: the SECDED encoder and decoder, RAM
 wrappers that map arrays above 4,096 bits to the platform's SRAM macros,
-FIFOs, round-robin arbiters, a lowest-one finder and the assertion macros.
-The atomics and stash units are not built yet.
+FIFOs, round-robin arbiters, a one-hot mux, a lowest-one finder and the
+assertion macros. The atomics unit (``smn_atomic``) sits between the trackers'
+line writes and the data array. The stash offer is sequenced by the tracker
+and the snoop engine, and has no module of its own.
 
 
 The slice pipeline
@@ -243,6 +245,45 @@ snooped core has answered and any announced data has arrived, or on timeout.
 
 The RSP queue is one pending message per tracker, offered to the router per
 destination.
+
+Stash, clean and atomic flows
+-----------------------------
+
+These run in ordinary trackers and are decided by the lookup. A WriteStash
+sends DBIDResp at once and takes the I/O beats into its line buffer. Holders
+are snooped with the drop sink. The line is written to the array once every
+answer is in, and then the Comp is queued. After the Comp leaves, the same
+snoop slot sends SnpStash to the target. Stash answers go to the snoop
+engine, and an accept comes back as the target's ``kept`` bit. The line then
+goes to the target as a respond-only data write (state E, ``stash`` set,
+transaction ID 0), a completion pass makes the target the owner, and the
+tracker waits for the CompAck.
+
+CleanShared and CleanInvalid snoop as their tables say, and owner data is
+written into the array first. For the memory write the tracker takes a
+writeback entry of its own through a second allocation path, used only in
+cycles where T5 takes none. That entry has ``notify`` set and locks
+nothing, because the tracker holds the line until B. The array is read into
+the entry, the entry is committed, and on the notice a completion pass writes
+Clean, leaves the line Dirty after SLVERR, or invalidates it for
+CleanInvalid. The Comp carries ErrWrite after a failed write. Maintenance
+steps use the same flow, decided from the entry the pass found, report their
+end on the maintenance port and retire toward no agent.
+
+An atomic sends DBIDResp, and its single beat goes to the operand store of
+``smn_atomic``, not to the line buffer. The tracker gathers the line from the
+owner's data, an array read or the memory fill, and issues one data write
+marked atomic. ``smn_atomic`` picks the old value out of the line, computes
+the new one over three stages with the 64-bit add and compare split at bit
+32, writes the line and queues the single RDAT beat with the old value.
+
+A wait that times out leaves a debt: the WDAT beats or CompAck still owed,
+and in the snoop engine the silent cores and any announced data that never
+came. The tracker finishes and releases its lines, but is not reused until
+every owed message has arrived, or until reset. A late message is dropped
+and logged, and only clears its debt. Locks are released once the final Comp
+is queued; the tracker keeps its place in the agent's allowance until the
+Comp has been granted.
 
 Data array
 ----------
