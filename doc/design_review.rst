@@ -39,7 +39,8 @@ each run are in the README.
      - Data corruption
      - Protocol rule 8: a core declines SnpStash for a line on which it has
        any request outstanding.
-     - Directed test not yet written, because WriteStash is not built. The
+     - ``test_stash.test_stash_target_busy_on_the_line`` and
+       ``test_model_cases.test_model_stash_with_read_outstanding``. The
        message protocol model checks rule 8 with stash.
    * - R3
      - A fill's array write waits in a bank queue behind hits. The
@@ -48,7 +49,7 @@ each run are in the README.
      - Data corruption
      - A tracker releases its lines only after its array writes have
        completed.
-     - Not yet written.
+     - ``test_robust.test_fill_then_read_by_another_core``.
    * - R4
      - Class 1's mask is one way holding L. Cores 2 and 3 keep L's waiter
        chain busy with ReadShared and EvictClean, and core 1's miss parked on
@@ -82,7 +83,7 @@ each run are in the README.
      - Lost count
      - A swap register exchanges the count atomically, that cycle's events
        included, and the window sequence number is readable.
-     - Not yet written, because the swap register is not built.
+     - ``test_counts.test_swap_during_events``.
    * - R8
      - CleanInvalid's writeback gets SLVERR. The Comp goes out clean and the
        data is gone.
@@ -90,8 +91,10 @@ each run are in the README.
      - The Comp of CleanShared and CleanInvalid carries ErrWrite, the flush
        status shows it, and victim write errors are logged with the address
        and raise the error interrupt.
-     - ``test_errors.test_victim_write_error`` for the victim write. The
-       CleanInvalid and flush part is not yet written.
+     - ``test_errors.test_victim_write_error`` for the victim write,
+       ``test_clean.test_clean_write_error`` for CleanShared and
+       CleanInvalid, and ``test_maintenance.test_flush_write_error`` for
+       the flush.
    * - R9
      - One core holds RDAT ready low with 48 reads outstanding to one slice,
        or never sends CompAck. Every tracker is its own, and every other
@@ -137,3 +140,69 @@ each run are in the README.
      - Budget recounted. Empty bank queues and an idle response path are
        bypassed.
      - ``test_performance.test_read_hit_latency``.
+
+Second review
+-------------
+
+A second reading of the plan and the requirements found the cases below.
+Nothing was run for the review itself; each case was then written as a test
+and run on the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 11 27 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Core 2 accepts SnpStash for X and, before the stash data arrives,
+       misses on X and sends ReadUnique X, which parks behind the stash lock.
+       The stash data arrives in E, core 2 sends CompAck and writes the line.
+       The woken ReadUnique finds core 2 as owner and returns the slice's
+       older copy, which core 2 installs over its dirty line.
+     - Data corruption
+     - Protocol rules 1 and 8: an accepted stash is the core's one request
+       for the line until its CompAck, and the core sends no request for
+       the line until the stash data has arrived.
+     - ``test_model_cases.test_model_request_behind_accepted_stash``; the
+       message model finds the case with the rule removed
+       (``HoldRequestsDuringStash``).
+   * - S2
+     - A class may use one way only. Misses B and C wait for that way behind
+       miss A. B takes it, and a new miss D finds line B in the way and
+       waits on it. When B retires, C and D wake together, C must wait behind
+       D, and the pattern repeats with every new miss, so C is overtaken
+       without bound.
+     - Hang
+     - Misses that wait for a way queue on the set and way in arrival order,
+       and keep that order when the line in the way changes.
+     - ``test_robust.test_way_waiter_not_overtaken``, and the lock table's
+       own tests ``way_order`` and ``way_order_with_hit``.
+   * - S3
+     - Core 3 answers a snoop for X after its tracker timed out. The tracker
+       has meanwhile been given to a request for Y that snoops core 3 again,
+       so the late answer, with X's dirty data, is taken as the answer for
+       Y. A late WDAT or CompAck does the same.
+     - Data corruption
+     - A tracker whose agent wait timed out keeps its handle, line buffer and
+       snoop slot until every answer it asked for has arrived, or until
+       reset, so a late answer is always unexpected, dropped and logged.
+     - ``test_robust.test_late_snoop_answer_after_timeout``,
+       ``test_late_write_data_after_timeout`` and
+       ``test_late_comp_ack_after_timeout``.
+   * - S4
+     - With a limit of 8 trackers per agent and a 4-entry slice input buffer,
+       a core at its limit sends four more requests, which fill the buffer,
+       and no other agent enters the slice until a timeout.
+     - Hang
+     - The per-agent allowance sent to the router already keeps such requests
+       in the agent's own port buffer. The case remained open when software
+       lowers the limit under load: requests already buffered then could not
+       get a tracker. Buffered requests are now picked without the limit,
+       which applies only to admission.
+     - ``test_robust.test_agent_at_limit_leaves_hits_flowing`` and
+       ``test_limit_lowered_under_load``, and the arbiter's own tests
+       ``limit_keeps_buffer_free`` and ``lowered_limit``.

@@ -282,7 +282,7 @@ and in the snoop engine the silent cores and any announced data that never
 came. The tracker finishes and releases its lines, but is not reused until
 every owed message has arrived, or until reset. A late message is dropped
 and logged, and only clears its debt. Locks are released once the final Comp
-is queued; the tracker keeps its place in the agent's allowance until the
+is queued, and the tracker keeps its place in the agent's allowance until the
 Comp has been granted.
 
 Data array
