@@ -555,7 +555,8 @@ module smn_slice_arb
   typedef logic [HeldW-1:0] held_t;
   typedef logic [AllowanceW-1:0] allowance_t;
 
-  // Owner of every tracker, written when a request takes it. Maintenance
+  // Owner of every tracker, written from the allocation register a cycle
+  // after the pick, which is long before the tracker can retire. Maintenance
   // trackers count for no agent.
   tracker_vec_t counted_q;
   agent_id_t [TRACKERS-1:0] owner_q;
@@ -570,15 +571,18 @@ module smn_slice_arb
       counted_q <= '0;
     end else begin
       counted_q <= counted_q & ~retire_tracker;
-      if (take_new || take_maint) begin
-        counted_q[free_index] <= take_new;
+      if (alloc_valid_q) begin
+        counted_q <= (counted_q & ~retire_tracker & ~alloc_mask_q) |
+            (alloc_q.maint ? '0 : alloc_mask_q);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (take_new) begin
-      owner_q[free_index] <= picked.agent;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (alloc_valid_q && !alloc_q.maint && alloc_mask_q[t]) begin
+        owner_q[t] <= alloc_q.request.agent;
+      end
     end
   end
 
