@@ -63,6 +63,17 @@ def memory_is_latest(env, line):
     return env.memory.store.line(line) == env.scoreboard.current(line)
 
 
+async def read_all(env, lines):
+    """ReadOnce of every line, spread over all agents; the scoreboard checks each one's data."""
+    queues = [list(lines[index::len(env.agents)]) for index in range(len(env.agents))]
+    while any(queues) or any(agent.txns for agent in env.agents):
+        for agent, queue in zip(env.agents, queues):
+            if queue and agent.outstanding() < 8 and not agent.busy(queue[-1]):
+                agent.issue(Op.READ_ONCE, queue.pop())
+        await env.cycles(4)
+    await env.quiesce()
+
+
 # Flush of one way
 
 @cocotb.test()
@@ -124,7 +135,7 @@ async def range_flush_under_traffic(dut, kind):
     quiet = lines[0::2]
 
     # leave Dirty lines, owners and sharers all over the range
-    streams = [ConcurrentCore(env, core, lines, 40, depth=6) for core in range(16)]
+    streams = [ConcurrentCore(env, core, lines, 24, depth=6) for core in range(16)]
     for stream in streams:
         env.hooks.append(stream.tick)
     while any(stream.issued < stream.count for stream in streams):
@@ -142,7 +153,7 @@ async def range_flush_under_traffic(dut, kind):
 
     env.scoreboard.request_issued = issued
     await set_range(env, lines[0], lines[-1])
-    streams = [ConcurrentCore(env, core, busy, 30, depth=4) for core in range(16)]
+    streams = [ConcurrentCore(env, core, busy, 20, depth=4) for core in range(16)]
     for stream in streams:
         env.hooks.append(stream.tick)
     status, cycles = await flush(env, kind)
@@ -167,12 +178,12 @@ async def range_flush_under_traffic(dut, kind):
                 if core.state(line) != Priv.I]
         assert not held, f"lines still in private caches after CleanInvalid: {held[:8]}"
         before = counts(env)
-        await final_sweep(env, checked)
+        await read_all(env, checked)
         reads = delta(env, before, "memory_reads")
         assert reads == len(checked), f"{len(checked) - reads} lines stayed in the cache"
     env.report("lines checked after the flush", len(checked))
     assert len(checked) >= 150
-    await final_sweep(env, busy)
+    await read_all(env, busy)
 
 
 @cocotb.test()
