@@ -41,6 +41,17 @@ module smn_router_wavefront #(
     assign rotated[r] = N'({row, row} >> rotation_q);
   end
 
+  // Column of the request matrix that each rotated column stands for. It
+  // depends on the rotation alone, so the grants carry it and no add follows
+  // the second stage.
+  logic [N-1:0][IndexW-1:0] original_col;
+
+  for (genvar c = 0; c < N; c++) begin : g_original
+    logic [IndexW:0] sum;
+    assign sum = (IndexW + 1)'(c) + {1'b0, rotation_q};
+    assign original_col[c] = IndexW'((sum >= (IndexW + 1)'(N)) ? sum - (IndexW + 1)'(N) : sum);
+  end
+
   // First stage: diagonals 0 to FirstSteps - 1
   logic [ROWS-1:0] early_row_free, early_granted;
   logic [N-1:0] early_col_free;
@@ -57,7 +68,7 @@ module smn_router_wavefront #(
         c = IndexW'((step + N - r) % N);
         if (rotated[r][c] && early_row_free[r] && early_col_free[c]) begin
           early_granted[r] = 1'b1;
-          early_col[r] = IndexW'(c);
+          early_col[r] = original_col[c];
           early_row_free[r] = 1'b0;
           early_col_free[c] = 1'b0;
         end
@@ -119,7 +130,7 @@ module smn_router_wavefront #(
         c = IndexW'((step + FirstSteps + N - r) % N);
         if (late_request_q[step][r] && late_row_free[r] && late_col_free[c]) begin
           final_granted[r] = 1'b1;
-          final_col[r] = IndexW'(c);
+          final_col[r] = original_col[c];
           late_row_free[r] = 1'b0;
           late_col_free[c] = 1'b0;
         end
@@ -127,14 +138,9 @@ module smn_router_wavefront #(
     end
   end
 
-  // Undo the rotation
   for (genvar r = 0; r < ROWS; r++) begin : g_grant
-    logic [  IndexW:0] sum;
-    logic [IndexW-1:0] wrapped;
-    assign sum = {1'b0, final_col[r]} + {1'b0, rotation_q};
-    assign wrapped = IndexW'((sum >= (IndexW + 1)'(N)) ? sum - (IndexW + 1)'(N) : sum);
     assign grant_o[r] = second_q && final_granted[r];
-    assign grant_col_o[r] = ColW'(wrapped);
+    assign grant_col_o[r] = ColW'(final_col[r]);
 
     `SMN_ASSERT(GrantRequested, grant_o[r] |-> request_i[r][grant_col_o[r]])
   end
