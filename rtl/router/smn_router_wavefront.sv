@@ -42,14 +42,24 @@ module smn_router_wavefront #(
   end
 
   // Column of the request matrix that each rotated column stands for. It
-  // depends on the rotation alone, so the grants carry it and no add follows
-  // the second stage.
-  logic [N-1:0][IndexW-1:0] original_col;
+  // depends on the rotation alone, so it is kept in flops that move with the
+  // rotation, and the grants carry it with no add after the second stage.
+  logic [IndexW-1:0] rotation_next;
+  logic [N-1:0][IndexW-1:0] original_col_q;
+
+  assign rotation_next = (rotation_q == IndexW'(N - 1)) ? '0 : rotation_q + 1'b1;
 
   for (genvar c = 0; c < N; c++) begin : g_original
     logic [IndexW:0] sum;
-    assign sum = (IndexW + 1)'(c) + {1'b0, rotation_q};
-    assign original_col[c] = IndexW'((sum >= (IndexW + 1)'(N)) ? sum - (IndexW + 1)'(N) : sum);
+    assign sum = (IndexW + 1)'(c) + {1'b0, rotation_next};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        original_col_q[c] <= IndexW'(c);
+      end else if (second_q) begin
+        original_col_q[c] <= IndexW'((sum >= (IndexW + 1)'(N)) ? sum - (IndexW + 1)'(N) : sum);
+      end
+    end
   end
 
   // First stage: diagonals 0 to FirstSteps - 1
@@ -68,7 +78,7 @@ module smn_router_wavefront #(
         c = IndexW'((step + N - r) % N);
         if (rotated[r][c] && early_row_free[r] && early_col_free[c]) begin
           early_granted[r] = 1'b1;
-          early_col[r] = original_col[c];
+          early_col[r] = original_col_q[c];
           early_row_free[r] = 1'b0;
           early_col_free[c] = 1'b0;
         end
@@ -103,7 +113,7 @@ module smn_router_wavefront #(
       late_request_q <= '0;
     end else if (second_q) begin
       second_q   <= 1'b0;
-      rotation_q <= (rotation_q == IndexW'(N - 1)) ? '0 : rotation_q + 1'b1;
+      rotation_q <= rotation_next;
     end else begin
       second_q <= |request_i;
       row_free_q <= early_row_free;
@@ -130,7 +140,7 @@ module smn_router_wavefront #(
         c = IndexW'((step + FirstSteps + N - r) % N);
         if (late_request_q[step][r] && late_row_free[r] && late_col_free[c]) begin
           final_granted[r] = 1'b1;
-          final_col[r] = original_col[c];
+          final_col[r] = original_col_q[c];
           late_row_free[r] = 1'b0;
           late_col_free[c] = 1'b0;
         end
@@ -147,5 +157,6 @@ module smn_router_wavefront #(
 
   `SMN_ASSERT(ColumnOnce, second_q |-> $countones(~late_col_free) == $countones(final_granted))
   `SMN_ASSERT(RotationInRange, rotation_q < IndexW'(N))
+  `SMN_ASSERT(OriginalColumn, original_col_q[0] == rotation_q)
 
 endmodule
