@@ -27,8 +27,9 @@ if {[info exists ::env(SYN_INNER_PORTS)]} {
 }
 
 # Inner ports that the driving block feeds straight from flops (WDAT and
-# SRSP to the slices, RDAT pending bits to the router) get a fifth of the
-# period in the driver and four fifths in the receiver. SYN_FLOP_PORTS lists
+# SRSP to the slices, RDAT pending bits to the router, victim and error
+# events to the monitor) get a fifth of the period in the driver and four
+# fifths in the receiver. SYN_FLOP_PORTS lists
 # them for the block at hand.
 if {[info exists ::env(SYN_FLOP_PORTS)]} {
   foreach pattern $::env(SYN_FLOP_PORTS) {

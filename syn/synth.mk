@@ -49,7 +49,8 @@ SYN_UNITS_slice  := \
 
 SYN_INNER_PORTS_slice := req_* wdat_* srsp_* rdat_* rsp_* snp_* cfg_i inject_i maint_* \
   victim_event_o error_event_o init_done_o
-SYN_FLOP_PORTS_slice := wdat_i wdat_valid_i srsp_i srsp_valid_i rdat_pending_o
+SYN_FLOP_PORTS_slice := wdat_i wdat_valid_i srsp_i srsp_valid_i rdat_pending_o victim_event_o \
+  error_event_o
 
 SYN_TOP_router    := smn_router
 SYN_PARAMS_router := NUM_SLICES=16
@@ -73,3 +74,4 @@ SYN_UNITS_monitor  := \
   counts=u_counts.* \
   errors=u_errors.*
 SYN_INNER_PORTS_monitor := cfg_o inject_o maint_* victim_event_i error_event_i init_done_i
+SYN_FLOP_PORTS_monitor := victim_event_i error_event_i
