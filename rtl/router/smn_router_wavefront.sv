@@ -41,6 +41,27 @@ module smn_router_wavefront #(
     assign rotated[r] = N'({row, row} >> rotation_q);
   end
 
+  // Column of the request matrix that each rotated column stands for. It
+  // depends on the rotation alone, so it is kept in flops that move with the
+  // rotation, and the grants carry it with no add after the second stage.
+  logic [IndexW-1:0] rotation_next;
+  logic [N-1:0][IndexW-1:0] original_col_q;
+
+  assign rotation_next = (rotation_q == IndexW'(N - 1)) ? '0 : rotation_q + 1'b1;
+
+  for (genvar c = 0; c < N; c++) begin : g_original
+    logic [IndexW:0] sum;
+    assign sum = (IndexW + 1)'(c) + {1'b0, rotation_next};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        original_col_q[c] <= IndexW'(c);
+      end else if (second_q) begin
+        original_col_q[c] <= IndexW'((sum >= (IndexW + 1)'(N)) ? sum - (IndexW + 1)'(N) : sum);
+      end
+    end
+  end
+
   // First stage: diagonals 0 to FirstSteps - 1
   logic [ROWS-1:0] early_row_free, early_granted;
   logic [N-1:0] early_col_free;
@@ -57,7 +78,7 @@ module smn_router_wavefront #(
         c = IndexW'((step + N - r) % N);
         if (rotated[r][c] && early_row_free[r] && early_col_free[c]) begin
           early_granted[r] = 1'b1;
-          early_col[r] = IndexW'(c);
+          early_col[r] = original_col_q[c];
           early_row_free[r] = 1'b0;
           early_col_free[c] = 1'b0;
         end
@@ -92,7 +113,7 @@ module smn_router_wavefront #(
       late_request_q <= '0;
     end else if (second_q) begin
       second_q   <= 1'b0;
-      rotation_q <= (rotation_q == IndexW'(N - 1)) ? '0 : rotation_q + 1'b1;
+      rotation_q <= rotation_next;
     end else begin
       second_q <= |request_i;
       row_free_q <= early_row_free;
@@ -119,7 +140,7 @@ module smn_router_wavefront #(
         c = IndexW'((step + FirstSteps + N - r) % N);
         if (late_request_q[step][r] && late_row_free[r] && late_col_free[c]) begin
           final_granted[r] = 1'b1;
-          final_col[r] = IndexW'(c);
+          final_col[r] = original_col_q[c];
           late_row_free[r] = 1'b0;
           late_col_free[c] = 1'b0;
         end
@@ -127,19 +148,15 @@ module smn_router_wavefront #(
     end
   end
 
-  // Undo the rotation
   for (genvar r = 0; r < ROWS; r++) begin : g_grant
-    logic [  IndexW:0] sum;
-    logic [IndexW-1:0] wrapped;
-    assign sum = {1'b0, final_col[r]} + {1'b0, rotation_q};
-    assign wrapped = IndexW'((sum >= (IndexW + 1)'(N)) ? sum - (IndexW + 1)'(N) : sum);
     assign grant_o[r] = second_q && final_granted[r];
-    assign grant_col_o[r] = ColW'(wrapped);
+    assign grant_col_o[r] = ColW'(final_col[r]);
 
     `SMN_ASSERT(GrantRequested, grant_o[r] |-> request_i[r][grant_col_o[r]])
   end
 
   `SMN_ASSERT(ColumnOnce, second_q |-> $countones(~late_col_free) == $countones(final_granted))
   `SMN_ASSERT(RotationInRange, rotation_q < IndexW'(N))
+  `SMN_ASSERT(OriginalColumn, original_col_q[0] == rotation_q)
 
 endmodule
