@@ -1,4 +1,4 @@
-"""Count model against the rules of the specification, without the design."""
+"""Count model rules, checked without the design."""
 
 from tb import regs
 from tb.counts import COUNT_MAX, CROSS, RANDOM, CountEvent, CountModel
