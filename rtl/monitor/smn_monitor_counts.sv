@@ -1,14 +1,14 @@
 // Victim event counts: per-class windowed counts with thresholds, per-agent
-// counts, the window, the swap register and the core interrupt status
+// counts, the swap register and the core interrupt status
 //
-// Victim events are registered on entry, then decoded per count and reduced
-// to one increment per count, and the third stage adds the increments. Every
-// count therefore runs two cycles behind the slices, and the window, the
-// software writes and the swap all act on that third stage. A crossing is
-// found beside the add from the threshold minus the old count. The second
-// stage ranks each event among the events of its count in slice order, so
-// the crossing event is the one whose rank equals that difference. Alarm and
-// interrupt bits are set one cycle after the update.
+// Every slice registers its events at its output. The monitor reduces them
+// in one stage to an increment per count and a rank per event in slice
+// order, and adds the increments in the next, so an event is counted two
+// cycles after its victim choice commits and the window, the software writes
+// and the swap all act on that add. A crossing is found beside the add from
+// the gap between the threshold and the old count, and it belongs to the
+// event whose rank equals that gap. Alarm and interrupt bits are set one
+// cycle after the update.
 
 `include "smn_assert.svh"
 
@@ -83,20 +83,6 @@ module smn_monitor_counts
   assign window_write = write_i && write_reg_i == CountRegWindowLength;
 
   // ---------------------------------------------------------------------
-  // Stage 1: events at the slice boundary
-  // ---------------------------------------------------------------------
-
-  victim_event_t [NUM_SLICES-1:0] event_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_q <= '0;
-    end else begin
-      event_q <= victim_event_i;
-    end
-  end
-
-  // ---------------------------------------------------------------------
   // Stage 2: events of each count and their number
   // ---------------------------------------------------------------------
 
@@ -110,10 +96,10 @@ module smn_monitor_counts
   always_comb begin
     for (int unsigned c = 0; c < NumClasses; c++) begin
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        hit_d[c][s] = event_q[s].valid && event_q[s].cls == class_id_t'(c)
-            && event_q[s].tier == TierRandom;
-        hit_d[NumClasses+c][s] = event_q[s].valid && event_q[s].cls == class_id_t'(c)
-            && event_q[s].cross_core;
+        hit_d[c][s] = victim_event_i[s].valid && victim_event_i[s].cls == class_id_t'(c)
+            && victim_event_i[s].tier == TierRandom;
+        hit_d[NumClasses+c][s] = victim_event_i[s].valid && victim_event_i[s].cls == class_id_t'(c)
+            && victim_event_i[s].cross_core;
       end
     end
     for (int unsigned i = 0; i < Counts; i++) class_inc_d[i] = popcount(hit_d[i]);
@@ -122,10 +108,10 @@ module smn_monitor_counts
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
       logic [NUM_SLICES-1:0] same_random, same_cross;
       for (int unsigned t = 0; t < NUM_SLICES; t++) begin
-        same_random[t] = t <= s && event_q[t].valid && event_q[t].tier == TierRandom
-            && event_q[t].cls == event_q[s].cls;
-        same_cross[t] = t <= s && event_q[t].valid && event_q[t].cross_core
-            && event_q[t].cls == event_q[s].cls;
+        same_random[t] = t <= s && victim_event_i[t].valid && victim_event_i[t].tier == TierRandom
+            && victim_event_i[t].cls == victim_event_i[s].cls;
+        same_cross[t] = t <= s && victim_event_i[t].valid && victim_event_i[t].cross_core
+            && victim_event_i[t].cls == victim_event_i[s].cls;
       end
       rank_d[0][s] = popcount(same_random);
       rank_d[1][s] = popcount(same_cross);
@@ -134,7 +120,7 @@ module smn_monitor_counts
     for (int unsigned a = 0; a < NumAgents; a++) begin
       logic [NUM_SLICES-1:0] caused;
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        caused[s] = event_q[s].valid && event_q[s].cross_core && event_q[s].agent == agent_id_t'(a);
+        caused[s] = victim_event_i[s].valid && victim_event_i[s].cross_core && victim_event_i[s].agent == agent_id_t'(a);
       end
       caused_inc_d[a] = popcount(caused);
     end
@@ -143,8 +129,8 @@ module smn_monitor_counts
     for (int unsigned k = 0; k < NumCores; k++) begin
       logic [NUM_SLICES-1:0] received;
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        received[s] = event_q[s].valid && event_q[s].victim_core_valid[k]
-            && event_q[s].agent != agent_id_t'(k);
+        received[s] = victim_event_i[s].valid && victim_event_i[s].victim_core_valid[k]
+            && victim_event_i[s].agent != agent_id_t'(k);
       end
       received_inc_d[k] = popcount(received);
     end
@@ -164,7 +150,7 @@ module smn_monitor_counts
       class_inc_q <= class_inc_d;
       caused_inc_q <= caused_inc_d;
       received_inc_q <= received_inc_d;
-      for (int unsigned s = 0; s < NUM_SLICES; s++) agent_q[s] <= event_q[s].agent;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) agent_q[s] <= victim_event_i[s].agent;
     end
   end
 
@@ -212,21 +198,31 @@ module smn_monitor_counts
 
   always_comb begin
     for (int unsigned i = 0; i < Counts; i++) begin
-      logic [32:0] sum, gap;
+      logic [  32:0] sum;
+      logic [IncW:0] low_gap;
+      logic [31:IncW] thresh_high, count_high;
+      logic same_high, next_high;
 
       sum = {1'b0, count_q[i]} + 33'(class_inc_q[i]);
       count_sum[i] = sum[32] ? '1 : sum[31:0];
 
       // The count crosses when it is below the threshold by at most the
-      // increment. A plain write discards the events of its cycle.
-      gap = {1'b0, thresh_q[i]} - {1'b0, count_q[i]};
-      crossing_d[i] = !gap[32] && gap[31:0] != '0 && gap[31:IncW] == '0
-          && gap[IncW-1:0] <= class_inc_q[i] && !count_write[i];
+      // increment, which is below 2^IncW. We take the threshold minus the
+      // count from its low bits and an equality of the high bits, so that
+      // no 32-bit subtract sits in front of the crossing flop. A plain write
+      // discards the events of its cycle.
+      low_gap = {1'b0, thresh_q[i][IncW-1:0]} - {1'b0, count_q[i][IncW-1:0]};
+      thresh_high = thresh_q[i][31:IncW];
+      count_high = count_q[i][31:IncW];
+      same_high = thresh_high == count_high;
+      next_high = thresh_high != '0 && thresh_high - 1'b1 == count_high;
+      crossing_d[i] = low_gap[IncW-1:0] != '0 && low_gap[IncW-1:0] <= class_inc_q[i]
+          && (low_gap[IncW] ? next_high : same_high) && !count_write[i];
 
       // The event that brings the count to the threshold
       crossing_agent_d[i] = '0;
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        if (hit_q[i][s] && rank_q[i/NumClasses][s] == gap[IncW-1:0]) begin
+        if (hit_q[i][s] && rank_q[i/NumClasses][s] == low_gap[IncW-1:0]) begin
           crossing_agent_d[i] |= agent_q[s];
         end
       end
@@ -360,6 +356,9 @@ module smn_monitor_counts
   end
 
   for (genvar i = 0; i < Counts; i++) begin : g_count_check
+    `SMN_ASSERT(CrossingAsDefined,
+                crossing_d[i] == (count_q[i] < thresh_q[i] && !count_write[i]
+                    && {1'b0, count_q[i]} + 33'(class_inc_q[i]) >= {1'b0, thresh_q[i]}))
     // Exactly one event of the update matches the gap of a crossing
     `SMN_ASSERT(
         CrossingHasOneEvent,
