@@ -79,7 +79,7 @@ module smn_data_ctrl
   localparam int unsigned WriteDepth = 2;
   localparam int unsigned WriteWaitLimit = 2;
   localparam int unsigned PortDepth = 4;
-  localparam int unsigned EventDepth = 6;
+  localparam int unsigned EventDepth = 8;
 
   localparam int unsigned Sinks = 3;
   localparam int unsigned ToResponse = 0;
@@ -371,13 +371,23 @@ module smn_data_ctrl
   // Sink stage: one beat a cycle per sink, decoded and corrected
   // ---------------------------------------------------------------------
 
+  // Beats as they leave the RAM, one cycle before the decoder
+  logic       [Sinks-1:0]                read_valid_q;
+  logic       [Sinks-1:0]                read_beat_q;
+  logic       [Sinks-1:0][    BankW-1:0] read_bank_q;
+  data_read_t [Sinks-1:0]                read_op_q;
+  logic                                  read_write_q;
+  logic                                  read_write_error_q;
+  logic       [SlotW-1:0]                read_slot_q;
+
   logic       [Sinks-1:0]                sink_valid_q;
   logic       [Sinks-1:0]                sink_beat_q;
-  logic       [Sinks-1:0][    BankW-1:0] sink_bank_q;
   data_read_t [Sinks-1:0]                sink_op_q;
   logic                                  sink_write_q;
   logic                                  sink_write_error_q;
   logic       [SlotW-1:0]                sink_slot_q;
+  logic       [Sinks-1:0][BeatCodeW-1:0] sink_code_q;
+  beat_t                                 sink_raw_q;
   beat_t      [      1:0]                response_raw_q;
   logic       [SlotW-1:0]                alloc_slot;
 
@@ -393,7 +403,6 @@ module smn_data_ctrl
   data_read_t [Sinks-1:0]                start_op;
   logic                                  start_write;
 
-  logic       [Sinks-1:0][BeatCodeW-1:0] sink_code;
   beat_t      [Sinks-1:0]                sink_data;
   logic       [Sinks-1:0][    Words-1:0] sink_corrected;
   logic       [Sinks-1:0][    Words-1:0] sink_uncorrectable;
@@ -415,9 +424,14 @@ module smn_data_ctrl
       early_write_q <= 1'b0;
       early_write_error_q <= 1'b0;
       early_slot_q <= '0;
+      read_valid_q <= '0;
+      read_beat_q <= '0;
+      read_bank_q <= '0;
+      read_write_q <= 1'b0;
+      read_write_error_q <= 1'b0;
+      read_slot_q <= '0;
       sink_valid_q <= '0;
       sink_beat_q <= '0;
-      sink_bank_q <= '0;
       sink_write_q <= 1'b0;
       sink_write_error_q <= 1'b0;
       sink_slot_q <= '0;
@@ -428,13 +442,13 @@ module smn_data_ctrl
           early_bank_q[sink] <= sink_grant_index[sink];
         end
         if (early_valid_q[sink]) begin
-          sink_valid_q[sink] <= 1'b1;
-          sink_beat_q[sink]  <= 1'b0;
-          sink_bank_q[sink]  <= early_bank_q[sink];
-        end else if (sink_valid_q[sink] && !sink_beat_q[sink]) begin
-          sink_beat_q[sink] <= 1'b1;
+          read_valid_q[sink] <= 1'b1;
+          read_beat_q[sink]  <= 1'b0;
+          read_bank_q[sink]  <= early_bank_q[sink];
+        end else if (read_valid_q[sink] && !read_beat_q[sink]) begin
+          read_beat_q[sink] <= 1'b1;
         end else begin
-          sink_valid_q[sink] <= 1'b0;
+          read_valid_q[sink] <= 1'b0;
         end
       end
       if (sink_start[ToResponse]) begin
@@ -443,22 +457,32 @@ module smn_data_ctrl
         early_slot_q <= alloc_slot;
       end
       if (early_valid_q[ToResponse]) begin
-        sink_write_q <= early_write_q;
-        sink_write_error_q <= early_write_error_q;
-        sink_slot_q <= early_slot_q;
+        read_write_q <= early_write_q;
+        read_write_error_q <= early_write_error_q;
+        read_slot_q <= early_slot_q;
       end
+      sink_valid_q <= read_valid_q;
+      sink_beat_q <= read_beat_q;
+      sink_write_q <= read_write_q;
+      sink_write_error_q <= read_write_error_q;
+      sink_slot_q <= read_slot_q;
     end
   end
 
+  // The RAM's output is registered before the decoder, so neither the bank's row select nor
+  // the decoder is at the end of a path into the response queue's macro or the event register
   always_ff @(posedge clk_i) begin
     for (int unsigned sink = 0; sink < Sinks; sink++) begin
       if (sink_start[sink]) begin
         early_op_q[sink] <= start_op[sink];
       end
       if (early_valid_q[sink]) begin
-        sink_op_q[sink] <= early_op_q[sink];
+        read_op_q[sink] <= early_op_q[sink];
       end
+      sink_op_q[sink]   <= read_op_q[sink];
+      sink_code_q[sink] <= bank_rdata[read_bank_q[sink]];
     end
+    sink_raw_q <= response_raw_q[read_beat_q[ToResponse]];
   end
 
   // Responding writes skip the decoder; their beats come from the bank's write queue head,
@@ -478,13 +502,12 @@ module smn_data_ctrl
   end
 
   for (genvar sink = 0; sink < Sinks; sink++) begin : g_sink
-    assign sink_code[sink] = bank_rdata[sink_bank_q[sink]];
 
     for (genvar word = 0; word < Words; word++) begin : g_decode
       smn_secded_dec #(
           .DATA_W(WordW)
       ) u_decode (
-          .code_i         (sink_code[sink][word*WordCodeW+:WordCodeW]),
+          .code_i         (sink_code_q[sink][word*WordCodeW+:WordCodeW]),
           .data_o         (sink_data[sink][word*WordW+:WordW]),
           .corrected_o    (sink_corrected[sink][word]),
           .uncorrectable_o(sink_uncorrectable[sink][word])
@@ -498,8 +521,8 @@ module smn_data_ctrl
   end
 
   // A sink is free when no operation started on it in the previous cycle and its event queue
-  // has room for five events: this operation's two and three of the two operations before it,
-  // which may still be in the sink or the event register
+  // has room for six events: this operation's two and those of the two operations before it,
+  // which may still be on their way to the queue
   logic [Sinks-1:0][EventCountW-1:0] event_count;
   logic [PortCountW-1:0] line_credit_q, writeback_credit_q;
 
@@ -514,7 +537,7 @@ module smn_data_ctrl
 
   always_comb begin
     for (int unsigned sink = 0; sink < Sinks; sink++) begin
-      sink_free[sink] = !early_valid_q[sink] && (event_count[sink] <= EventCountW'(EventDepth - 5));
+      sink_free[sink] = !early_valid_q[sink] && (event_count[sink] <= EventCountW'(EventDepth - 6));
     end
   end
 
@@ -528,8 +551,7 @@ module smn_data_ctrl
 
   beat_t response_beat;
 
-  assign response_beat = sink_write_q ? response_raw_q[sink_beat_q[ToResponse]] :
-      sink_data[ToResponse];
+  assign response_beat = sink_write_q ? sink_raw_q : sink_data[ToResponse];
 
   smn_resp_queue #(
       .LINES      (RespLines),

@@ -1025,9 +1025,9 @@ module tb_data_ctrl;
     forced_row = -1;
     drain("latency");
     $display("unloaded hit: T4 read to rdat_pending in %0d cycles", hit_latency);
-    // Macro access register, then the decode into the response queue
-    if (hit_latency != 3)
-      fail($sformatf("unloaded hit took %0d cycles to pending, not 3", hit_latency));
+    // Macro access register, RAM output register, then the decode into the response queue
+    if (hit_latency != 4)
+      fail($sformatf("unloaded hit took %0d cycles to pending, not 4", hit_latency));
     hit_latency_start = -1;
 
     // Mixed traffic in every bank with backpressure, bit flips and injected double errors
