@@ -83,6 +83,7 @@ module smn_slice
   logic [TRACKERS-1:0] tracker_free;
   logic retire_valid;
   agent_id_t retire_agent;
+  tracker_id_t retire_tracker;
   logic pass_request_valid, pass_request_ready;
   pass_t pass_request;
   logic query_valid;
@@ -148,8 +149,29 @@ module smn_slice
   assign srsp_ready_o = 1'b1;
   assign wdat_to_tracker = wdat_valid_i && !wdat_i.wdat.handle.snoop;
   assign wdat_to_snoop = wdat_valid_i && wdat_i.wdat.handle.snoop;
-  assign srsp_to_snoop = srsp_valid_i && (srsp_i.srsp.kind == SrspSnoop);
-  assign srsp_to_tracker = srsp_valid_i && (srsp_i.srsp.kind != SrspSnoop);
+  assign srsp_to_snoop = srsp_valid_i && (srsp_i.srsp.kind != SrspCompAck);
+  assign srsp_to_tracker = srsp_valid_i && (srsp_i.srsp.kind == SrspCompAck);
+
+  // Clean operations take writeback entries from the tracker when the tag
+  // pipe does not take one. Their tracker holds the line until B, so these
+  // entries lock nothing and their release is kept from the lock table.
+  logic wb_request_valid, wb_request_ready;
+  wb_request_t wb_request;
+  logic wb_entry_valid;
+  wb_alloc_t wb_entry;
+  logic wb_unlock_valid;
+  logic [TRACKERS-1:0] snoop_owed;
+  logic wdat_take, wdat_operand;
+
+  assign wb_request_ready = wb_free && !wb_alloc_valid;
+  assign wb_entry_valid = wb_alloc_valid || (wb_request_valid && wb_request_ready);
+  assign wb_entry = wb_alloc_valid ? wb_alloc : '{
+          wb_id: wb_alloc_id,
+          line_addr: wb_request.line_addr,
+          notify: 1'b1,
+          tracker: wb_request.tracker
+      };
+  assign wb_unlock_valid = wb_release_valid && !(wb_done_valid && wb_done.notify);
 
   // Victim events
   victim_event_t victim_event;
@@ -184,7 +206,7 @@ module smn_slice
       .hit_read_ready_i        (data_read_ready[0]),
       .tracker_free_i          (tracker_free),
       .tracker_retire_valid_i  (retire_valid),
-      .tracker_retire_tracker_i(release_request.tracker),
+      .tracker_retire_tracker_i(retire_tracker),
       .tracker_retire_agent_i  (retire_agent),
       .alloc_valid_o           (alloc_valid),
       .alloc_o                 (alloc),
@@ -208,7 +230,7 @@ module smn_slice
       .wb_lock_line_i    (wb_alloc.line_addr),
       .release_valid_i   (release_valid),
       .release_i         (release_request),
-      .wb_release_valid_i(wb_release_valid),
+      .wb_release_valid_i(wb_unlock_valid),
       .wb_release_id_i   (wb_release_id),
       .wake_o            (wake)
   );
@@ -254,6 +276,8 @@ module smn_slice
       .free_o                   (tracker_free),
       .retire_valid_o           (retire_valid),
       .retire_agent_o           (retire_agent),
+      .retire_tracker_o         (retire_tracker),
+      .maint_done_o             (maint_done_o),
       .result_i                 (result),
       .wake_i                   (wake),
       .pass_request_valid_o     (pass_request_valid),
@@ -284,8 +308,11 @@ module smn_slice
       .linebuf_write_ready_o    (linebuf_write_ready),
       .wdat_valid_i             (wdat_to_tracker),
       .wdat_i                   (wdat_i),
+      .wdat_take_o              (wdat_take),
+      .wdat_operand_o           (wdat_operand),
       .srsp_valid_i             (srsp_to_tracker),
       .srsp_i                   (srsp_i),
+      .snoop_owed_i             (snoop_owed),
       .rsp_pending_o            (rsp_pending_o),
       .rsp_grant_i              (rsp_grant_i),
       .rsp_valid_o              (rsp_valid_o),
@@ -295,6 +322,10 @@ module smn_slice
       .wb_commit_drop_o         (wb_commit_drop),
       .wb_done_valid_i          (wb_done_valid),
       .wb_done_i                (wb_done),
+      .wb_request_valid_o       (wb_request_valid),
+      .wb_request_o             (wb_request),
+      .wb_request_ready_i       (wb_request_ready),
+      .wb_request_id_i          (wb_alloc_id),
       .error_event_o            (unit_events[1])
   );
 
@@ -322,11 +353,12 @@ module smn_slice
       .linebuf_write_o      (linebuf_write[0]),
       .wb_data_valid_o      (wb_data_valid[1]),
       .wb_data_o            (wb_data[1]),
+      .owed_o               (snoop_owed),
       .error_event_o        (unit_events[2])
   );
 
   // Operands of atomics are kept from every beat 0 of request write data
-  assign atomic_operand_valid = wdat_to_tracker && !wdat_i.wdat.beat;
+  assign atomic_operand_valid = wdat_take && wdat_operand;
 
   smn_atomic #(
       .TRACKERS(TRACKERS)
@@ -391,8 +423,8 @@ module smn_slice
       .rst_ni               (rst_ni),
       .free_o               (wb_free),
       .alloc_id_o           (wb_alloc_id),
-      .alloc_valid_i        (wb_alloc_valid),
-      .alloc_i              (wb_alloc),
+      .alloc_valid_i        (wb_entry_valid),
+      .alloc_i              (wb_entry),
       .wb_data_valid_i      (wb_data_valid),
       .wb_data_i            (wb_data),
       .wb_data_ready_o      (wb_data_ready),
@@ -452,8 +484,6 @@ module smn_slice
     end
   end
 
-  // Maintenance completions come with the flush engine
-  assign maint_done_o = '0;
   assign init_done_o  = tag_init_done;
 
   `SMN_ASSERT_INIT(SupportedSlices, NUM_SLICES == 4 || NUM_SLICES == 16)
