@@ -82,6 +82,9 @@ Units
    * - ``smn_data_ctrl``
      - per slice
      - Four data banks with SECDED per 64 bits, bank queues, response queue.
+   * - ``smn_atomic``
+     - per slice
+     - Far atomics on the line-write path, operand store.
    * - ``smn_wb_axi``
      - per slice
      - Writeback buffer of 40 entries and the AXI4 master.
@@ -270,12 +273,9 @@ CleanInvalid. The Comp carries ErrWrite after a failed write. Maintenance
 steps use the same flow, decided from the entry the pass found, report their
 end on the maintenance port and retire toward no agent.
 
-An atomic sends DBIDResp, and its single beat goes to the operand store of
-``smn_atomic``, not to the line buffer. The tracker gathers the line from the
-owner's data, an array read or the memory fill, and issues one data write
-marked atomic. ``smn_atomic`` picks the old value out of the line, computes
-the new one over three stages with the 64-bit add and compare split at bit
-32, writes the line and queues the single RDAT beat with the old value.
+An atomic sends DBIDResp and gathers its line from the owner's data, an
+array read or the memory fill, then issues one data write marked atomic (see
+`Atomics`_).
 
 A wait that times out leaves a debt: the WDAT beats or CompAck still owed,
 and in the snoop engine the silent cores and any announced data that never
@@ -297,19 +297,70 @@ it, and once eligible it waits for at most two reads, which bounds the time
 a tracker waits for its array writes. An unloaded hit that finds its bank
 idle goes straight to the RAM.
 
-The response queue holds 32 whole lines in one RAM, linked into one FIFO per
+The response queue holds 48 whole lines in one RAM, linked into one FIFO per
 agent, so a slow agent never holds up the others' lines. Space for a hit is
-reserved a pipeline depth ahead through a credit to the tag pipe, which
-cannot stall. The queue also counts each agent's lines, from the reservation
-until the line is read out toward the router, and flags an agent that has 8.
-The arbiter then gives that agent no allowance, so an agent that stops
-taking its data gets no new request in once it has a quarter of the queue.
-Lines reserved by requests admitted before the flag still come in, so the
-count can pass 8.
+reserved a pipeline depth ahead through a credit to the tag pipe, which cannot
+stall. Each agent's lines are counted from the admission of a request that can
+return data: ReadShared, ReadUnique, CleanUnique, ReadOnce and Atomic count
+for the requester and WriteStash for its stash target. A miss waiting for
+memory therefore already holds its line. When the request reserves its line it
+uses the one it holds, and the line comes back when it leaves the queue, or at
+retirement for a request that returned no data. The data array reports each
+agent's room below 8, and the arbiter keeps the allowance within that room
+less the agent's requests still on their way. An agent therefore never holds
+more than 8 lines, and four agents that stop taking their data hold at most 32
+and leave 16 to the others. The price is that an agent has at most 8 requests
+that can return data in one slice at once. A WriteStash already on its way
+when its target reached 8 still comes in.
 
-Read beats are decoded in the sink stage, one cycle after the RAM access.
-Correctable errors are corrected on the way out and counted once per beat,
-whichever sink the beat goes to. Uncorrectable beats carry their error flag.
+Read beats are decoded in the sink stage. Correctable errors are corrected on
+the way out and counted once per beat, whichever sink the beat goes to.
+Uncorrectable beats carry their error flag.
+
+Every bank registers the RAM request, address and write data before the
+macros, because one address drives all 64 macros of a bank, and the RAM's
+output is registered again before the SECDED decoder. Responding writes copy
+both beats from the head of the bank's write queue before it moves on. Error
+events are registered after the decoder before they enter the sink's event
+queue of eight, and a sink starts an operation only with room for six events.
+The AXI master reports read errors and write errors on two event outputs, so
+both are logged when they come in one cycle, and W leaves it from its own
+register.
+
+Atomics
+-------
+
+An atomic runs in the tracker of its line like any other request. Its operand
+beat does not go to the line buffer: ``smn_atomic`` keeps bits 127:0 of every
+operand beat the tracker takes, in a store of one entry per tracker. The unit
+sits on the line-write path between the trackers and the data array. The
+tracker sends the whole line as an ordinary write that carries the operation,
+size and offset, and the unit computes in four stages.
+
+===== ==========================================================================
+Stage Work
+===== ==========================================================================
+1     Pick the old value out of the line, zero-extend 32-bit values
+2     Add and compare the low 32 bits
+3     Add the high 32 bits with the carry, compare them
+4     Choose the new value by operation and merge it into the line
+===== ==========================================================================
+
+A 64-bit add does not fit one 1.74 ns stage beside the selection, so we split
+it at bit 32. Zero-extended 32-bit values compare like 64-bit ones, and only
+the sign bit used by the signed operations moves. The pipeline takes one
+atomic a cycle and moves while its two-entry result queue has room by its
+registered count, so the array's ready reaches no stage register. Plain
+writes pass straight through while no result waits.
+
+The array writes the new line and queues one response beat with the old value
+instead of the line's beats, sent with ``last`` set. For example, a 32-bit
+AtomicAdd at offset 0x24 takes bytes 36 to 39 of the line, returns them in
+bits 31:0 of the beat and writes their sum with the operand back into the same
+bytes. When the line is uncorrectable or its fill failed, nothing is written
+and the beat carries ErrData. When the operand never came, the line is written
+as it came, because it may hold an owner's dirty data, and the beat carries
+ErrProtocol.
 
 Writeback buffer and AXI master
 -------------------------------
@@ -512,10 +563,12 @@ Budgets
      - Budget
    * - Read hit latency
      - Router in 4 (buffer write, allocation in two stages, traversal), slice
-       input and arbiter 1, T1 to T4 4, macro read 1, ECC into the response
-       queue 1, router out 3: 14 cycles against 16. The bank queue and the
-       response path must be bypassed when empty, or the count grows past 16
-       (R13).
+       input and arbiter 1, T1 to T4 4, macro access register 1, macro read
+       1, RAM output register 1, ECC into the response queue 1, router out 3:
+       16 cycles against 16 by this count, and
+       ``test_performance.test_read_hit_latency`` measures 15 from port
+       accept to first beat. The bank queue and the response path must be
+       bypassed when empty, or the count grows past 16 (R13).
    * - Hit throughput
      - 0.45 lines per cycle per slice is 0.9 beats per cycle out of every
        slice and into every core. With an EvictClean for every read the
