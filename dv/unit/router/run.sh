@@ -7,8 +7,8 @@ work="${ROUTER_TB_WORK:-$(mktemp -d)}"
 mkdir -p "$work"
 cd "$root" || exit 1
 
-if ! command -v poppy > /dev/null; then
-  echo "poppy not found"
+if [ ! -x tools/sim.sh ]; then
+  echo "tools/sim.sh not found"
   echo "0 passed, 1 failed"
   exit 1
 fi
@@ -28,7 +28,7 @@ tests=(
 
 run_one() {
   local name=$1 slices=$2 seed=$3 test=$4 cycles=$5
-  timeout 300 poppy sim -Irtl/common -f dv/unit/router/router_tb.f --top tb_router \
+  timeout 300 tools/sim.sh -Irtl/common -f dv/unit/router/router_tb.f --top tb_router \
     --seed "$seed" -G "NUM_SLICES=$slices" "+TEST=$test" "+CYCLES=$cycles" \
     > "$work/$name.log" 2>&1
   echo $? > "$work/$name.rc"
