@@ -1847,12 +1847,17 @@ use at most ``TRACKERS - 2``. Lowering the limit below what an agent has
 takes nothing away, and the slice admits no request from the agent until it
 is below the new limit.
 
-An agent also has a response-line cap of 8 in every slice. A line of the
-slice's response queue counts for its agent from the cycle the slice reserves
-it for a read until the line leaves the queue. While an agent has 8
-or more lines in a slice, that slice admits no new request from it, so an
-agent that holds ``rdat_ready_i`` low cannot take the whole queue. Requests
-admitted before the agent reached the cap still get their lines.
+An agent also has a response-line cap of 8 in every slice. A request that
+can return data takes one line of its agent when the slice admits it, and
+keeps it until its data leaves the slice's response queue, or until it
+retires if it returned none. ReadShared, ReadUnique, CleanUnique, ReadOnce and
+Atomic count for the requester, and WriteStash counts for its stash target. A
+slice admits a request only while the agent's lines and its requests waiting
+in the slice stay below 8. An agent therefore holds at most 8 of the 48 lines
+of a slice's response queue, and has at most 8 requests that can return data
+in one slice at once, whatever its tracker limit. A WriteStash already on its
+way when its target reached the cap still comes in, so a target core can pass
+8 by at most 7 stash offers.
 
 Every slice tells the router, per agent, how many more requests it can
 admit: the tracker limit less the agent's busy trackers and its requests
