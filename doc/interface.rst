@@ -586,7 +586,7 @@ Value Name             Meaning
 2     ErrTag           Miss in a set that holds an uncorrectable tag way
 3     ErrProtocol      Illegal request, or its own write data timed out
 4     ErrWrite         Memory write error of a CleanShared or CleanInvalid
-5     ErrUnsupported   Request type not built in this release
+5     ErrUnsupported   Never sent by this design
 6, 7  reserved
 ===== ================ ======================================================
 
@@ -1828,15 +1828,8 @@ Indexed registers are 4 bytes apart: *s* is a slice (0 to
      - 0
      - ``CLASS`` [15:0]: class crossed its cross-core threshold
 
-In the current RTL the counter, window, threshold, swap and flush registers
-are not built yet, and all of them read as zero. RegRandThresh,
-RegXcoreThresh, RegRandCount, RegXcoreCount, RegSwapSelect, RegSwapData,
-RegWindowLength, RegIoIrqCore, RegCausedCount, RegReceivedCount, the seven
-flush registers, RegRandAlarm, RegXcoreAlarm and bits 15:0 of RegIrqStatus
-and RegIrqEnable accept writes and ignore them, and none of their invalid
-values is refused yet. RegWindowLength therefore reads zero, not its reset
-value, until the window is built. RegWindowSeq is read-only and refuses
-writes with ``PSLVERR`` like every read-only register.
+RegWindowSeq is read-only and refuses writes with ``PSLVERR`` like every
+read-only register.
 
 Slice configuration
 -------------------
@@ -2031,10 +2024,6 @@ RegFlushCtrl write with ``KIND`` 3 (with or without ``START``), a RegFlushWay
 write with ``SLICE`` at or above ``NUM_SLICES`` or ``SET`` at or above
 ``SETS``, and a range start whose end line is below its start line.
 
-The current RTL has no flush engine. Its registers read as zero and accept
-and ignore every write, so none of the values above is refused yet (see the
-end of `Register map`_).
-
 Scrub
 -----
 
@@ -2083,8 +2072,11 @@ same cycle, and one that a slice could not pass on. Logged errors plus this
 count therefore equal the errors that occurred, whatever the burst. For
 example, 16 cores that send an unexpected CompAck to one slice in the same
 cycle, with the log clear, leave one protocol error logged, ``OVERFLOW`` set
-and RegErrDropCount at 15. The count saturates at 2\ :sup:`32` - 1 and behaves
-like the corrected counts below when written. Corrected errors are not in it.
+and RegErrDropCount at 15. Each slice passes on one event a cycle, so the log
+and the count take in a burst of n events of one slice over the n cycles
+after it, plus the two cycles of the count. The count saturates at 2\ :sup:`32` - 1 and behaves
+like the corrected counts below when written. A corrected error is in it only
+when a slice could not pass it on.
 
 Corrected errors are only counted, in RegTagCorrCount and RegDataCorrCount,
 which saturate at 2\ :sup:`32` - 1. A pass that corrects tag ways counts one,
@@ -2323,11 +2315,6 @@ Errors
      - None
      - Agent, opcode
      - Error
-   * - Request type not built in this release
-     - Nothing changes
-     - Comp with ErrUnsupported
-     - No
-     - No
 
 A request is illegal when its opcode is reserved or not allowed on its port,
 its core ID differs from the port index on a core port, or it is an Atomic

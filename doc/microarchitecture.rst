@@ -92,8 +92,10 @@ Units
 
 Common pieces live in ``rtl/common``: the SECDED encoder and decoder, RAM
 wrappers that map arrays above 4,096 bits to the platform's SRAM macros,
-FIFOs, round-robin arbiters, a lowest-one finder and the assertion macros.
-The atomics and stash units are not built yet.
+FIFOs, round-robin arbiters, a one-hot mux, a lowest-one finder and the
+assertion macros. The atomics unit (``smn_atomic``) sits between the trackers'
+line writes and the data array. The stash offer is sequenced by the tracker
+and the snoop engine, and has no module of its own.
 
 
 The slice pipeline
@@ -244,6 +246,45 @@ snooped core has answered and any announced data has arrived, or on timeout.
 The RSP queue is one pending message per tracker, offered to the router per
 destination.
 
+Stash, clean and atomic flows
+-----------------------------
+
+These run in ordinary trackers and are decided by the lookup. A WriteStash
+sends DBIDResp at once and takes the I/O beats into its line buffer. Holders
+are snooped with the drop sink. The line is written to the array once every
+answer is in, and then the Comp is queued. After the Comp leaves, the same
+snoop slot sends SnpStash to the target. Stash answers go to the snoop
+engine, and an accept comes back as the target's ``kept`` bit. The line then
+goes to the target as a respond-only data write (state E, ``stash`` set,
+transaction ID 0), a completion pass makes the target the owner, and the
+tracker waits for the CompAck.
+
+CleanShared and CleanInvalid snoop as their tables say, and owner data is
+written into the array first. For the memory write the tracker takes a
+writeback entry of its own through a second allocation path, used only in
+cycles where T5 takes none. That entry has ``notify`` set and locks
+nothing, because the tracker holds the line until B. The array is read into
+the entry, the entry is committed, and on the notice a completion pass writes
+Clean, leaves the line Dirty after SLVERR, or invalidates it for
+CleanInvalid. The Comp carries ErrWrite after a failed write. Maintenance
+steps use the same flow, decided from the entry the pass found, report their
+end on the maintenance port and retire toward no agent.
+
+An atomic sends DBIDResp, and its single beat goes to the operand store of
+``smn_atomic``, not to the line buffer. The tracker gathers the line from the
+owner's data, an array read or the memory fill, and issues one data write
+marked atomic. ``smn_atomic`` picks the old value out of the line, computes
+the new one over three stages with the 64-bit add and compare split at bit
+32, writes the line and queues the single RDAT beat with the old value.
+
+A wait that times out leaves a debt: the WDAT beats or CompAck still owed,
+and in the snoop engine the silent cores and any announced data that never
+came. The tracker finishes and releases its lines, but is not reused until
+every owed message has arrived, or until reset. A late message is dropped
+and logged, and only clears its debt. Locks are released once the final Comp
+is queued, and the tracker keeps its place in the agent's allowance until the
+Comp has been granted.
+
 Data array
 ----------
 
@@ -384,24 +425,80 @@ reset walk.
 Monitor
 =======
 
-The monitor decodes APB4 and holds the configuration, which it passes to the
-slices through registers timed so that a write reaches victim selection
-exactly ``ConfigDelay`` cycles after the APB transfer completes. Each slice
-sends at most one victim event a cycle. The monitor adds them into the
-per-class windowed counts and the per-agent counts. A 32-bit add takes a
-whole stage at the slow corner, so a threshold crossing is found by a
-compare that runs beside the add, not after it.
+The monitor decodes APB4 in the setup phase and registers the read data, the
+error answer and the decoded write, so the access phase never waits and every
+write lands at the end of it from flops. Configuration reaches the slices
+through registers timed so that a write is seen by victim selection exactly
+``ConfigDelay`` cycles after the APB transfer completes.
 
-Slice error events are registered on entry. The error log keeps the first
-error, taking the lowest slice when several arrive together, and a clear in
-the cycle of a new error leaves the new one logged. The corrected counts take
-two stages, a population count over the slices and then a saturating add. A
-software write replaces the count in the second stage, and the increment
-waiting there is lost.
+Victim event counts
+-------------------
 
-An error injection write sends a one-cycle arm to the named slice in the next
-cycle. The tag pipe and the data array controller each hold their own arm
-until the next row or line write they can apply it to.
+Every slice registers its victim event before it leaves the slice, and all
+16 can land in one cycle on one count. The monitor combines them in a
+pipeline, so an event that commits in T5 in cycle E is in the count update
+of cycle E + 2.
+
+===== =============================================================
+Stage Work
+===== =============================================================
+1     Slice output register
+2     Per count, the events that hit it and their number; per event,
+      its rank among the events of its own count in slice order; per
+      agent, the caused and received increments
+3     Saturating add into every count. The window close, plain count
+      writes and the swap act here
+4     Alarm and interrupt bits set from the crossings of stage 3
+===== =============================================================
+
+A 32-bit add takes a whole stage at the slow corner, so a crossing is found
+beside the add, not after it. The count crosses when the gap between the
+threshold and the old count is between 1 and the increment, and the
+increment is below 32, so stage 3 takes the gap from the low five bits of
+each (three in the reduced build) and checks with an equality of the high
+bits that the gap is not larger. The event that brings the count to the
+threshold is the one whose rank equals the gap, so naming the core to
+interrupt needs only a 5-bit compare per event. For example, with a
+threshold of 10, a count of 8 and random-tier events of class 1 from slices
+2, 5 and 9 in one update, the gap is 2 and the crossing belongs to the
+requester of the event from slice 5. The window's last-cycle flag is
+computed a cycle ahead, so the close that reaches all 32 class counts comes
+from a flop.
+
+The swap register latches the sum of stage 3 for the selected count, that
+cycle's events included, and loads the written value in its place, so every
+event is in exactly one of the two values.
+
+Error events
+------------
+
+Each slice passes its units' error events through one short queue per unit
+(``smn_event_merge``). A full queue still takes an event in the cycle its
+head leaves. An event that finds no room is dropped, and the number dropped
+in a cycle, together with the drops the units report themselves, travels in
+the ``dropped`` field of the next output event, whatever its ``valid`` bit.
+The monitor registers the slice events on entry. The error log keeps the
+first error, taking the lowest slice when several arrive together, and a
+clear in the cycle of a new error leaves the new one logged. Every error the
+log turns away and every dropped event is added to RegErrDropCount. The
+corrected counts and RegErrDropCount take two stages, a sum over the slices
+and then a saturating add. A software write replaces the count in the second
+stage, and the increment waiting there is lost.
+
+An error injection write sends a one-cycle arm to the named slice in the
+next cycle. The tag pipe and the data array controller each hold their own
+arm until the next row or line write they can apply it to.
+
+Flush engine
+------------
+
+A start copies RegFlushWay or the range into the engine, so register writes
+during a flush do not change it. A range is walked one line a cycle in
+increasing line address. The step for the current line is held on its
+slice's maintenance port until the slice takes it, and the next line's slice
+is computed from the address hash while the current step waits. The engine
+counts steps taken less steps reported done, and BUSY clears the cycle after
+the walk has ended and that number is zero.
 
 
 Budgets

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Draw mutant lines from the unit RTL into dv/mutants/mutants.tsv: draw.sh [--list | --add COUNT]
+# Draw mutant lines from the unit RTL into dv/mutants/mutants.tsv: draw.sh [--list | --add COUNT [FILE...]]
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -8,18 +8,21 @@ seed=semnan-mutants
 folders=(slice router monitor common)
 
 usage() {
-  echo "usage: $0 [--list | --add COUNT]" >&2
+  echo "usage: $0 [--list | --add COUNT [FILE...]]" >&2
   exit 2
 }
 
 add=0
 list=0
+only=()
 case "${1:-}" in
   "") ;;
   --list) list=1 ;;
   --add)
     [[ "${2:-}" =~ ^[1-9][0-9]*$ ]] || usage
     add=$2
+    shift 2
+    only=("$@")
     ;;
   *) usage ;;
 esac
@@ -49,11 +52,14 @@ catching_test() {
     rtl/slice/smn_lock_table.sv | rtl/slice/smn_slice_arb.sv)
       printf 'lock_table\tdv/unit/lock_table/run.sh' ;;
     rtl/slice/smn_data_ctrl.sv | rtl/slice/smn_data_bank.sv | rtl/slice/smn_resp_queue.sv | \
-      rtl/slice/smn_wb_axi.sv)
+      rtl/slice/smn_wb_axi.sv | rtl/slice/smn_scrub_walk.sv)
       printf 'data\tdv/unit/data/run.sh' ;;
+    rtl/slice/smn_atomic.sv)
+      printf 'atomic\tdv/unit/atomic/run.sh' ;;
     rtl/slice/smn_tag_pipe.sv | rtl/slice/smn_tag_ecc_stage.sv | rtl/slice/smn_victim_sel.sv)
       printf 'tag_pipe\tdv/unit/tag_pipe/run.sh' ;;
-    rtl/slice/smn_dir_decide.sv | rtl/slice/smn_tracker*.sv | rtl/slice/smn_snoop_engine.sv)
+    rtl/slice/smn_dir_decide.sv | rtl/slice/smn_tracker*.sv | rtl/slice/smn_snoop_engine.sv | \
+      rtl/slice/smn_error_record.sv)
       printf 'tracker\tdv/unit/tracker/run.sh' ;;
     rtl/slice/*)
       printf 'slice\tpython3 dv/run.py test_flows' ;;
@@ -63,6 +69,8 @@ catching_test() {
       printf 'monitor\tdv/unit/monitor/run.sh' ;;
     rtl/common/smn_fifo.sv | rtl/common/smn_rr_arb.sv)
       printf 'common\tdv/unit/router/run.sh' ;;
+    rtl/common/smn_onehot_mux.sv)
+      printf 'common\tdv/unit/lock_table/run.sh' ;;
     rtl/common/*)
       printf 'common\tdv/unit/tag_pipe/run.sh' ;;
     *)
@@ -355,6 +363,16 @@ git archive HEAD "${folders[@]/#/rtl/}" | tar -x -C "$work/tree"
 if [ "$list" -eq 1 ]; then
   cat "$work/all.tsv"
   exit 0
+fi
+# A later draw can be kept to the files named after its count, for units built
+# after the first draw
+if [ "${#only[@]}" -gt 0 ]; then
+  for file in "${only[@]}"; do
+    [ -e "$work/tree/$file" ] || { echo "$file is not in the committed tree" >&2; exit 1; }
+  done
+  awk -F '\t' 'NR == FNR { keep[$0] = 1; next } $2 in keep' \
+    <(printf '%s\n' "${only[@]}") "$work/all.tsv" >"$work/only.tsv"
+  mv "$work/only.tsv" "$work/all.tsv"
 fi
 if [ "$add" -gt 0 ]; then
   awk -F '\t' 'NR == FNR { if ($1 ~ /^[0-9]+$/) { taken[$3 "\t" $4] = 1; taken[$3 "\t" $5] = 1 }; next }

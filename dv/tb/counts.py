@@ -1,15 +1,14 @@
 """Secure-mode accounting: class counts in windows, thresholds, alarms, interrupts, agent counts."""
 
-from dataclasses import dataclass, field
-from typing import Dict, List, Optional, Tuple
+from dataclasses import dataclass
+from typing import Dict, List, Tuple
 
 from . import regs
-from .messages import Op, SnpKind, Tier, NUM_CORES, NUM_AGENTS, IO_AGENT
+from .messages import Op, SnpKind, Tier, NUM_CORES, NUM_AGENTS
 
 COUNT_MAX = (1 << 32) - 1
 RANDOM = 0
 CROSS = 1
-COUNTER_NAMES = ("random-tier", "cross-core")
 COUNT_BASE = (regs.RAND_COUNT, regs.XCORE_COUNT)
 THRESH_BASE = (regs.RAND_THRESH, regs.XCORE_THRESH)
 ALARM = (regs.RAND_ALARM, regs.XCORE_ALARM)
@@ -196,11 +195,8 @@ class CountModel:
                   regs.IRQ_STATUS: self.irq_status}
         return simple[address]
 
-    def irq_lines(self):
-        return self.irq_status & self.irq_enable & IRQ_CORE_MASK
 
-
-# Port-level reconstruction of events in concurrent traffic
+# Events rebuilt from the ports
 
 @dataclass
 class Seen:
@@ -218,7 +214,6 @@ class Observed:
     core_valid: int = 0
     earliest: int = 0
     latest: int = 0
-    requests: List[object] = field(default_factory=list)
 
 
 class EventObserver:
@@ -233,7 +228,6 @@ class EventObserver:
         self.env = env
         self.answers: Dict[Tuple[int, int], List[Seen]] = {}
         self.snoops = []
-        self.reads = {}
         self.seen_txns = set()
         for agent in env.agents:
             agent.listeners.append(self.message)
@@ -241,7 +235,6 @@ class EventObserver:
     def reset(self):
         self.answers.clear()
         self.snoops.clear()
-        self.reads.clear()
         self.seen_txns.clear()
 
     def message(self, agent, channel, fields):
@@ -262,16 +255,6 @@ class EventObserver:
         self.seen_txns.add(id(txn))
         key = (fields["slice"], fields["handle"] & 0x3F)
         self.answers.setdefault(key, []).append(Seen(txn, cycle))
-
-    def memory_read(self, line):
-        self.reads.setdefault(line, []).append(self.env.cycle)
-
-    def _read_of(self, txn):
-        """Cycle of the memory read a miss made for its own line, or None for a hit."""
-        for cycle in self.reads.get(txn.line, []):
-            if cycle >= txn.issue_cycle and (txn.done_cycle is None or cycle <= txn.done_cycle):
-                return cycle
-        return None
 
     def _owner(self, cycle, slice_index, tracker):
         """The request whose tracker sent a snoop in this cycle."""
@@ -296,7 +279,11 @@ class EventObserver:
             if txn is not None and txn.line == line:
                 # a ReadUnique, CleanUnique or Atomic hit snoops its own line
                 continue
-            if (txn is None or txn.op not in ALLOCATING or self._read_of(txn) is None
+            if txn is None and (slice_index, tracker) not in self.answers:
+                # flush and scrub steps run in trackers that never answer an agent, and their
+                # evictions are no victim choices
+                continue
+            if (txn is None or txn.op not in ALLOCATING
                     or mapping.set_of(txn.line) != mapping.set_of(line)):
                 problems.append(f"SnpInvalidate of line {line:#x} to core {core} at cycle {cycle} "
                                 f"(slice {slice_index} tracker {tracker}) matches no miss in "

@@ -27,7 +27,7 @@ async def set_range(env, first, last):
     await env.apb.write(regs.FLUSH_END_HI, (last << 6) >> 32 & 0x3FFF)
 
 
-async def wait_flush(env, limit=200_000):
+async def wait_flush(env, limit=40_000):
     """Poll RegFlushStatus until BUSY drops; returns the status and the cycles taken."""
     start = env.cycle
     while True:
@@ -39,7 +39,7 @@ async def wait_flush(env, limit=200_000):
         await env.cycles(8)
 
 
-async def flush(env, kind, limit=200_000):
+async def flush(env, kind, limit=40_000):
     await env.apb.write(regs.FLUSH_CTRL, START | kind << 1)
     status, cycles = await wait_flush(env, limit)
     assert status & DONE, f"flush ended with status {status:#x}, DONE clear"
@@ -254,7 +254,7 @@ async def test_flush_invalid_values(dut):
     assert (await env.apb.read(regs.FLUSH_STATUS)) & BUSY, "BUSY clear during a 4096-line flush"
     await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_WAY << 1, expect_error=True)
     await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_SHARED << 1, expect_error=True)
-    status, _ = await wait_flush(env)
+    status, _ = await wait_flush(env, limit=100_000)
     assert status == DONE, f"status {status:#x}"
     await env.apb.write(regs.FLUSH_CTRL, START | 3 << 1, expect_error=True)
     assert await env.apb.read(regs.FLUSH_STATUS) == DONE, "a refused start cleared DONE"
@@ -293,6 +293,40 @@ async def test_reset_in_mid_flush(dut):
     assert memory_is_latest(env, line)
 
 
+@cocotb.test()
+async def test_flush_steps_do_not_count_for_agent_zero(dut):
+    """Maintenance trackers retire beside core 0 at its limit; core 0 gets no extra tracker."""
+    env = await setup(dut)
+    await env.apb.write(regs.TIMEOUT, 60000)
+    await env.apb.write(regs.TRACKER_LIMIT, 2)
+    await env.cycles(regs.CONFIG_DELAY + 4)
+    lines = list(range(0x4_0000, 0x4_0000 + 1024))
+    for core, line in enumerate(lines[:256:8]):
+        await env.run(1 + core % 15, Op.READ_UNIQUE, line)
+        env.cores[1 + core % 15].store(line)
+
+    first = env.cores[0]
+    first.withhold_comp_ack = True
+    mine = [env.lines_in_set(0, 200 + index, 1, first_tag=90)[0] for index in range(6)]
+    txns = [first.issue(Op.READ_SHARED, line) for line in mine]
+    await env.cycles(400)
+    await set_range(env, lines[0], lines[-1])
+    status, cycles = await flush(env, FLUSH_CLEAN_INVALID)
+    await env.cycles(200)
+    served = sum(txn.done.is_set() for txn in txns)
+    env.report("core 0 requests served at limit 2 during a flush", served)
+    release = [txn for txn in txns if txn.done.is_set()]
+    first.withhold_comp_ack = False
+    for txn in release:
+        first.send_comp_ack(txn)
+    for txn in txns:
+        await txn.done.wait()
+    await env.quiesce()
+    assert served == 2, f"core 0 had {served} requests served at once with a limit of 2"
+    assert not status & ERROR
+    await final_sweep(env, lines[:256:8])
+
+
 # Scrub
 
 SCRUB_Q = 5  # per tracker: Q is 5 * TRACKERS cycles
@@ -327,18 +361,22 @@ async def collect_logged(env, wanted, limit):
 
 @cocotb.test()
 async def test_scrub_walk_finds_errors(dut):
-    """Double-bit data errors in the last way of a late set per slice, a single-bit tag error each."""
+    """Double-bit data errors spread over the walk of every slice, its last way included."""
     env = await setup(dut)
     wanted = {}
+    quarter = env.sets // env.num_slices
     for slice_index in range(env.num_slices):
-        set_index = (slice_index + 1) * env.sets // env.num_slices - 1
-        lines = env.lines_in_set(slice_index, set_index, 16)
-        for way, line in enumerate(lines):
-            if way == 15:
-                await env.apb.write(regs.ERR_INJECT, inject(slice_index, INJECT_DATA_DOUBLE))
-                await env.cycles(8)
-            await env.run(16, Op.READ_ONCE, line)
-        wanted[(slice_index, set_index, 15)] = lines[15]
+        # distinct sets everywhere, so no two errors are found in the same cycle
+        places = [(64 * k + 16 * slice_index + 3, (5 * k + slice_index) % 16) for k in range(4)]
+        places.append(((slice_index + 1) * quarter - 1, 15))
+        for set_index, bad_way in places:
+            lines = env.lines_in_set(slice_index, set_index, bad_way + 1)
+            for way, line in enumerate(lines):
+                if way == bad_way:
+                    await env.apb.write(regs.ERR_INJECT, inject(slice_index, INJECT_DATA_DOUBLE))
+                    await env.cycles(8)
+                await env.run(16, Op.READ_ONCE, line)
+            wanted[(slice_index, set_index, bad_way)] = lines[bad_way]
         await env.apb.write(regs.ERR_INJECT, inject(slice_index, INJECT_TAG_SINGLE))
         await env.cycles(8)
         await env.run(16, Op.READ_ONCE, env.lines_in_set(slice_index, 5, 1)[0])
@@ -351,7 +389,7 @@ async def test_scrub_walk_finds_errors(dut):
     found = await collect_logged(env, wanted, bound + 200)
     await env.apb.write(regs.SCRUB_CTRL, interval << 16)
     for key, (cycles, kind, beat) in sorted(found.items()):
-        env.report(f"cycles until the scrub logged slice {key[0]} set {key[1]} way 15", cycles)
+        env.report(f"cycles until the scrub logged slice {key[0]} set {key[1]} way {key[2]}", cycles)
     missing = [key for key in wanted if key not in found]
     assert not missing, f"not logged within {bound + 200} cycles: {missing}"
     late = {key: value[0] for key, value in found.items() if value[0] > bound}

@@ -65,6 +65,7 @@ module tb_snoop;
     .linebuf_write_o      (linebuf_write),
     .wb_data_valid_o      (wb_data_valid),
     .wb_data_o            (wb_data),
+    .owed_o               (),
     .error_event_o        (error_event)
   );
 
