@@ -300,10 +300,7 @@ module tb_tag_pipe
     fill.state = 2'(LlcClean);
     fill.cls = 4'(cls);
 
-    if (op inside {OpWriteStash, OpCleanShared, OpCleanInvalid, OpAtomic}) begin
-      d.error = 1;
-      d.err   = ErrUnsupported;
-    end else if (!is_core && op inside {OpReadShared, OpReadUnique, OpCleanUnique,
+    if (!is_core && op inside {OpReadShared, OpReadUnique, OpCleanUnique,
                                         OpEvictClean, OpWriteBackDirty}) begin
       d.error = 1;
       d.err   = ErrProtocol;
@@ -603,9 +600,10 @@ module tb_tag_pipe
       else if (roll < read_weight * 3 / 4) p.opcode = OpReadUnique;
       else if (roll < read_weight) p.opcode = OpReadOnce;
       else if (roll < read_weight + (100 - read_weight) / 3) p.opcode = OpEvictClean;
-      else if (roll < 97) p.opcode = OpWriteBackDirty;
-      else if (roll < 98) p.opcode = OpCleanUnique;
-      else p.opcode = OpAtomic;
+      else if (roll < 98) p.opcode = OpWriteBackDirty;
+      else p.opcode = OpCleanUnique;
+      // Atomic, WriteStash and the cleans are decided by rules this model
+      // does not hold; the directory decision's own bench covers them
     end
     return p;
   endfunction
