@@ -95,8 +95,10 @@ Units
 
 Common pieces live in ``rtl/common``: the SECDED encoder and decoder, RAM
 wrappers that map arrays above 4,096 bits to the platform's SRAM macros,
-FIFOs, round-robin arbiters, a one-hot mux, a lowest-one finder and the
-assertion macros. The atomics unit (``smn_atomic``) sits between the trackers'
+FIFOs, round-robin arbiters, a one-hot multiplexer for any packed type, a
+lowest-one finder and the assertion macros. The RAM wrappers choose their
+macros through ``smn_pkg::ram_macro_pick``, which takes each wrapper's table
+of candidate macros, and keep a multi-row RAM's read row select one-hot. The atomics unit (``smn_atomic``) sits between the trackers'
 line writes and the data array. The stash offer is sequenced by the tracker
 and the snoop engine, and has no module of its own.
 
@@ -154,8 +156,12 @@ The input buffer is shared by all agents, so it must never fill with the
 requests of an agent that cannot get a tracker. The arbiter therefore tells
 the router, every cycle and per agent, how many more requests it may admit.
 This *allowance* is the agent's tracker limit less its busy trackers and its
-requests already in the buffer (or just picked from it), and it is zero
-while the agent is at its response-line cap. It is registered, counts every
+requests already in the buffer (or just picked from it). It is also never
+more than the agent's room under the response-line cap, as the data array
+reports it, less the agent's requests that the data array does not count
+yet: those in the buffer and those picked in the last two cycles, whatever
+their opcode, and for a WriteStash also for its stash target. It is
+registered, counts every
 request accepted before the cycle it is sent in, and is capped at 7, which is
 more than the router can have in flight toward one slice, so the cap never
 holds a request back. The router keeps the rest in the agent's own port
@@ -164,9 +170,24 @@ buffer (see `Router`_).
 An agent's requests in the buffer and in trackers thus never exceed its
 limit, and a buffered request waits only for its bank and set, for an older
 request for its line, or for a free tracker. A new request needs more than
-two free trackers, because two are kept for maintenance. The arbiter still
-checks the agent's limit when it picks, which only matters when software
-has just lowered the limit.
+two free trackers, because two are kept for maintenance.
+
+A buffered request was admitted within its agent's limit, so the arbiter
+picks it without looking at the limit again. When software lowers the limit
+under load, the requests already in the buffer still take trackers as these
+come free, and the agent gets no allowance until it is below the new limit,
+so the buffer never fills with requests that cannot leave. The arbiter keeps
+an owner for every tracker, so the retirement of a maintenance tracker
+counts for no agent. The port checks of a request (a core ID other than the
+port's, an Atomic with a reserved operation or an address not aligned to its
+size) are worked out as it is written into the buffer, so the lookup refuses
+such a request with ErrProtocol before it changes anything.
+
+A maintenance step is first taken into a register of the arbiter and issued
+from there, so that the ready returned to the monitor comes from a flop, and
+a slice takes a step at most every other cycle. A flush of one way whose way
+is valid and not locked reports the line in the way as its line and as a
+hit, so the step holds that line's lock and the way lock like a hit.
 
 
 Locks and retry chains
@@ -189,15 +210,28 @@ AXI B. The holders of one line form a FIFO through the successor links.
   release. The compare covers a pass that would wait for the line's way as
   well as one that wants the line itself, because the protocol models found
   the shortest failing case with a miss parked behind a way.
-- A miss whose winning victim tier is all locked parks behind the line in
-  the way the victim order would choose if nothing were locked, using its
-  lock B slot. Hits and evictions on that line then queue behind the miss,
-  so it gets the way in its turn (R4). Falling through to a later tier
-  instead would let misses in flight push the random tier onto shielded
-  lines (R10).
-- A miss that is woken from a way's chain holds that line's lock as its
-  victim lock, with the same successor link, and takes the way on its
-  replay.
+- A miss whose winning victim tier is all locked waits for the way the
+  victim order would choose if nothing were locked. Misses waiting for one
+  way form a queue of their own, linked behind the tracker that holds the
+  way, so they get it in the order they began to wait even when the line in
+  the way changes meanwhile. Queued on the line in the way instead, a miss
+  could be overtaken by a newer miss every time the way was refilled.
+- When the holder lets the way go, the first waiting miss is woken with the
+  way lock and, if the line stays in the way, with that line's lock in its
+  slot B, ahead of the line's own waiters. Hits and evictions on that line
+  therefore queue behind the miss, so it gets the way in its turn (R4).
+  Falling through to a later tier instead would let misses in flight push
+  the random tier onto shielded lines (R10).
+- The woken miss takes the way on its replay and keeps the queue behind it.
+  If it takes another way instead (the configuration changed) or ends in an
+  error, it passes the way and the line straight on, to the next waiting
+  miss or, when nobody waits, to the line's next holder.
+- A way lock handed down with its line covers the line until the receiving
+  tracker's own pass takes a way. If that tracker ends without using it, for
+  example when its request is answered with an error, the release passes the
+  way lock on as if the way had been kept, so a line with requests waiting on
+  it is never left in an unlocked way where a miss could choose it as a
+  victim.
 - When a dirty victim moves to the writeback buffer, the tracker hands its
   victim lock and successor link to the writeback entry in one cycle. A
   tracker whose victim is dirty holds the victim lock while it waits for a
@@ -384,9 +418,13 @@ Victim selection
 ================
 
 ``smn_victim_sel`` sorts the allowed ways into tiers in T3 and picks in T4.
-Shield counting adds 16 one-bit class matches per class, and the DRRIP choice
-finds the highest RRPV among the winning tier's unlocked members with a
-lowest-one pick. PSEL, the BRRIP counter and the LFSR change only when the
+Shield counting adds 16 one-bit class matches per class. In T4 the winning
+tier's ways are laid out in priority order, for the DRRIP tiers the ways of
+RRPV 3 first, then 2, 1 and 0, each group in way order, and one lowest-one
+network takes the first unlocked way and the first way of all. The random
+tier does the same with the ways at or after the LFSR start followed by all
+ways. No RRPVs are compared in T4, and the chosen way leaves it one-hot, so
+the tag pipe reads the victim's entry and tag through one-hot muxes. PSEL, the BRRIP counter and the LFSR change only when the
 pass commits at T5, so a pass that parks or replays leaves them alone, and
 the next pass in T4 already sees the committed values. The exact algorithm,
 with worked examples, is in the interface document.
@@ -428,6 +466,10 @@ that count is below the allowance, and the port's offers use the same
 compare a cycle earlier. An agent at its limit therefore keeps its requests
 in its own port buffer and never fills a slice FIFO that other agents need.
 
+The allocation arbiters (``smn_router_rr_arb``) find both round-robin picks
+with a prefix OR and take the next mask from the same prefix, so the grant
+and the mask need no carry chain.
+
 WDAT and SRSP
 -------------
 
@@ -437,6 +479,8 @@ addressed to it, and the granted entry crosses in the next cycle into a
 three-entry FIFO at the slice. Traffic on these channels only answers
 requests the slice made, and the slice always has room for it, so a head
 never waits long and head-of-line blocking costs little.
+The slice side is driven from a head register with a FIFO one entry shorter
+behind it, so capacity and latency are unchanged.
 
 RDAT
 ----
@@ -454,6 +498,9 @@ diagonal moves on by one every frame. Frames never overlap, so no slice or
 agent is granted while it still streams. The granted slice sends beat 0 in
 the cycle after the grant and beat 1 right behind it. An atomic's single
 beat, marked last, frees the second place.
+The allocator keeps a registered table of the unrotated column of every
+rotated position, which steps with the rotation, so no add follows the
+second stage.
 
 RSP and SNP
 -----------
