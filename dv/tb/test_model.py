@@ -1,10 +1,16 @@
 """Hand-worked checks of the reference model against the specification."""
 
+import logging
+from types import SimpleNamespace
+
 import pytest
 
 from tb.address import AddressMap, slice_hash16
+from tb.agents import Txn
+from tb.memory import LineStore
 from tb.messages import Err, Op, Priv, SnpKind, Tier
 from tb.model import CoreView, LlcModel, apply_atomic, atomic_result
+from tb.scoreboard import Scoreboard
 from tb.victim import (PSEL_RESET, Replacement, SliceConfig, WayView, leader_kind,
                        lfsr_next)
 
@@ -447,3 +453,53 @@ def test_hits_of_every_kind_set_rrpv_zero():
     model.entry(lines[0]).rrpv = 2
     model.access(0, Op.CLEAN_SHARED, lines[0])
     assert model.entry(lines[0]).rrpv == 2
+
+
+# scoreboard records of writes the ports do not show
+def scoreboard_alone():
+    memory = SimpleNamespace(store=LineStore(), read_errors=set(), write_errors=set())
+    env = SimpleNamespace(cycle=0, memory=memory, log=logging.getLogger("test_model"),
+                          ordered=False, cores=[])
+    return Scoreboard(env)
+
+
+def atomic_txn(agent, line, **fields):
+    return Txn(agent=agent, op=Op.ATOMIC, line=line, **fields)
+
+
+def test_pending_atomic_resolves_from_a_copy_or_its_old_value():
+    board = scoreboard_alone()
+    line = 5
+    base = board.current(line)
+    first = atomic_txn(1, line, atomic_op=0, atomic_size=0, offset=4, operand=7)
+    second = atomic_txn(2, line, atomic_op=1, atomic_size=0, offset=8, operand=0x99)
+    board.atomic_sent(first)
+    board.atomic_sent(second)
+    assert board.matches(line, base)
+    old, after = apply_atomic(base, 4, 0, 0, 7)
+    assert board.matches(line, after) and first.pending_write["resolved"]
+    assert not board.matches(line, base), "a copy older than a write it has seen"
+    for txn, value in ((first, old), (second, int.from_bytes(after[8:12], "little"))):
+        txn.response, txn.data_word, txn.beat_state = "atomic", value, {0: Priv.I}
+        board.atomic_done(txn)
+    assert board.current(line)[8:12] == (0x99).to_bytes(4, "little")
+    assert line not in board.pending
+
+
+def test_pending_atomic_with_a_wrong_old_value_fails():
+    board = scoreboard_alone()
+    txn = atomic_txn(3, 6, atomic_op=0, atomic_size=1, offset=16, operand=1)
+    board.atomic_sent(txn)
+    txn.response, txn.data_word, txn.beat_state = "atomic", 12345, {0: Priv.I}
+    with pytest.raises(AssertionError):
+        board.atomic_done(txn)
+
+
+def test_pending_stash_is_either_version_until_seen():
+    board = scoreboard_alone()
+    stash = Txn(agent=16, op=Op.WRITE_STASH, line=9)
+    data = board.stash_written(stash)
+    before = board.current(9)
+    assert board.matches(9, before)
+    assert board.matches(9, data) and board.current(9) == data
+    assert not board.matches(9, before)
