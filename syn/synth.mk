@@ -43,11 +43,13 @@ SYN_UNITS_slice  := \
   snoop_engine=u_snoop_engine.* \
   data_ctrl=u_data_ctrl.* \
   resp_queue=u_data_ctrl.u_resp_queue.* \
+  atomic=u_atomic.* \
   wb_axi=u_wb_axi.* \
   event_merge=u_event_merge.*
 
 SYN_INNER_PORTS_slice := req_* wdat_* srsp_* rdat_* rsp_* snp_* cfg_i inject_i maint_* \
   victim_event_o error_event_o init_done_o
+SYN_FLOP_PORTS_slice := wdat_i wdat_valid_i srsp_i srsp_valid_i rdat_pending_o
 
 SYN_TOP_router    := smn_router
 SYN_PARAMS_router := NUM_SLICES=16
@@ -61,10 +63,13 @@ SYN_UNITS_router  := \
   snp=u_snp.*
 
 SYN_INNER_PORTS_router := slice_* init_done_i
+SYN_FLOP_PORTS_router := slice_wdat_o slice_wdat_valid_o slice_srsp_o slice_srsp_valid_o \
+  slice_rdat_pending_i
 
 SYN_TOP_monitor    := smn_monitor
 SYN_PARAMS_monitor := NUM_SLICES=16 SETS=2048 TRACKERS=48
 SYN_UNITS_monitor  := \
   whole=* \
+  counts=u_counts.* \
   errors=u_errors.*
 SYN_INNER_PORTS_monitor := cfg_o inject_o maint_* victim_event_i error_event_i init_done_i

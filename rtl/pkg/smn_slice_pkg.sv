@@ -88,6 +88,7 @@ package smn_slice_pkg;
     priv_state_e grant;
     logic        send_comp;    // answer with RSP Comp (grant, err), no data
     logic        expect_ack;   // the flow ends with CompAck
+    logic        write_memory; // clean: write the line to memory if Dirty after the snoops
   } dir_action_t;
 
   // ---------------------------------------------------------------------
@@ -168,9 +169,15 @@ package smn_slice_pkg;
   typedef struct packed {
     tracker_id_t tracker;
     logic        dirty;        // data arrived in the sink
-    core_vec_t   kept;         // cores that answered with state S
+    core_vec_t   kept;         // cores that answered S, or accepted the stash
     logic        error;        // an unexpected answer was dropped
   } snoop_done_t;
+
+  // Writeback entry taken by a tracker for a clean operation's memory write
+  typedef struct packed {
+    tracker_id_t tracker;
+    line_addr_t  line_addr;
+  } wb_request_t;
 
   // Snoop data beat steered by the snoop engine
   typedef struct packed {

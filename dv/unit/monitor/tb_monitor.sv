@@ -24,8 +24,9 @@ module tb_monitor;
   localparam int unsigned SliceSampleStages = 1;
   localparam int unsigned CfgLag = SpecConfigDelay - SliceSampleStages;
 
-  // Victim event counts run two cycles behind the slices
-  localparam int unsigned CountLag = 2;
+  // Victim events reach the monitor from a flop at each slice's output, one
+  // cycle after the victim choice commits, and are counted one cycle later
+  localparam int unsigned CountLag = 1;
 
   // The error log and the corrected counts have no stated latency, so reads
   // of them wait this long after the last event
@@ -178,6 +179,7 @@ module tb_monitor;
         .rst_ni      (rst_n),
         .cfg_i       (cfg[s]),
         .pass_i      (1'b1),
+        .stash_i     (1'b0),
         .valid_i     ('1),
         .free_i      ('0),
         .rrpv_i      (rrpv_in),
@@ -2232,7 +2234,7 @@ module tb_monitor;
       1: return 32'($urandom_range(20, 0));
       2: begin
         case (index)
-          MapRandThresh, MapXcoreThresh: return 32'($urandom_range(24, 0));
+          MapRandThresh, MapXcoreThresh: return 32'($urandom_range(70, 0));
           MapWindowLength: return 32'($urandom_range(40, 0));
           MapRandCount, MapXcoreCount: begin
             return $urandom_range(1, 0) ? 32'($urandom_range(8, 0)) :
