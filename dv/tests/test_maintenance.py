@@ -27,7 +27,7 @@ async def set_range(env, first, last):
     await env.apb.write(regs.FLUSH_END_HI, (last << 6) >> 32 & 0x3FFF)
 
 
-async def wait_flush(env, limit=40_000):
+async def wait_flush(env, limit=20_000):
     """Poll RegFlushStatus until BUSY drops; returns the status and the cycles taken."""
     start = env.cycle
     while True:
@@ -39,7 +39,7 @@ async def wait_flush(env, limit=40_000):
         await env.cycles(8)
 
 
-async def flush(env, kind, limit=40_000):
+async def flush(env, kind, limit=20_000):
     await env.apb.write(regs.FLUSH_CTRL, START | kind << 1)
     status, cycles = await wait_flush(env, limit)
     assert status & DONE, f"flush ended with status {status:#x}, DONE clear"
@@ -265,7 +265,7 @@ async def test_flush_invalid_values(dut):
     assert (await env.apb.read(regs.FLUSH_STATUS)) & BUSY, "BUSY clear during a 4096-line flush"
     await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_WAY << 1, expect_error=True)
     await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_SHARED << 1, expect_error=True)
-    status, _ = await wait_flush(env, limit=100_000)
+    status, _ = await wait_flush(env, limit=50_000)
     assert status == DONE, f"status {status:#x}"
     await env.apb.write(regs.FLUSH_CTRL, START | 3 << 1, expect_error=True)
     assert await env.apb.read(regs.FLUSH_STATUS) == DONE, "a refused start cleared DONE"
