@@ -132,7 +132,6 @@ module smn_slice
   logic wb_data_ready;
   logic wb_claim_valid;
   wb_id_t wb_claim_id;
-  agent_vec_t rdat_agent_full;
   localparam int unsigned AgentLines = 8;
   logic [NumAgents-1:0][$clog2(AgentLines+1)-1:0] rdat_agent_room;
   logic atomic_operand_valid;
@@ -202,7 +201,6 @@ module smn_slice
       .maint_i                 (maint_i),
       .maint_ready_o           (maint_ready_o),
       .rdat_room_i             (rdat_agent_room),
-      .rdat_full_i             (rdat_agent_full),
       .hit_read_ready_i        (data_read_ready[0]),
       .tracker_free_i          (tracker_free),
       .tracker_retire_valid_i  (retire_valid),
@@ -410,7 +408,7 @@ module smn_slice
       .wb_data_ready_i      (wb_data_ready),
       .wb_claim_valid_o     (wb_claim_valid),
       .wb_claim_id_o        (wb_claim_id),
-      .rdat_agent_full_o    (rdat_agent_full),
+      .rdat_agent_full_o    (),
       .rdat_agent_room_o    (rdat_agent_room),
       .inject_i             (inject_i),
       .error_event_o        (unit_events[3])
@@ -484,7 +482,7 @@ module smn_slice
     end
   end
 
-  assign init_done_o  = tag_init_done;
+  assign init_done_o = tag_init_done;
 
   `SMN_ASSERT_INIT(SupportedSlices, NUM_SLICES == 4 || NUM_SLICES == 16)
   `SMN_ASSERT(PassOnlyAfterInit, pass_valid |-> tag_init_done)

@@ -54,10 +54,8 @@ module smn_slice_arb
     // Room for a hit's array read four cycles on; completion passes never read
     input logic hit_read_ready_i,
 
-    // Room under each agent's response-line cap in the data array, and the
-    // agents at the cap
-    input logic       [NumAgents-1:0][RoomW-1:0] rdat_room_i,
-    input agent_vec_t                            rdat_full_i,
+    // Room under each agent's response-line cap in the data array
+    input logic [NumAgents-1:0][RoomW-1:0] rdat_room_i,
 
     // Trackers
     input  logic           [TRACKERS-1:0] tracker_free_i,
@@ -659,7 +657,7 @@ module smn_slice_arb
       limit_room = {1'b0, HeldW'(cfg_i.agent_tracker_limit)} - {1'b0, held_d[a]};
       line_room = (HeldW + 1)'(rdat_room_i[a]) - (HeldW + 1)'(unseen_d[a]);
       room = (line_room < limit_room) ? line_room : limit_room;
-      if (limit_room[HeldW] || line_room[HeldW] || rdat_full_i[a]) begin
+      if (limit_room[HeldW] || line_room[HeldW]) begin
         allowance_d[a] = '0;
       end else if (room > (HeldW + 1)'(AllowanceMax)) begin
         allowance_d[a] = allowance_t'(AllowanceMax);

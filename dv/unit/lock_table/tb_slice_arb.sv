@@ -70,7 +70,6 @@ module tb_slice_arb #(
       .maint_i                 (maint),
       .maint_ready_o           (maint_ready),
       .rdat_room_i             (room),
-      .rdat_full_i             ('0),
       .hit_read_ready_i        (1'b1),
       .tracker_free_i          (free),
       .tracker_retire_valid_i  (retire_valid),
@@ -537,7 +536,8 @@ module tb_slice_arb #(
     if (!init_done && (req_ready || maint_ready || pr_ready)) fail("ready before init");
     pr_was_taken = pr_valid && pr_ready;
     // The ready comes from a flop: it cannot depend on this cycle's valid
-    if (maint_ready !== (init_done && !dut.maint_held_q)) fail("maintenance ready not from its register");
+    if (maint_ready !== (init_done && !dut.maint_held_q))
+      fail("maintenance ready not from its register");
     maint_was_taken = maint_valid && maint_ready;
     if (maint_was_taken) begin
       maint_taken.push_back(maint);
