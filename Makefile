@@ -44,7 +44,7 @@ test:
 	SMN_SIM_CACHE=$(abspath $(BUILD))/simcache python3 dv/run.py --build $(BUILD)/dv --units all
 
 coverage:
-	python3 dv/coverage/run_coverage.py --build $(BUILD)
+	python3 dv/coverage/run_coverage.py --build $(BUILD) $(if $(JOBS),-j $(JOBS))
 
 mutants:
 	python3 dv/mutants/run.py $(MUTANTS)

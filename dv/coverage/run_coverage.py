@@ -9,6 +9,7 @@ import hashlib
 import importlib.util
 import os
 import re
+import resource
 import subprocess
 import sys
 import time
@@ -128,6 +129,39 @@ def plan(selection):
     return runs, skipped
 
 
+def fold_instances(path):
+    """Sum a data file's counts over instances in place.
+
+    Every instance of a module, and every parameter set, writes its own copy of
+    each point, which makes a file of ten megabytes per test. Without the
+    hierarchy and page keys the points of one source place fall together, and
+    the merge reads about a fiftieth of the data.
+    """
+    counts = defaultdict(int)
+    with open(path, errors="replace") as data:
+        for line in data:
+            if not line.startswith("C '"):
+                continue
+            key, _, count = line[3:].rstrip("\n").rpartition("' ")
+            kept = "\x01".join(field for field in key.split("\x01")
+                                if not field.startswith(("h\x02", "page\x02")))
+            counts[kept] += int(count)
+    folded = path.with_suffix(".tmp")
+    with open(folded, "w") as out:
+        out.write("# SystemC::Coverage-3\n")
+        for key, count in counts.items():
+            out.write(f"C '{key}' {count}\n")
+    folded.replace(path)
+
+
+def run_one(module, test, values, tests, timeout):
+    result = runner.run_cocotb(module, test, values, tests, timeout)
+    data = tests / f"{module}.{test}" / "coverage.dat"
+    if result[0] == "pass" and data.exists():
+        fold_instances(data)
+    return result
+
+
 def run_tests(runs, binary, parameters, build, jobs, timeout):
     os.environ["SMN_COCOTB_SIM"] = str(HERE / "model_sim.sh")
     os.environ["SMN_COVERAGE_MODEL"] = str(binary)
@@ -135,7 +169,7 @@ def run_tests(runs, binary, parameters, build, jobs, timeout):
     tests = build / "tests"
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        futures = {pool.submit(runner.run_cocotb, module, test, values, tests, limit or timeout):
+        futures = {pool.submit(run_one, module, test, values, tests, limit or timeout):
                    f"{module}.{test}" for module, test, values, limit in runs}
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]
@@ -261,6 +295,36 @@ class Exclusions:
 
     def unused(self):
         return [rule for index, rule in enumerate(self.rules) if index not in self.used]
+
+
+def read_plan():
+    """The test plan's cover points as {module.property: what a hit shows}."""
+    plan = {}
+    for number, raw in enumerate((HERE / "cover_points.txt").read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, meaning = line.partition(" ")
+        if "." not in name or not meaning.strip():
+            raise SystemExit(f"cover_points.txt line {number} needs module.property and its meaning")
+        if name in plan:
+            raise SystemExit(f"cover_points.txt line {number} repeats {name}")
+        plan[name] = meaning.strip()
+    return plan
+
+
+def check_plan(plan, covers):
+    """Problems of the plan against the merged cover properties, one message each."""
+    counts = defaultdict(int)
+    for (path, _, name), count in covers.items():
+        counts[f"{Path(path).stem}.{name}"] += count
+    problems = [f"cover point not hit: {name} ({plan[name]})"
+                for name in sorted(plan) if name in counts and not counts[name]]
+    problems += [f"cover point not in the model: {name}" for name in sorted(plan)
+                 if name not in counts]
+    problems += [f"cover property missing from the test plan: {name}"
+                 for name in sorted(counts) if name not in plan]
+    return sum(1 for name in plan if counts.get(name)), problems
 
 
 def units():
@@ -393,6 +457,11 @@ def merge(build, passed):
     return merged, infos, len(data)
 
 
+def child_cpu():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("tests", nargs="*", default=list(GROUPS),
@@ -408,6 +477,7 @@ def main():
     build = Path(args.build).resolve() / "coverage"
     build.mkdir(parents=True, exist_ok=True)
     exclusions = Exclusions(read_exclusions())
+    cover_plan = read_plan()
     issues = runner.known_issues()
     runs, skipped = plan(args.tests)
     start = time.monotonic()
@@ -420,7 +490,12 @@ def main():
         results = {name: ("pass", "", 0.0) for name in passed}
     else:
         binary, parameters = build_model(build, args.jobs)
+        built, built_cpu = time.monotonic(), child_cpu()
         results = run_tests(runs, binary, parameters, build, args.jobs, args.timeout)
+        # CPU time as well as wall time, because the wall time depends on the load
+        print(f"model {built - start:.0f} s ({built_cpu:.0f} s CPU), tests "
+              f"{time.monotonic() - built:.0f} s ({child_cpu() - built_cpu:.0f} s CPU), "
+              f"{args.jobs} jobs", flush=True)
         passed = sorted(name for name, result in results.items() if result[0] == "pass")
         record.write_text("".join(f"{name}\n" for name in passed))
 
@@ -449,6 +524,9 @@ def main():
         print(f"Coverage of {count} passing tests; failing tests are not merged.\n", file=out)
         line_hit, line_total, arm_hit, arm_total = summarize(lines, arms, covers, out)
     print((build / "summary.txt").read_text())
+    plan_hit, problems = check_plan(cover_plan, covers)
+    for problem in problems:
+        print(problem)
 
     line_figure = percent(line_hit, line_total)
     branch_figure = percent(arm_hit, arm_total)
@@ -457,10 +535,11 @@ def main():
     print(f"lines {line_figure:.1f}%, branches {branch_figure:.1f}% (at least {THRESHOLD:.0f}% "
           f"each)")
     print(f"lcov data in {build / 'coverage.info'}")
+    print(f"cover points of the test plan: {plan_hit} of {len(cover_plan)} hit")
     short = line_figure < THRESHOLD or branch_figure < THRESHOLD
     if short:
         print("coverage is below the threshold")
-    return 1 if short or failed else 0
+    return 1 if short or failed or problems else 0
 
 
 if __name__ == "__main__":
