@@ -44,7 +44,6 @@ module smn_data_ctrl
     input lock_release_t  release_i,
 
     // Response queue toward the router, and each agent's room below AGENT_LINES lines
-    output agent_vec_t                             rdat_agent_full_o,
     output logic        [NumAgents-1:0][RoomW-1:0] rdat_agent_room_o,
     output agent_vec_t                             rdat_pending_o,
     input  grant_t                                 rdat_grant_i,
@@ -550,6 +549,7 @@ module smn_data_ctrl
   // ---------------------------------------------------------------------
 
   beat_t response_beat;
+  agent_vec_t agent_full;
 
   assign response_beat = sink_write_q ? sink_raw_q : sink_data[ToResponse];
 
@@ -570,7 +570,7 @@ module smn_data_ctrl
       .admit_agent_i(admit_agent),
       .retire_valid_i(release_valid_i),
       .retire_tracker_i(release_i.tracker),
-      .agent_full_o(rdat_agent_full_o),
+      .agent_full_o(agent_full),
       .agent_room_o(rdat_agent_room_o),
       .alloc_i(sink_start[ToResponse]),
       .alloc_header_i(start_op[ToResponse].header),
@@ -945,9 +945,8 @@ module smn_data_ctrl
   `SMN_ASSERT_KNOWN(WriteReadyKnown, write_ready_o)
   `SMN_ASSERT(ClaimIdInRange, wb_claim_valid_o |-> 32'(wb_claim_id_o) < WbEntries)
   `SMN_ASSERT_KNOWN(ClaimValidKnown, wb_claim_valid_o)
-  `SMN_ASSERT_KNOWN(AgentFullKnown, rdat_agent_full_o)
   `SMN_COVER(AllBanksBusy, &bank_issue)
-  `SMN_COVER(AgentAtLineCap, |rdat_agent_full_o)
+  `SMN_COVER(AgentAtLineCap, |agent_full)
   `SMN_COVER(RespondWithError, sink_valid_q[ToResponse] && sink_write_q && sink_write_error_q)
   `SMN_COVER(ScrubRewrites, scrub_push)
   `SMN_COVER(EventRefused, |event_refused)

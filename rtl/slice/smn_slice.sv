@@ -408,7 +408,6 @@ module smn_slice
       .wb_data_ready_i      (wb_data_ready),
       .wb_claim_valid_o     (wb_claim_valid),
       .wb_claim_id_o        (wb_claim_id),
-      .rdat_agent_full_o    (),
       .rdat_agent_room_o    (rdat_agent_room),
       .inject_i             (inject_i),
       .error_event_o        (unit_events[3])

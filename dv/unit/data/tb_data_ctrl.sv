@@ -44,7 +44,6 @@ module tb_data_ctrl;
   logic                 done_valid;
   tracker_id_t          done_tracker;
   agent_vec_t           pending;
-  agent_vec_t           agent_full;
   grant_t               grant;
   logic                 rdat_valid;
   slice_rdat_t          rdat;
@@ -82,7 +81,6 @@ module tb_data_ctrl;
       .write_ready_o        (write_ready),
       .write_done_valid_o   (done_valid),
       .write_done_tracker_o (done_tracker),
-      .rdat_agent_full_o    (agent_full),
       .rdat_pending_o       (pending),
       .rdat_grant_i         (grant),
       .rdat_valid_o         (rdat_valid),
@@ -293,7 +291,7 @@ module tb_data_ctrl;
     if (!pick_read_row(row)) return;
     if (!take_txn(agent, txn)) return;
     // The arbiter holds new requests of an agent at its line cap
-    if (agent_full[agent]) begin
+    if (agent_room[agent] == '0) begin
       next_txn[agent] = txn;
       return;
     end
@@ -1063,7 +1061,7 @@ module tb_data_ctrl;
         @(negedge clk);
         if (step == 3000) late_start = lines_delivered;
         if (lines_held(2) > most_held) most_held = lines_held(2);
-        if (agent_full[2]) full_seen++;
+        if (agent_room[2] == '0) full_seen++;
       end
       rate = real'(lines_delivered - late_start) / 1000.0;
       stop_traffic();
@@ -1114,7 +1112,7 @@ module tb_data_ctrl;
           fail($sformatf("room %0d after %0d admissions", agent_room[7], count + 1));
         end
       end
-      if (!agent_full[7]) fail("agent 7 not flagged with 8 admitted requests");
+      if (agent_room[7] !== '0) fail("agent 7 has room with 8 admitted requests");
 
       // A response read of an admitted request uses its line: the room stays at zero while
       // the line waits and comes back once the line has left the queue
@@ -1169,7 +1167,7 @@ module tb_data_ctrl;
       @(negedge clk);
       release_valid <= 1'b0;
       @(negedge clk);
-      if (agent_room[7] !== 4'd8 || agent_full[7]) fail("agent 7's lines not returned at retirement");
+      if (agent_room[7] !== 4'd8) fail("agent 7's lines not returned at retirement");
       if (agent_room[5] !== 4'd8) fail("the stash target's line not returned");
     end
 
