@@ -331,8 +331,8 @@ module smn_monitor
       end else if (paddr_i == RegErrInject) begin
         mapped = 1'b1;
         target = TargetInject;
-        bad_value = (32'(pwdata_i[3:0]) >= NUM_SLICES);
-        read_value = {26'b0, inject_kind_q, inject_slice_q};
+        bad_value = (32'(pwdata_i[3:0]) >= NUM_SLICES) || (pwdata_i[6:4] > 3'(InjectDataSingle));
+        read_value = {25'b0, inject_kind_q, inject_slice_q};
       end else if (paddr_i == RegIrqStatus) begin
         mapped = 1'b1;
         target = TargetCounts;
@@ -444,7 +444,7 @@ module smn_monitor
           end
           TargetInject: begin
             inject_slice_q <= wdata_q[3:0];
-            inject_kind_q  <= inject_kind_e'(wdata_q[5:4]);
+            inject_kind_q  <= inject_kind_e'(wdata_q[6:4]);
           end
           TargetIrqEnable: begin
             irq_enable_core_q  <= wdata_q[NumCores-1:0];
@@ -558,9 +558,9 @@ module smn_monitor
       inject_o <= '0;
     end else begin
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        inject_o[s].kind <= inject_kind_e'(wdata_q[5:4]);
+        inject_o[s].kind <= inject_kind_e'(wdata_q[6:4]);
         inject_o[s].arm <= inject_write && (wdata_q[3:0] == 4'(s))
-            && (inject_kind_e'(wdata_q[5:4]) != InjectNone);
+            && (inject_kind_e'(wdata_q[6:4]) != InjectNone);
       end
     end
   end
@@ -669,6 +669,7 @@ module smn_monitor
   `SMN_ASSERT(SetupThenAccess, setup |=> access)
   `SMN_ASSERT(StableInAccess, access |-> $stable(paddr_i) && $stable(pwrite_i) && $stable(pwdata_i))
   `SMN_ASSERT(ErrorOnlyInAccess, pslverr_o |-> access)
+  `SMN_ASSERT(InjectKindDefined, inject_kind_q <= InjectDataSingle)
   `SMN_ASSERT_INIT(DelayFits, ConfigDelay >= 2 + SliceInputStages)
   `SMN_ASSERT_INIT(SlicesFit, NUM_SLICES <= MaxSlices)
 

@@ -330,11 +330,12 @@ package smn_pkg;
   } slice_cfg_t;
 
   // Error injection, one shot per arm
-  typedef enum logic [1:0] {
-    InjectNone       = 2'd0,
-    InjectTagSingle  = 2'd1,
-    InjectTagDouble  = 2'd2,
-    InjectDataDouble = 2'd3
+  typedef enum logic [2:0] {
+    InjectNone       = 3'd0,
+    InjectTagSingle  = 3'd1,
+    InjectTagDouble  = 3'd2,
+    InjectDataDouble = 3'd3,
+    InjectDataSingle = 3'd4
   } inject_kind_e;
 
   typedef struct packed {

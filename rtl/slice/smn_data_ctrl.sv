@@ -91,8 +91,9 @@ module smn_data_ctrl
   localparam int unsigned PortCountW = $clog2(PortDepth + 1);
   localparam int unsigned EventCountW = $clog2(EventDepth + 1);
 
-  // We flip two check bits of beat 0 word 0 rather than data bits. The array then holds a double
-  // error while the response path, which takes only the data bits, stays clean.
+  // Injection flips check bits of beat 0 word 0 rather than data bits, one for a single error and
+  // two for a double. The array then holds the error, while a responding write, which answers
+  // from the data bits of its write queue entry, still returns clean data.
   localparam int unsigned InjectBitLow = WordW;
   localparam int unsigned InjectBitHigh = WordW + 1;
 
@@ -205,6 +206,8 @@ module smn_data_ctrl
   // ---------------------------------------------------------------------
 
   logic                             inject_armed_q;
+  logic                             inject_double_q;
+  logic                             inject_data_arm;
   line_t                            scrub_line_q;
   set_t                             scrub_set_q;
   way_t                             scrub_way_q;
@@ -233,15 +236,22 @@ module smn_data_ctrl
     write_code = encode_code;
     if (!scrub_push && inject_armed_q) begin
       write_code[0][InjectBitLow]  = !encode_code[0][InjectBitLow];
-      write_code[0][InjectBitHigh] = !encode_code[0][InjectBitHigh];
+      write_code[0][InjectBitHigh] = encode_code[0][InjectBitHigh] ^ inject_double_q;
     end
   end
 
+  // A new arm replaces one that has not fired. A write accepted in the cycle of the arm still
+  // takes the old one.
+  assign inject_data_arm = inject_i.arm &&
+      (inject_i.kind == InjectDataDouble || inject_i.kind == InjectDataSingle);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inject_armed_q <= 1'b0;
-    end else if (inject_i.arm && inject_i.kind == InjectDataDouble) begin
-      inject_armed_q <= 1'b1;
+      inject_armed_q  <= 1'b0;
+      inject_double_q <= 1'b0;
+    end else if (inject_data_arm) begin
+      inject_armed_q  <= 1'b1;
+      inject_double_q <= (inject_i.kind == InjectDataDouble);
     end else if (write_accept && write_i.write) begin
       inject_armed_q <= 1'b0;
     end
@@ -949,6 +959,8 @@ module smn_data_ctrl
   `SMN_COVER(AgentAtLineCap, |agent_full)
   `SMN_COVER(RespondWithError, sink_valid_q[ToResponse] && sink_write_q && sink_write_error_q)
   `SMN_COVER(ScrubRewrites, scrub_push)
+  `SMN_COVER(InjectedSingle, inject_armed_q && !inject_double_q && write_accept && write_i.write)
+  `SMN_COVER(InjectedDouble, inject_armed_q && inject_double_q && write_accept && write_i.write)
   `SMN_COVER(EventRefused, |event_refused)
   `SMN_COVER(HitReadyLow, active_q && !read_ready_o[0])
 

@@ -328,8 +328,9 @@ module tb_data_ctrl;
   int write_row_q;
   expect_t write_expect_q;
   int write_response_key_q;
-  bit inject_pending;
-  bit inject_next_write;
+  inject_kind_e inject_queue[$];
+  inject_kind_e inject_next_write;
+  int injected[inject_kind_e];
 
   task automatic make_read();
     int row, agent, txn, kind, key;
@@ -480,9 +481,11 @@ module tb_data_ctrl;
           flips[row][beat][word] = 0;
         end
       end
-      if (inject_next_write) begin
-        flips[row][0][0]  = 2;
-        inject_next_write = 1'b0;
+      // The arm flips check bits of beat 0 word 0
+      if (inject_next_write != InjectNone) begin
+        flips[row][0][0]  = (inject_next_write == InjectDataDouble) ? 2 : 1;
+        injected[inject_next_write]++;
+        inject_next_write = InjectNone;
       end
     end
     outstanding[row]++;
@@ -837,14 +840,14 @@ module tb_data_ctrl;
       line_ready <= ($urandom_range(99) < line_ready_rate);
       wb_ready   <= ($urandom_range(99) < wb_ready_rate);
 
-      // New work for the next cycle; the injection pulse goes out in a cycle without a write
+      // New work for the next cycle. An injection pulse goes out in a cycle without a write, and
+      // a later pulse replaces an earlier one that has not fired.
       if (!(read_valid[1] && !read_ready[1]) && $urandom_range(99) < read_rate) begin
         make_read();
       end
-      if (inject_pending && !write_valid) begin
-        inject <= '{kind: InjectDataDouble, arm: 1'b1};
-        inject_pending = 1'b0;
-        inject_next_write = 1'b1;
+      if (inject_queue.size() != 0 && !write_valid) begin
+        inject_next_write = inject_queue.pop_front();
+        inject <= '{kind: inject_next_write, arm: 1'b1};
       end else if (!(write_valid && !write_ready) && $urandom_range(99) < write_rate) begin
         if (plain_writes) begin
           make_write(1'b0, 1'b1);
@@ -908,8 +911,8 @@ module tb_data_ctrl;
     claimed.delete();
     free_trackers.delete();
     free_wb_ids.delete();
-    inject_pending = 1'b0;
-    inject_next_write = 1'b0;
+    inject_queue.delete();
+    inject_next_write = InjectNone;
     for (int tracker = 0; tracker < TRACKERS; tracker++) free_trackers.push_back(tracker);
     for (int entry = 0; entry < WbEntries; entry++) free_wb_ids.push_back(entry);
     for (int row = 0; row < Rows; row++) begin
@@ -951,6 +954,39 @@ module tb_data_ctrl;
     while (read_valid[1]) @(negedge clk);
     forced_kind = -1;
     forced_row  = -1;
+  endtask
+
+  // Present one plain array write on the given row and wait for its acceptance
+  task automatic one_write(int row);
+    forced_row   = row;
+    plain_writes = 1'b1;
+    do begin
+      write_rate = 100;
+      @(negedge clk);
+      write_rate = 0;
+    end while (!write_valid);
+    while (write_valid) @(negedge clk);
+    forced_row   = -1;
+    plain_writes = 1'b0;
+  endtask
+
+  // Send the queued injection pulses
+  task automatic arm(inject_kind_e first, inject_kind_e second = InjectNone);
+    inject_queue.push_back(first);
+    if (second != InjectNone) inject_queue.push_back(second);
+    while (inject_queue.size() != 0) @(negedge clk);
+    wait_cycles(2);
+  endtask
+
+  // Read a row once through the line buffer port and return the events it raised
+  task automatic read_events(int row, output int corrected, output int uncorrectable);
+    int corrected_before, uncorrectable_before;
+    corrected_before = events_seen[EvDataCorrected];
+    uncorrectable_before = events_seen[EvDataUncorr];
+    one_read(KindLine, row);
+    drain("injection read");
+    corrected = events_seen[EvDataCorrected] - corrected_before;
+    uncorrectable = events_seen[EvDataUncorr] - uncorrectable_before;
   endtask
 
   initial begin
@@ -1028,7 +1064,7 @@ module tb_data_ctrl;
       fail($sformatf("unloaded hit took %0d cycles to pending, not 4", hit_latency));
     hit_latency_start = -1;
 
-    // Mixed traffic in every bank with backpressure, bit flips and injected double errors
+    // Mixed traffic in every bank with backpressure, bit flips and injected errors
     for (int round = 0; round < 12; round++) begin
       hit_rate = 40;
       read_rate = 40;
@@ -1037,7 +1073,9 @@ module tb_data_ctrl;
       line_ready_rate = 60;
       wb_ready_rate = 60;
       scrub_share = 10;
-      if (round % 3 == 1) inject_pending = 1'b1;
+      if (round % 3 == 1) begin
+        inject_queue.push_back((round % 6 == 1) ? InjectDataDouble : InjectDataSingle);
+      end
       wait_cycles(800);
       drain($sformatf("mixed round %0d", round));
       corrupt_some(6);
@@ -1208,6 +1246,62 @@ module tb_data_ctrl;
         fail("scrub cleared an uncorrectable row");
     end
 
+    // Injection. A single flip is corrected and reported on every read until a scrub rewrites the
+    // line, a later arm replaces one that has not fired, and a scrub rewrite leaves the arm
+    // for the next write.
+    begin
+      int row, other, corrected, uncorrectable;
+
+      row = find_idle_row();
+      arm(InjectDataSingle);
+      one_write(row);
+      drain("single injection");
+      for (int count = 0; count < 3; count++) begin
+        read_events(row, corrected, uncorrectable);
+        if (corrected != 1 || uncorrectable != 0) begin
+          fail($sformatf("read %0d after a single injection: %0d corrected, %0d uncorrectable",
+                         count, corrected, uncorrectable));
+        end
+      end
+      one_read(KindScrub, row);
+      drain("scrub of an injected line");
+      read_events(row, corrected, uncorrectable);
+      if (corrected != 0 || uncorrectable != 0) fail("the scrub rewrite left the injected flip");
+
+      row = find_idle_row();
+      arm(InjectDataDouble, InjectDataSingle);
+      one_write(row);
+      drain("double replaced by single");
+      read_events(row, corrected, uncorrectable);
+      if (corrected != 1 || uncorrectable != 0) fail("a single arm did not replace a double one");
+      known[row] = 1'b0;
+
+      row = find_idle_row();
+      arm(InjectDataSingle, InjectDataDouble);
+      one_write(row);
+      drain("single replaced by double");
+      read_events(row, corrected, uncorrectable);
+      if (corrected != 0 || uncorrectable != 1) fail("a double arm did not replace a single one");
+      known[row] = 1'b0;
+
+      row = find_idle_row();
+      corrupt_row(row, 1);
+      arm(InjectDataSingle);
+      one_read(KindScrub, row);
+      drain("scrub with an arm pending");
+      read_events(row, corrected, uncorrectable);
+      if (corrected != 0 || uncorrectable != 0) fail("a scrub rewrite took the injection");
+      other = find_idle_row();
+      one_write(other);
+      drain("write after the scrub");
+      read_events(other, corrected, uncorrectable);
+      if (corrected != 1 || uncorrectable != 0) fail("the write after a scrub was not injected");
+      one_write(other);
+      drain("second write");
+      read_events(other, corrected, uncorrectable);
+      if (corrected != 0 || uncorrectable != 0) fail("one arm injected two writes");
+    end
+
     // Saturated hits from every agent, on rows without errors
     for (int index = 0; index < PoolRows; index++) begin
       if (beat_status(pool[index], 0) + beat_status(pool[index], 1) != 0) known[pool[index]] = 1'b0;
@@ -1259,6 +1353,11 @@ module tb_data_ctrl;
     if (poisoned_beats == 0) fail("no write with its error set was answered");
     $display("single-beat responses checked: %0d", singles_checked);
     if (singles_checked == 0) fail("no single-beat response was checked");
+    $display("injections fired: %0d single, %0d double", injected[InjectDataSingle],
+             injected[InjectDataDouble]);
+    if (injected[InjectDataSingle] < 5 || injected[InjectDataDouble] < 3) begin
+      fail("an injection of the random rounds did not fire");
+    end
     if (events_seen[EvDataCorrected] == 0 || events_seen[EvDataUncorr] == 0) begin
       fail("the run saw no corrected or no uncorrectable beat");
     end

@@ -428,7 +428,7 @@ module tb_monitor;
       MapLfsrSeed, MapWayMask, MapTimeout: return data[15:0] == '0;
       MapQuota: return data[4:0] > 5'd16;
       MapTrackerLimit: return data[5:0] == '0 || 32'(data[5:0]) > TRACKERS - 2;
-      MapErrInject: return 32'(data[3:0]) >= NUM_SLICES;
+      MapErrInject: return 32'(data[3:0]) >= NUM_SLICES || data[6:4] > 3'd4;
       MapFlushCtrl: begin
         return data[2:1] == 2'd3 || (data[0] && flush_seen[period%2].busy)
             || (data[0] && data[2:1] != 2'd0 && flush.end_line < flush.start_line);
@@ -514,7 +514,7 @@ module tb_monitor;
   error_log_t error_log;
   logic [31:0] tag_count, data_count, drop_count;
   logic [3:0] inject_slice;
-  logic [1:0] inject_kind;
+  logic [2:0] inject_kind;
   logic irq_enable;
   logic [NumCores-1:0] irq_enable_core;
 
@@ -571,7 +571,7 @@ module tb_monitor;
 
   // Expected injection pulses
   typedef struct {
-    logic [1:0]  kind;
+    logic [2:0]  kind;
     int unsigned deadline;
   } pulse_t;
   pulse_t pending_inject[NUM_SLICES][$];
@@ -915,10 +915,10 @@ module tb_monitor;
       MapErrInject: begin
         pulse_t pulse;
         inject_slice = data[3:0];
-        inject_kind = data[5:4];
-        pulse.kind = data[5:4];
+        inject_kind = data[6:4];
+        pulse.kind = data[6:4];
         pulse.deadline = access_period + SpecConfigDelay;
-        if (data[5:4] != 2'd0) pending_inject[data[3:0]].push_back(pulse);
+        if (data[6:4] != 3'd0) pending_inject[data[3:0]].push_back(pulse);
       end
       MapIrqEnable: begin
         irq_enable = data[16];
@@ -1877,21 +1877,31 @@ module tb_monitor;
     end
 
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      for (int unsigned kind = 0; kind < 4; kind++) begin
+      for (int unsigned kind = 0; kind < 5; kind++) begin
         write_expect(address_of(MapErrInject), 32'(s | (kind << 4)), 0);
         if (kind != 0) expected[s]++;
         read_expect(address_of(MapErrInject), 32'(s | (kind << 4)));
       end
     end
 
+    // Reserved kinds are refused and arm nothing
+    for (int unsigned kind = 5; kind < 8; kind++) begin
+      write_expect(address_of(MapErrInject), 32'(kind << 4), 1);
+      write_expect(address_of(MapErrInject), 32'((NUM_SLICES - 1) | (kind << 4)), 1);
+      read_expect(address_of(MapErrInject), 32'((NUM_SLICES - 1) | (4 << 4)));
+    end
+
     // Two arms in a row, then a refused one and reserved bits
     write_expect(address_of(MapErrInject), 32'h20, 0);
-    write_expect(address_of(MapErrInject), 32'h30, 0);
+    write_expect(address_of(MapErrInject), 32'h40, 0);
     expected[0] += 2;
     if (NUM_SLICES < MaxSlices) write_expect(address_of(MapErrInject), 32'h1F, 1);
-    write_expect(address_of(MapErrInject), 32'hFFFF_FFF1, 0);
+    write_expect(address_of(MapErrInject), 32'hFFFF_FF31, 0);
     expected[1%NUM_SLICES]++;
     read_expect(address_of(MapErrInject), 32'h31);
+    write_expect(address_of(MapErrInject), 32'hFFFF_FF80 | 32'(NUM_SLICES - 1) | 32'h40, 0);
+    expected[NUM_SLICES-1]++;
+    read_expect(address_of(MapErrInject), 32'(NUM_SLICES - 1) | 32'h40);
     idle(SpecConfigDelay + 2);
 
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
