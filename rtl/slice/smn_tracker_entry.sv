@@ -269,6 +269,33 @@ module smn_tracker_entry
   logic                record_needed;
   logic                done;
 
+  // Scrub step
+  logic                scrub_step;
+  logic                scrub_read_q;
+  logic                scrub_settled;
+
+  // A step that found its way valid and unlocked sends the line through the
+  // data controller, which corrects it, writes it back if needed and then
+  // reports a write completion for this tracker. Any other step ends at once.
+  // Its retirement goes out as a request's, which the arbiter counts for no
+  // agent because the tracker was taken for maintenance, so the flush engine
+  // never sees it.
+  assign scrub_step = maint_q && (maint_req_q.kind == MaintScrub);
+  assign scrub_settled = !scrub_read_q || write_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_read_q <= 1'b0;
+    end else if (state_q == StLookup && result_i) begin
+      scrub_read_q <= scrub_step && (result_data_i.outcome == OutcomeDone) && result_data_i.hit;
+    end
+  end
+
+  `SMN_ASSERT(
+      ScrubNeverWaits,
+      state_q == StLookup && result_i && scrub_step |-> result_data_i.outcome == OutcomeDone)
+  `SMN_ASSERT(ScrubDoneAfterRead, write_done_i && scrub_read_q |-> read_sent_q && !write_done_q)
+
   assign in_flow = (state_q == StFlow);
 
   assign victim_snoop = fill_q && victim_valid_q && |victim_holders_q;
@@ -297,7 +324,7 @@ module smn_tracker_entry
   assign clean_read_needed = clean_write && wb_taken_q && (!snoop_dirty_q || write_done_q);
 
   assign read_needed = victim_read_needed || hit_read_needed || atomic_read_needed
-      || clean_read_needed;
+      || clean_read_needed || scrub_read_q;
 
   // The fill waits for the victim's array copy to be read first
   always_comb begin
@@ -381,7 +408,8 @@ module smn_tracker_entry
       && (!offer_write_needed || (offer_write_sent_q && offer_write_done_q))
       && (!complete_needed || complete_done_q)
       && (!ack_needed || ack_done_q || timed_out_q)
-      && (!record_needed || recorded_q);
+      && (!record_needed || recorded_q)
+      && scrub_settled;
 
   // ---------------------------------------------------------------------
   // Requests to the shared ports
@@ -420,7 +448,7 @@ module smn_tracker_entry
   // maintenance step counts against no agent and reports its end instead.
   assign retire_request_o = ((state_q == StRelease && release_issued_i) || state_q == StDrain)
       && (!comp_needed || rsp_sent_q) && !retire_sent_q;
-  assign retire_maint_o = maint_q;
+  assign retire_maint_o = maint_q && !scrub_step;
   assign retire_error_o = wb_error_q;
 
   // One snoop slot per tracker: the hit's or victim's snoops, then the offer
@@ -487,6 +515,8 @@ module smn_tracker_entry
       read_o.dest = DestWriteback;
     end else if (atomic_q) begin
       read_o.dest = DestLineBuffer;
+    end else if (scrub_read_q) begin
+      read_o.dest = DestScrub;
     end
     read_o.tracker = Self;
     read_o.wb_id   = victim_wb_id_q;
@@ -685,7 +715,8 @@ module smn_tracker_entry
   assign maint_entry = result_data_i.old_entry;
   assign maint_flush = maint_q && (maint_req_q.kind == MaintFlushWay);
   assign maint_shared = (maint_req_q.kind == MaintCleanShared);
-  assign maint_hit = maint_flush ? (maint_entry.state != LlcInvalid) : result_data_i.hit;
+  assign maint_hit = !scrub_step && (maint_flush ? (maint_entry.state != LlcInvalid)
+      : result_data_i.hit);
   assign maint_snoop = maint_shared ? maint_entry.owner_valid : (maint_entry.core_valid != '0);
   assign maint_mask = maint_shared ? (core_vec_t'(1) << maint_entry.owner) : maint_entry.core_valid;
 
@@ -1175,7 +1206,7 @@ module smn_tracker_entry
   `SMN_ASSERT(MemDoneExpected, mem_done_i |-> in_flow && mem_sent_q && !mem_done_q)
   `SMN_ASSERT(
       WriteDoneExpected,
-      write_done_i |-> in_flow && (offer_write_sent_q ? !offer_write_done_q : write_sent_q && !write_done_q))
+      write_done_i |-> in_flow && (offer_write_sent_q ? !offer_write_done_q : (write_sent_q || scrub_read_q) && !write_done_q))
   `SMN_ASSERT(ReadAcceptedOnce, read_accepted_i |-> read_sent_q && !read_accepted_q)
   `SMN_ASSERT(AckWhenOpen, ack_i |-> ack_open_o)
   `SMN_ASSERT(OperandWhenOpen, operand_write_i |-> wdat_open_o[0] && atomic_q)
