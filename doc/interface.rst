@@ -1806,7 +1806,7 @@ Indexed registers are 4 bytes apart: *s* is a slice (0 to
      - RegErrInject
      - RW
      - 0
-     - ``SLICE`` [3:0], ``KIND`` [5:4]. A write arms one injection
+     - ``SLICE`` [3:0], ``KIND`` [6:4]. A write arms one injection
    * - 0x0700
      - RegIrqStatus
      - RO, W1C
@@ -2032,25 +2032,49 @@ write with ``SLICE`` at or above ``NUM_SLICES`` or ``SET`` at or above
 Scrub
 -----
 
-With ``ENABLE`` set, each slice starts one scrub step every ``INTERVAL + 1``
-cycles. The scrubber walks the ways of set 0 from way 0 to way 15, then set 1
-and so on, wrapping after the last set. It skips invalid and locked ways. A
-step reads the line through the ECC decoder. A correctable error is counted in
-RegDataCorrCount and the corrected line is written back. An uncorrectable
-error is logged (kind 4, with set, way and beat) and the line is left as it
-is. Tag errors in the set are corrected by the step's pass like by any other
-pass.
+Each slice has a scrubber that reads its lines in the background, so that a
+single-bit data error is corrected before a second bit fails in the same
+word. It runs while RegScrubCtrl ``ENABLE`` is set and makes one *step* per
+way. The walk takes the ways of set 0 from way 0 to way 15, then set 1 and so
+on, and wraps after the last set. It starts at set 0, way 0 after reset.
+Clearing ``ENABLE`` stops the walk after the step in progress, and setting it
+again continues with the next way.
 
-Every way takes one step of the walk, invalid and locked ones included, which
-do nothing in their step. A step waits for the tag pipeline like a retry pass,
-at most ``Q`` cycles (see `Tracker retirement bound`_), and the next step
-starts ``INTERVAL + 1`` cycles after the previous one entered the pipeline.
-The walk therefore reaches every way within ``SETS * 16 * (INTERVAL + 1) + Q``
-cycles of ``ENABLE`` being set when no request uses the slice, and within
-``SETS * 16 * (INTERVAL + 1 + Q)`` cycles under any traffic. A way that is locked each time the walk reaches it
-is never scrubbed, so a line in constant use is only checked by the reads
-that use it. For example, with ``INTERVAL`` 0 in the reduced build (256 sets,
-48 trackers) an idle slice reaches its last way within 4,336 cycles.
+A step runs in one of the two maintenance trackers of its slice, which flush
+steps use as well. It does nothing when its way is invalid or locked. On a
+valid way it locks the line like a hit and reads both beats through the ECC
+decoder:
+
+- Every beat that needed correction adds one to RegDataCorrCount. When no
+  beat was uncorrectable, the corrected line is written back into the data
+  array, so later reads of it count nothing.
+- An uncorrectable beat is logged as kind 4 with ``SLICE``, ``SET``, ``WAY``
+  and ``BEAT``, and the line is left as it is.
+
+A step writes no memory, changes no state, core-valid bit, owner or RRPV,
+sends no message and counts for no agent. A Dirty line therefore stays Dirty
+until a flush or an eviction writes it back. Scrub steps never change
+RegFlushStatus. Tag errors in the set are corrected by the step's pass like
+by any other pass.
+
+Every way takes one step, invalid and locked ones included. Steps enter the
+tag pipeline at least ``INTERVAL + 1`` cycles apart. A step waits for the
+pipeline like a retry pass, at most ``Q`` cycles (see `Tracker retirement
+bound`_), and for a free maintenance tracker. A setting written to RegScrubCtrl applies from ``ConfigDelay`` cycles after
+the write, like other configuration. When no request and no flush uses the
+slice, the walk reaches every way within
+``SETS * 16 * max(INTERVAL + 1, 4) + Q`` cycles of ``ENABLE`` being set. Under
+any request traffic, with no flush running, it reaches every way within
+``SETS * 16 * (INTERVAL + 1 + 2 * Q)`` cycles. For example, with
+``INTERVAL`` 0 in the reduced build (256 sets, 48 trackers), an idle slice
+reaches its last way within 16,624 cycles, and with ``INTERVAL`` 255 within
+1,048,816 cycles.
+
+A request for a line that a scrub step holds waits for the step, as for any
+other lock, and then reads the rewritten line. A step that finds its way
+locked skips it until the next round. A way that is locked each time the
+walk reaches it is therefore never scrubbed, and a line in constant use is
+only checked by the reads that use it.
 
 The current RTL does not scrub. RegScrubCtrl holds its value but no step is
 made.
@@ -2127,14 +2151,27 @@ KIND Injection        Effect
 3    data, two bits   The next line write into the slice's data array, other than a scrub
                       rewrite, flips two bits of beat 0. A later read of the line
                       reports ErrData on beat 0
+4    data, one bit    As kind 3 with one bit. Every later read of the line corrects beat 0
+                      and counts it in RegDataCorrCount, until the line is rewritten by a
+                      write or by a scrub step
+5-7  reserved         Invalid value
 ==== ================ ==================================================================
 
 A write whose access phase completes in cycle *C* arms the slice from cycle
 ``C + 2`` on, within ``ConfigDelay`` cycles like a configuration write, and
-the injection applies to the first matching write from then on. A tag
-injection and a data injection can be armed at the same time. A second arm of
-the same group (tag or data) before the first has fired replaces it. A write
-with ``SLICE`` at or above ``NUM_SLICES`` is answered with ``PSLVERR``.
+the injection applies to the first matching write from then on. Kinds 1 and
+2 form the tag group and kinds 3 and 4 the data group. A tag injection and a
+data injection can be armed at the same time, and a second arm of the same
+group before the first has fired replaces it. A write with ``SLICE`` at or
+above ``NUM_SLICES`` or with ``KIND`` 5 to 7 is answered with ``PSLVERR`` and
+arms nothing.
+
+For example, software that wants to see the scrubber at work writes
+RegErrInject with ``SLICE`` 2 and ``KIND`` 4, and then lets an agent read a
+line of slice 2 that misses. The fill is the next line write in slice 2, so
+that line now holds one flipped bit. Each read of it adds one to
+RegDataCorrCount and returns the right data. Once the walk has passed the
+line, it is clean again and reads add nothing.
 
 
 Where requests meet
@@ -2215,7 +2252,11 @@ each request behaving as if it had run alone.
      - Only lines present when their own step runs are flushed.
    * - A scrub step meeting a request
      - A locked way is skipped. A request for a line being scrubbed waits
-       for the step.
+       for the step and reads the rewritten line.
+   * - A flush running while the scrubber is enabled
+     - Both go on and share the slice's two maintenance trackers. A flush
+       step for a line that a scrub step holds waits for it, and the
+       flush's ``BUSY``, ``DONE`` and ``ERROR`` show only its own steps.
    * - A memory write and a later read of the same line
      - The read waits for the write's B, so memory never sees them reordered.
    * - Requests of an agent at its tracker limit or response-line cap in a
