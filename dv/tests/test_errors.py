@@ -148,6 +148,7 @@ KIND_DATA = 4
 INJECT_TAG_SINGLE = 1
 INJECT_TAG_DOUBLE = 2
 INJECT_DATA_DOUBLE = 3
+INJECT_DATA_SINGLE = 4
 
 
 def inject(slice_index, kind):
@@ -212,3 +213,123 @@ async def test_data_double_bit_flagged(dut):
     assert txn.grant == Priv.S
     await env.quiesce()
     await expect_log(env, KIND_DATA, slice_index=3, set_index=env.model.map.set_of(line), beat=0)
+
+
+async def corrections_over(env, action):
+    """RegDataCorrCount gained while action runs, once the slice is quiet again."""
+    before = await env.apb.read(regs.DATA_CORR_COUNT)
+    result = await action()
+    await env.cycles(8)
+    return await env.apb.read(regs.DATA_CORR_COUNT) - before, result
+
+
+async def arm(env, slice_index, kind):
+    await env.apb.write(regs.ERR_INJECT, inject(slice_index, kind))
+    await env.cycles(regs.CONFIG_DELAY + 4)
+
+
+@cocotb.test()
+async def test_data_single_bit_counted_until_rewritten(dut):
+    """A one-bit injection is corrected and counted on every read until a write replaces the line."""
+    env = await setup(dut, ordered=True)
+    slice_index = 3
+    line, spare = env.lines_in_set(slice_index, 9, 2)
+    await arm(env, slice_index, INJECT_DATA_SINGLE)
+    await env.run(2, Op.READ_SHARED, line)
+
+    wrong = []
+    readers = [(4, Op.READ_SHARED), (16, Op.READ_ONCE), (5, Op.READ_SHARED)]
+    for agent, op in readers:
+        gained, txn = await corrections_over(env, lambda: env.run(agent, op, line))
+        if gained != 1:
+            wrong.append(f"{op.name} from agent {agent} counted {gained}, expected 1")
+        if any(error != Err.NONE for error in txn.beat_err.values()):
+            wrong.append(f"{op.name} from agent {agent} flagged {txn.beat_err}")
+
+    # a ReadUnique still reads the flipped bit; the writeback then replaces the line
+    gained, _ = await corrections_over(env, lambda: env.run(6, Op.READ_UNIQUE, line))
+    if gained != 1:
+        wrong.append(f"ReadUnique counted {gained}, expected 1")
+    env.cores[6].store(line)
+    await env.evict(6, line)
+    for agent in (7, 16):
+        gained, _ = await corrections_over(env, lambda: env.run(agent, Op.READ_SHARED if agent < 16
+                                                               else Op.READ_ONCE, line))
+        if gained:
+            wrong.append(f"agent {agent} read after the writeback counted {gained}")
+
+    # the arm fired once: the next fill in the slice is clean
+    gained, _ = await corrections_over(env, lambda: env.run(8, Op.READ_SHARED, spare))
+    gained_again, _ = await corrections_over(env, lambda: env.run(9, Op.READ_SHARED, spare))
+    if gained or gained_again:
+        wrong.append(f"a fill after the fired arm counted {gained} and {gained_again}")
+    if (await env.apb.read(regs.ERR_STATUS)) & 1:
+        wrong.append("a correctable data error was logged")
+    assert not wrong, "; ".join(wrong)
+
+
+@cocotb.test()
+async def test_inject_reserved_kinds(dut):
+    """KIND 5 to 7 and a slice out of range are refused and leave an armed injection alone."""
+    env = await setup(dut, ordered=True)
+    slice_index = 1
+    await arm(env, slice_index, INJECT_DATA_SINGLE)
+    for kind in (5, 6, 7):
+        await env.apb.write(regs.ERR_INJECT, inject(slice_index, kind), expect_error=True)
+    await env.apb.write(regs.ERR_INJECT, inject(env.num_slices, INJECT_DATA_DOUBLE),
+                        expect_error=True)
+    await env.cycles(regs.CONFIG_DELAY + 4)
+    line, other = env.lines_in_set(slice_index, 33, 2)
+    await env.run(3, Op.READ_SHARED, line)
+    gained, txn = await corrections_over(env, lambda: env.run(4, Op.READ_SHARED, line))
+    assert gained == 1, f"the one-bit arm did not survive the refused writes ({gained} counted)"
+    assert txn.err == Err.NONE, txn.beat_err
+
+    # a refused kind on an idle slice arms nothing
+    for kind in (5, 6, 7):
+        await env.apb.write(regs.ERR_INJECT, inject(slice_index, kind), expect_error=True)
+    await env.cycles(regs.CONFIG_DELAY + 4)
+    await env.run(3, Op.READ_SHARED, other)
+    gained, txn = await corrections_over(env, lambda: env.run(4, Op.READ_SHARED, other))
+    assert gained == 0 and txn.err == Err.NONE, (gained, txn.beat_err)
+    assert await env.apb.read(regs.TAG_CORR_COUNT) == 0
+    assert (await env.apb.read(regs.ERR_STATUS)) & 1 == 0
+
+
+@cocotb.test()
+async def test_inject_data_group_replaces(dut):
+    """Kinds 3 and 4 replace each other before firing; a tag arm stays beside a data arm."""
+    env = await setup(dut, ordered=True)
+    slice_index = 2
+    first, second, third = env.lines_in_set(slice_index, 41, 3)
+
+    # double then single: the fill gets one bit
+    await arm(env, slice_index, INJECT_DATA_DOUBLE)
+    await arm(env, slice_index, INJECT_DATA_SINGLE)
+    await env.run(16, Op.READ_ONCE, first)
+    gained, txn = await corrections_over(env, lambda: env.run(5, Op.READ_SHARED, first))
+    assert gained == 1 and txn.err == Err.NONE, (gained, txn.beat_err)
+
+    # single then double: the fill gets two bits
+    await arm(env, slice_index, INJECT_DATA_SINGLE)
+    await arm(env, slice_index, INJECT_DATA_DOUBLE)
+    await env.run(16, Op.READ_ONCE, second)
+    env.ordered = False
+    gained, txn = await corrections_over(env, lambda: env.cores[6].request(Op.READ_SHARED, second))
+    assert gained == 0, f"a replaced one-bit arm still counted {gained}"
+    assert txn.beat_err.get(0) == Err.DATA and txn.beat_err.get(1) == Err.NONE, txn.beat_err
+    await env.quiesce()
+    env.scoreboard.data_errors.clear()
+    await expect_log(env, KIND_DATA, slice_index=slice_index,
+                     set_index=env.model.map.set_of(second), way=1, beat=0)
+
+    # a tag arm and a data arm at once both fire on the next fill
+    await arm(env, slice_index, INJECT_TAG_SINGLE)
+    await arm(env, slice_index, INJECT_DATA_SINGLE)
+    await env.apb.write(regs.TAG_CORR_COUNT, 0)
+    await env.io.request(Op.READ_ONCE, third)
+    await env.quiesce()
+    gained, txn = await corrections_over(env, lambda: env.cores[7].request(Op.READ_SHARED, third))
+    await env.quiesce()
+    assert gained == 1 and txn.err == Err.NONE, (gained, txn.beat_err)
+    assert await env.apb.read(regs.TAG_CORR_COUNT) >= 1, "the tag arm beside the data arm was lost"

@@ -6,14 +6,14 @@ from tb import regs
 from tb.env import setup
 from tb.messages import Op, Priv, Err
 from tb.traffic import ConcurrentCore, final_sweep
-from test_errors import KIND_WRITE, KIND_DATA, INJECT_DATA_DOUBLE, INJECT_TAG_SINGLE, inject
+from test_errors import KIND_WRITE, KIND_DATA, INJECT_DATA_DOUBLE, INJECT_DATA_SINGLE
+from test_errors import INJECT_TAG_SINGLE, arm, inject
 from test_errors import log_problems
 
 START = 1
 FLUSH_WAY, FLUSH_CLEAN_SHARED, FLUSH_CLEAN_INVALID = 0, 1, 2
 BUSY, DONE, ERROR = 1, 2, 4
 SCRUB_ENABLE = 1
-ERR_DROP_COUNT = 0x0618
 
 
 def way_value(slice_index, set_index, way):
@@ -305,6 +305,66 @@ async def test_reset_in_mid_flush(dut):
 
 
 @cocotb.test()
+async def test_reset_clears_flush_registers(dut):
+    """A reset during a range flush returns every flush register, the status included, to zero."""
+    env = await setup(dut)
+    await env.apb.write(regs.FLUSH_WAY, way_value(2, 7, 5))
+    await set_range(env, 0x3_0000, 0x3_0000 + 4095)
+    await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_SHARED << 1)
+    await env.cycles(100)
+    assert (await env.apb.read(regs.FLUSH_STATUS)) & BUSY
+    await env.reset(cycles=3)
+    registers = [regs.FLUSH_CTRL, regs.FLUSH_WAY, regs.FLUSH_START_LO, regs.FLUSH_START_HI,
+                 regs.FLUSH_END_LO, regs.FLUSH_END_HI, regs.FLUSH_STATUS]
+    values = [await env.apb.read(address) for address in registers]
+    await env.wait_credits()
+    left = {f"{address:#06x}": f"{value:#x}" for address, value in zip(registers, values) if value}
+    assert not left, f"flush registers not at their reset value after reset: {left}"
+
+
+@cocotb.test()
+async def test_flush_registers_copied_at_start(dut):
+    """Range and way writes while BUSY leave the running flush alone and are kept for the next."""
+    env = await setup(dut, private_capacity=1000)
+    first = list(range(0x6_0000, 0x6_0000 + 128))
+    second = list(range(0x7_0000, 0x7_0000 + 128))
+    await read_all(env, first + second)
+    for index, line in enumerate(first[:32:4]):
+        core = env.cores[index]
+        await env.run(core, Op.READ_UNIQUE, line)
+        core.store(line)
+
+    await set_range(env, first[0], first[-1])
+    await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_INVALID << 1)
+    await set_range(env, second[0], second[-1])
+    await env.apb.write(regs.FLUSH_WAY, way_value(1, 3, 2))
+    assert (await env.apb.read(regs.FLUSH_STATUS)) & BUSY, "the flush ended before the rewrite"
+    status, _ = await wait_flush(env)
+    await env.quiesce()
+    assert status == DONE, f"status {status:#x}"
+
+    expected = {regs.FLUSH_START_LO: (second[0] << 6) & 0xFFFF_FFC0,
+                regs.FLUSH_START_HI: (second[0] << 6) >> 32 & 0x3FFF,
+                regs.FLUSH_END_LO: (second[-1] << 6) & 0xFFFF_FFC0,
+                regs.FLUSH_END_HI: (second[-1] << 6) >> 32 & 0x3FFF,
+                regs.FLUSH_WAY: way_value(1, 3, 2),
+                regs.FLUSH_CTRL: FLUSH_CLEAN_INVALID << 1}
+    for address, value in expected.items():
+        seen = await env.apb.read(address)
+        assert seen == value, f"register {address:#06x} reads {seen:#x}, written {value:#x}"
+
+    stale = [hex(line) for line in first if not memory_is_latest(env, line)]
+    assert not stale, f"memory not latest for {stale[:8]}"
+    before = counts(env)
+    await read_all(env, first)
+    assert delta(env, before, "memory_reads") == len(first), "the first range was not flushed"
+    before = counts(env)
+    await read_all(env, second)
+    missed = delta(env, before, "memory_reads")
+    assert missed == 0, f"{missed} lines of the range written while BUSY were flushed"
+
+
+@cocotb.test()
 async def test_flush_steps_do_not_count_for_agent_zero(dut):
     """Maintenance trackers retire beside core 0 at its limit; core 0 gets no extra tracker."""
     env = await setup(dut)
@@ -341,16 +401,98 @@ async def test_flush_steps_do_not_count_for_agent_zero(dut):
 # Scrub
 
 SCRUB_Q = 5  # per tracker: Q is 5 * TRACKERS cycles
+IDLE_STEP = 4  # an idle slice steps at least every max(INTERVAL + 1, 4) cycles
+# A step's count or log entry shows up after its data read, the two-cycle
+# counting pipeline and our polling, so a found time may pass its bound by this.
+SEEN_MARGIN = 100
+POLL_SLACK = 16
 
 
-def scrub_bound(env, interval, ways, loaded=False):
-    """Cycles within which the walk reaches its ways-th way, from the Maintenance section."""
+def scrub_bound(env, interval, steps, loaded=False):
+    """Cycles within which the walk makes its steps-th step, from the Scrub section."""
     wait = SCRUB_Q * env.trackers
-    return ways * (interval + 1 + wait) if loaded else ways * (interval + 1) + wait
+    if loaded:
+        return steps * (interval + 1 + 2 * wait)
+    return steps * max(interval + 1, IDLE_STEP) + wait
+
+
+def position(set_index, way):
+    return set_index * 16 + way
 
 
 async def scrub_on(env, interval):
     await env.apb.write(regs.SCRUB_CTRL, SCRUB_ENABLE | interval << 16)
+
+
+async def scrub_off(env, interval=0):
+    await env.apb.write(regs.SCRUB_CTRL, interval << 16)
+
+
+async def plant(env, slice_index, set_index, ways, bad=(), dirty=(), kind=INJECT_DATA_SINGLE):
+    """Fill ways 0 to ways - 1 of an empty set in order.
+
+    Ways in bad get the armed data error on their line write. Ways in dirty are taken
+    unique by a core, stored to and written back, so they stay Dirty in the cache and
+    the writeback is the write that takes the error.
+    """
+    ordered = env.ordered
+    env.ordered = True
+    lines = env.lines_in_set(slice_index, set_index, ways)
+    for way, line in enumerate(lines):
+        if way in dirty:
+            core = env.cores[way]
+            await env.run(core, Op.READ_UNIQUE, line)
+            core.store(line)
+            if way in bad:
+                await arm(env, slice_index, kind)
+            await env.evict(core, line)
+        else:
+            if way in bad:
+                await arm(env, slice_index, kind)
+            await env.run(16, Op.READ_ONCE, line)
+        placed = env.model.locate(line)[2]
+        assert placed == way, f"line {line:#x} went to way {placed}, the test expects way {way}"
+    env.ordered = ordered
+    return lines
+
+
+async def watch_count(env, target, limit, address=regs.DATA_CORR_COUNT):
+    """Poll a count until it reaches target; returns the cycle of every rise, from the call."""
+    start = env.cycle
+    times = []
+    last = await env.apb.read(address)
+    while last < target and env.cycle - start < limit:
+        await env.cycles(2)
+        value = await env.apb.read(address)
+        times += [env.cycle - start] * (value - last)
+        last = value
+    return times, last
+
+
+def late_finds(env, interval, positions, times):
+    """Finds later than the bound of their place in the walk.
+
+    The i-th find must come by the bound of the i-th earliest place, because by then
+    every place up to it has been stepped.
+    """
+    late = []
+    for place, found in zip(sorted(positions), sorted(times)):
+        bound = scrub_bound(env, interval, place + 1) + SEEN_MARGIN
+        if found > bound:
+            late.append(f"place {place} found after {found} cycles, bound {bound}")
+    return late
+
+
+async def read_gains(env, lines, agent=16):
+    """ReadOnce of every line, alone; returns the corrections each one counted."""
+    gains = []
+    for line in lines:
+        before = await env.apb.read(regs.DATA_CORR_COUNT)
+        txn = await env.agents[agent].request(Op.READ_ONCE, line)
+        await env.quiesce()
+        assert txn.err == Err.NONE, f"line {line:#x}: {txn.beat_err}"
+        gains.append(await env.apb.read(regs.DATA_CORR_COUNT) - before)
+    return gains
 
 
 async def collect_logged(env, wanted, limit):
@@ -397,14 +539,15 @@ async def test_scrub_walk_finds_errors(dut):
     interval = 0
     await scrub_on(env, interval)
     bound = scrub_bound(env, interval, env.sets * 16)
-    found = await collect_logged(env, wanted, bound + 200)
-    await env.apb.write(regs.SCRUB_CTRL, interval << 16)
+    found = await collect_logged(env, wanted, bound + SEEN_MARGIN)
+    await scrub_off(env, interval)
     for key, (cycles, kind, beat) in sorted(found.items()):
         env.report(f"cycles until the scrub logged slice {key[0]} set {key[1]} way {key[2]}", cycles)
     missing = [key for key in wanted if key not in found]
-    assert not missing, f"not logged within {bound + 200} cycles: {missing}"
-    late = {key: value[0] for key, value in found.items() if value[0] > bound}
-    assert not late, f"logged after the bound of {bound} cycles: {late}"
+    assert not missing, f"not logged within {bound + SEEN_MARGIN} cycles: {missing}"
+    late = {key: value[0] for key, value in found.items()
+            if value[0] > scrub_bound(env, interval, position(key[1], key[2]) + 1) + SEEN_MARGIN}
+    assert not late, f"logged after the bound of their place in the walk: {late}"
     assert all(kind == KIND_DATA and beat == 0 for _, kind, beat in found.values()), found
     corrected = await env.apb.read(regs.TAG_CORR_COUNT)
     assert corrected == env.num_slices, f"{corrected} tag corrections, one per slice expected"
@@ -417,6 +560,101 @@ async def test_scrub_walk_finds_errors(dut):
         assert txn.beat_err.get(0) == Err.DATA and txn.beat_err.get(1) == Err.NONE, txn.beat_err
     env.scoreboard.data_errors.clear()
     await env.apb.write(regs.ERR_STATUS, 1)
+
+
+@cocotb.test()
+async def test_scrub_corrects_single_bit_errors(dut):
+    """One-bit errors in Clean and Dirty lines of every slice: counted once, rewritten, data kept."""
+    env = await setup(dut)
+    last_set = env.sets - 1
+    places = []
+    for slice_index in range(env.num_slices):
+        chosen = [(5 + 9 * slice_index, 0, False), (70 + 11 * slice_index, 3, True),
+                  (140 + 13 * slice_index, 7, False), (200 + 5 * slice_index, 12, True)]
+        if slice_index == 0:
+            chosen.append((last_set, 15, False))
+        for set_index, way, dirty in chosen:
+            lines = await plant(env, slice_index, set_index, way + 1, bad={way},
+                                dirty={way} if dirty else set())
+            places.append((slice_index, set_index, way, lines[way], dirty))
+    bad_lines = [place[3] for place in places]
+    dirty_places = [place for place in places if place[4]]
+
+    # before the scrub every read corrects and counts, and returns the right data
+    gains = await read_gains(env, bad_lines)
+    assert gains == [1] * len(bad_lines), f"reads before the scrub counted {gains}"
+    await env.apb.write(regs.DATA_CORR_COUNT, 0)
+    await env.cycles(4)
+    assert await env.apb.read(regs.DATA_CORR_COUNT) == 0
+    before = counts(env)
+
+    interval = 0
+    await scrub_on(env, interval)
+    bound = scrub_bound(env, interval, env.sets * 16)
+    times, seen = await watch_count(env, len(bad_lines), bound + SEEN_MARGIN)
+    env.report("cycles until the scrub corrected every planted line", times[-1] if times else "never")
+    assert seen == len(bad_lines), f"{seen} of {len(bad_lines)} lines corrected within {bound} cycles"
+    late = late_finds(env, interval, [position(place[1], place[2]) for place in places], times)
+    assert not late, "; ".join(late)
+
+    # a second round finds every line rewritten
+    await env.cycles(bound)
+    again = await env.apb.read(regs.DATA_CORR_COUNT)
+    await scrub_off(env, interval)
+    assert again == len(bad_lines), f"the second round counted {again - len(bad_lines)} more"
+    assert delta(env, before, "memory_writes") == 0, "the scrub wrote memory"
+    assert (await env.apb.read(regs.ERR_STATUS)) & 1 == 0, "the scrub logged an error"
+    assert await env.apb.read(regs.FLUSH_STATUS) == 0, "the scrub changed RegFlushStatus"
+
+    gains = await read_gains(env, bad_lines)
+    assert gains == [0] * len(bad_lines), f"reads after the scrub counted {gains}"
+
+    # the Dirty lines stayed Dirty, and a flush writes their latest data
+    for slice_index, set_index, way, line, _ in dirty_places:
+        writes = counts(env)
+        status, _ = await flush_way(env, slice_index, set_index, way)
+        await env.quiesce()
+        assert status == DONE, f"status {status:#x}"
+        assert delta(env, writes, "memory_writes") == 1, f"line {line:#x} was not Dirty any more"
+        assert memory_is_latest(env, line)
+
+
+@cocotb.test()
+async def test_scrub_interval_and_enable(dut):
+    """Steps INTERVAL + 1 apart at 1999 and at 65535; clearing ENABLE stops the walk, setting it goes on."""
+    env = await setup(dut, max_cycles=400_000, hang_cycles=200_000)
+    slice_index = 1
+    await plant(env, slice_index, 0, 8, bad={1, 4, 5, 6})
+    wait = SCRUB_Q * env.trackers
+
+    short = 1999
+    await scrub_on(env, short)
+    times, seen = await watch_count(env, 2, scrub_bound(env, short, 5) + SEEN_MARGIN)
+    await scrub_off(env, short)
+    assert seen == 2, f"{seen} of ways 1 and 4 corrected at INTERVAL {short}"
+    first, second = times
+    env.report(f"cycles from ENABLE to way 1 at INTERVAL {short}", first)
+    env.report(f"cycles from way 1 to way 4 at INTERVAL {short}", second - first)
+    assert short + 1 - POLL_SLACK <= first <= scrub_bound(env, short, 2) + SEEN_MARGIN, first
+    spacing = second - first
+    assert 3 * (short + 1) - POLL_SLACK <= spacing <= 3 * (short + 1) + wait + SEEN_MARGIN, spacing
+
+    # way 5 is due one interval after way 4, but the walk is stopped
+    _, seen = await watch_count(env, 3, 2 * (short + 1) + wait + SEEN_MARGIN)
+    assert seen == 2, "a step was made with ENABLE clear"
+
+    # set again, the walk goes on at way 5; way 6 follows a whole long interval later
+    long = 0xFFFF
+    await scrub_on(env, long)
+    times, seen = await watch_count(env, 4, 2 * (long + 1) + wait + SEEN_MARGIN)
+    await scrub_off(env, long)
+    assert seen >= 3, "the walk did not go on at way 5 after ENABLE was set again"
+    env.report(f"cycles from ENABLE again to way 5 at INTERVAL {long}", times[0])
+    assert times[0] <= (long + 1) + wait + SEEN_MARGIN, f"way 5 after {times[0]} cycles"
+    assert seen == 4, f"way 6 not corrected at INTERVAL {long}"
+    spacing = times[1] - times[0]
+    env.report(f"cycles from way 5 to way 6 at INTERVAL {long}", spacing)
+    assert long + 1 - POLL_SLACK <= spacing <= long + 1 + wait + SEEN_MARGIN, spacing
 
 
 @cocotb.test()
@@ -456,12 +694,184 @@ async def test_scrub_beside_full_rate_traffic(dut):
     start_cycle, start_reads = env.cycle, env.scoreboard.counts["reads"]
     await env.cycles(2000)
     rate = (env.scoreboard.counts["reads"] - start_reads) / ((env.cycle - start_cycle) * env.num_slices)
-    bound = scrub_bound(env, interval, 3 * 16, loaded=True)
+    bound = scrub_bound(env, interval, position(2, 0) + 1, loaded=True)
     found = await collect_logged(env, {(1, 2, 0): bad}, max(0, enabled + bound - env.cycle))
     for stream in streams:
         env.hooks.remove(stream.tick)
-    await env.apb.write(regs.SCRUB_CTRL, interval << 16)
+    await scrub_off(env, interval)
     await env.quiesce()
     env.report("hit throughput with the scrub every cycle", f"{rate:.3f}", "lines/cycle/slice")
     assert rate >= 0.45, f"{rate:.3f} lines/cycle/slice with the scrub on, target 0.45"
     assert found, f"the scrub did not reach slice 1 set 2 way 0 within {bound} cycles under traffic"
+
+
+@cocotb.test()
+async def test_scrub_during_range_flush(dut):
+    """Scrub enabled while a CleanInvalid range runs: both finish, and DONE shows only the flush."""
+    env = await setup(dut, private_capacity=1000, max_cycles=400_000)
+    outside = []
+    for slice_index in range(env.num_slices):
+        lines = await plant(env, slice_index, 100 + 20 * slice_index, 3, bad={2})
+        outside.append(lines[2])
+
+    first = 0x5_0000
+    lines = list(range(first, first + 256))
+    streams = [ConcurrentCore(env, core, lines, 16, depth=6) for core in range(16)]
+    for stream in streams:
+        env.hooks.append(stream.tick)
+    while any(stream.issued < stream.count for stream in streams):
+        await env.cycles(50)
+    for stream in streams:
+        env.hooks.remove(stream.tick)
+    await env.quiesce()
+
+    # one Dirty line per slice inside the range takes a one-bit error on its writeback
+    inside = {}
+    for line in lines:
+        slice_index = env.model.map.slice_of(line)
+        if slice_index not in inside and all(core.state(line) == Priv.I for core in env.cores):
+            inside[slice_index] = line
+    for slice_index, line in sorted(inside.items()):
+        await env.run(3, Op.READ_UNIQUE, line)
+        env.cores[3].store(line)
+        await arm(env, slice_index, INJECT_DATA_SINGLE)
+        await env.evict(3, line)
+    planted = len(outside) + len(inside)
+    await env.apb.write(regs.DATA_CORR_COUNT, 0)
+    await env.cycles(4)
+
+    await set_range(env, lines[0], lines[-1])
+    await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_INVALID << 1)
+    await env.cycles(20)
+    interval = 0
+    await scrub_on(env, interval)
+    enabled = env.cycle
+    status, cycles = await wait_flush(env)
+    env.report("cycles for a range flush of 256 lines beside the scrub", cycles)
+    assert status == DONE, f"flush ended with status {status:#x}"
+
+    # the walk goes on; the flush status must not move
+    bound = scrub_bound(env, interval, env.sets * 16)
+    statuses = set()
+    times, seen = await watch_count(env, planted, bound + SEEN_MARGIN)
+    for _ in range(20):
+        statuses.add(await env.apb.read(regs.FLUSH_STATUS))
+        await env.cycles(37)
+    await scrub_off(env, interval)
+    await env.quiesce()
+    env.report("cycles from ENABLE until every planted line was corrected",
+               env.cycle - enabled if seen == planted else "never")
+    assert statuses == {DONE}, f"RegFlushStatus read {sorted(statuses)} while the scrub ran"
+    assert seen == planted, f"{seen} of {planted} planted errors corrected"
+    assert (await env.apb.read(regs.ERR_STATUS)) & 1 == 0, "an error was logged"
+
+    stale = [hex(line) for line in lines if not memory_is_latest(env, line)]
+    assert not stale, f"memory not latest after the flush for {stale[:8]}"
+    held = [(hex(line), core.index) for line in lines for core in env.cores
+            if core.state(line) != Priv.I]
+    assert not held, f"lines still in private caches after CleanInvalid: {held[:8]}"
+    before = counts(env)
+    await read_all(env, lines)
+    reads = delta(env, before, "memory_reads")
+    assert reads == len(lines), f"{len(lines) - reads} lines of the range stayed in the cache"
+    gains = await read_gains(env, outside)
+    assert gains == [0] * len(outside), f"lines outside the range were not rewritten: {gains}"
+
+
+@cocotb.test()
+async def test_reset_in_mid_scrub(dut):
+    """Reset in the middle of a walk: registers back to reset values, old lines gone, walk restarts."""
+    env = await setup(dut)
+    for slice_index in range(env.num_slices):
+        await plant(env, slice_index, 1, 1, bad={0})
+        await plant(env, slice_index, 240, 1, bad={0})
+    interval = 0
+    await scrub_on(env, interval)
+    times, seen = await watch_count(env, 1, scrub_bound(env, interval, position(1, 0) + 1)
+                                    + SEEN_MARGIN)
+    assert seen >= 1, "the scrub did not reach set 1"
+    assert seen < 2 * env.num_slices, "the walk reached set 240 too early to test a reset before it"
+
+    await env.reset(cycles=3)
+    scrub = await env.apb.read(regs.SCRUB_CTRL)
+    corrected = await env.apb.read(regs.DATA_CORR_COUNT)
+    flush_status = await env.apb.read(regs.FLUSH_STATUS)
+    await scrub_on(env, interval)
+    await env.wait_credits()
+    assert scrub == regs.SCRUB_CTRL_RESET, f"RegScrubCtrl read {scrub:#x} after reset"
+    assert corrected == 0 and flush_status == 0, (corrected, flush_status)
+
+    # initialization left every way invalid, so a whole walk counts nothing
+    bound = scrub_bound(env, interval, env.sets * 16)
+    _, seen = await watch_count(env, 1, bound + SEEN_MARGIN)
+    assert seen == 0, f"the walk after reset counted {seen} corrections in lines that are gone"
+    assert (await env.apb.read(regs.ERR_STATUS)) & 1 == 0
+
+    # a line planted now is found within one walk
+    lines = await plant(env, 2, 3, 1, bad={0})
+    _, seen = await watch_count(env, 1, bound + SEEN_MARGIN)
+    await scrub_off(env, interval)
+    assert seen == 1, "a line planted after the reset was not corrected within one walk"
+    assert await read_gains(env, lines) == [0]
+
+
+@cocotb.test()
+async def test_request_meets_scrub_step(dut):
+    """Requests timed around the steps on one set: each outcome is one of the two orders."""
+    env = await setup(dut, max_cycles=300_000)
+    slice_index = 2
+    lines = await plant(env, slice_index, 0, 16, bad=set(range(16)))
+    spacing = 1000
+    interval = spacing - 1
+    other = env.lines_in_set(slice_index, 9, 1)[0]
+    await env.io.request(Op.READ_ONCE, other)
+    await env.quiesce()
+    hit = await env.io.request(Op.READ_ONCE, other)
+    plain_latency = hit.done_cycle - hit.issue_cycle
+    await env.quiesce()
+
+    await scrub_on(env, interval)
+    _, seen = await watch_count(env, 1, scrub_bound(env, interval, 1) + SEEN_MARGIN)
+    assert seen == 1, "way 0 was not corrected"
+    calibration = env.cycle
+
+    # aim each request a little earlier or later at the step on its way
+    outcomes = []
+    for way in range(1, 16):
+        due = calibration + way * spacing
+        offset = -50 + 5 * (way - 1)
+        await env.until(due - 300)
+        before = await env.apb.read(regs.DATA_CORR_COUNT)
+        await env.until(due + offset)
+        line = lines[way]
+        if way % 2:
+            txn = env.io.issue(Op.READ_ONCE, line)
+            await txn.done.wait()
+        else:
+            core = env.cores[way]
+            txn = core.issue(Op.READ_UNIQUE, line)
+            await txn.done.wait()
+            core.store(line)
+            core.evict(line)
+        latency = txn.done_cycle - txn.issue_cycle
+        await env.until(due + 400)
+        outcomes.append((way, offset, latency, await env.apb.read(regs.DATA_CORR_COUNT) - before))
+    await scrub_off(env, interval)
+    await env.quiesce()
+
+    finals = await read_gains(env, lines[1:])
+    wrong = []
+    waited = 0
+    for (way, offset, latency, gained), final in zip(outcomes, finals):
+        env.report(f"way {way}: offset {offset}, latency {latency}, counted {gained}, later read", final)
+        waited += latency > plain_latency + 8
+        if way % 2:
+            # the read went first (1 + 1), the step went first (1 + 0), or the step skipped it
+            good = (final == 0 and gained in (1, 2)) or (final == 1 and gained == 1)
+        else:
+            # the writeback rewrites the line; the step may come before, between or after
+            good = final == 0 and gained in (1, 2)
+        if not good:
+            wrong.append(f"way {way}: counted {gained} around the step, {final} on a later read")
+    env.report("requests that took longer than an idle hit", waited)
+    assert not wrong, "; ".join(wrong)
