@@ -2169,7 +2169,8 @@ arms nothing.
 For example, software that wants to see the scrubber at work writes
 RegErrInject with ``SLICE`` 2 and ``KIND`` 4, and then lets an agent read a
 line of slice 2 that misses. The fill is the next line write in slice 2, so
-that line now holds one flipped bit. Each read of it adds one to
+that line now holds one flipped bit. The miss itself counts nothing, because
+its data comes from memory. Each later read of the line adds one to
 RegDataCorrCount and returns the right data. Once the walk has passed the
 line, it is clean again and reads add nothing.
 
