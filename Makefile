@@ -53,7 +53,7 @@ model:
 	@mkdir -p $(BUILD)/model
 	@set -e; for m in smn_messages smn_pipeline; do \
 	  echo "model $$m"; \
-	  rumur --output $(BUILD)/model/$$m.c model/$$m.m; \
+	  rumur --threads 2 --output $(BUILD)/model/$$m.c model/$$m.m; \
 	  cc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread; \
 	  timeout 300 $(BUILD)/model/$$m; \
 	done
