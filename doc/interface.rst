@@ -2058,17 +2058,25 @@ RegFlushStatus. Tag errors in the set are corrected by the step's pass like
 by any other pass.
 
 Every way takes one step, invalid and locked ones included. Steps enter the
-tag pipeline at least ``INTERVAL + 1`` cycles apart. A step waits for the
-pipeline like a retry pass, at most ``Q`` cycles (see `Tracker retirement
-bound`_), and for a free maintenance tracker. A setting written to RegScrubCtrl applies from ``ConfigDelay`` cycles after
-the write, like other configuration. When no request and no flush uses the
-slice, the walk reaches every way within
-``SETS * 16 * max(INTERVAL + 1, 4) + Q`` cycles of ``ENABLE`` being set. Under
-any request traffic, with no flush running, it reaches every way within
-``SETS * 16 * (INTERVAL + 1 + 2 * Q)`` cycles. For example, with
+tag pipeline at least ``INTERVAL + 1`` cycles apart, and at least 5 cycles
+apart, because a step never enters a set that an earlier pass still holds in
+T1 to T4. A step waits for the pipeline like a retry pass, at most ``Q``
+cycles (see `Tracker retirement bound`_), and for a free maintenance
+tracker. The flush engine's steps and the walk's steps take turns when both
+are waiting. A step on an invalid or locked way gives its tracker back after
+its pass, and a step on a valid way keeps it until its read and rewrite are
+done, at most 40 cycles when no request uses the slice. A setting written to
+RegScrubCtrl applies from ``ConfigDelay`` cycles after the write, like other
+configuration.
+
+When no request and no flush uses a slice that holds ``V`` valid ways, the
+walk therefore reaches every way within
+``SETS * 16 * max(INTERVAL + 1, 5) + 40 * V + Q`` cycles of ``ENABLE`` being
+set. Under any request traffic, with no flush running, it reaches every way
+within ``SETS * 16 * (INTERVAL + 1 + 2 * Q)`` cycles. For example, with
 ``INTERVAL`` 0 in the reduced build (256 sets, 48 trackers), an idle slice
-reaches its last way within 16,624 cycles, and with ``INTERVAL`` 255 within
-1,048,816 cycles.
+with 100 valid ways reaches its last way within 24,720 cycles, and with
+``INTERVAL`` 255 within 1,052,816 cycles.
 
 A request for a line that a scrub step holds waits for the step, as for any
 other lock, and then reads the rewritten line. A step that finds its way
@@ -2163,8 +2171,9 @@ the injection applies to the first matching write from then on. Kinds 1 and
 2 form the tag group and kinds 3 and 4 the data group. A tag injection and a
 data injection can be armed at the same time, and a second arm of the same
 group before the first has fired replaces it. A write with ``SLICE`` at or
-above ``NUM_SLICES`` or with ``KIND`` 5 to 7 is answered with ``PSLVERR`` and
-arms nothing.
+above ``NUM_SLICES`` or with ``KIND`` 5 to 7 is answered with ``PSLVERR``,
+arms nothing and leaves the register as it was. Otherwise the register reads
+back the last value written.
 
 For example, software that wants to see the scrubber at work writes
 RegErrInject with ``SLICE`` 2 and ``KIND`` 4, and then lets an agent read a

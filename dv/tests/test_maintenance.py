@@ -401,19 +401,20 @@ async def test_flush_steps_do_not_count_for_agent_zero(dut):
 # Scrub
 
 SCRUB_Q = 5  # per tracker: Q is 5 * TRACKERS cycles
-IDLE_STEP = 4  # an idle slice steps at least every max(INTERVAL + 1, 4) cycles
+IDLE_STEP = 5  # steps of one set are at least 5 cycles apart
+VALID_STEP = 40  # longest tracker hold of a step on a valid way, idle slice
 # A step's count or log entry shows up after its data read, the two-cycle
 # counting pipeline and our polling, so a found time may pass its bound by this.
 SEEN_MARGIN = 100
 POLL_SLACK = 16
 
 
-def scrub_bound(env, interval, steps, loaded=False):
+def scrub_bound(env, interval, steps, valid=0, loaded=False):
     """Cycles within which the walk makes its steps-th step, from the Scrub section."""
     wait = SCRUB_Q * env.trackers
     if loaded:
         return steps * (interval + 1 + 2 * wait)
-    return steps * max(interval + 1, IDLE_STEP) + wait
+    return steps * max(interval + 1, IDLE_STEP) + VALID_STEP * valid + wait
 
 
 def position(set_index, way):
@@ -469,7 +470,7 @@ async def watch_count(env, target, limit, address=regs.DATA_CORR_COUNT):
     return times, last
 
 
-def late_finds(env, interval, positions, times):
+def late_finds(env, interval, positions, times, valid):
     """Finds later than the bound of their place in the walk.
 
     The i-th find must come by the bound of the i-th earliest place, because by then
@@ -477,7 +478,7 @@ def late_finds(env, interval, positions, times):
     """
     late = []
     for place, found in zip(sorted(positions), sorted(times)):
-        bound = scrub_bound(env, interval, place + 1) + SEEN_MARGIN
+        bound = scrub_bound(env, interval, place + 1, valid) + SEEN_MARGIN
         if found > bound:
             late.append(f"place {place} found after {found} cycles, bound {bound}")
     return late
@@ -517,11 +518,13 @@ async def test_scrub_walk_finds_errors(dut):
     """Double-bit data errors spread over the walk of every slice, its last way included."""
     env = await setup(dut)
     wanted = {}
+    valid = 0
     quarter = env.sets // env.num_slices
     for slice_index in range(env.num_slices):
         # distinct sets everywhere, so no two errors are found in the same cycle
         places = [(64 * k + 16 * slice_index + 3, (5 * k + slice_index) % 16) for k in range(4)]
         places.append(((slice_index + 1) * quarter - 1, 15))
+        valid = max(valid, sum(way + 1 for _, way in places) + 1)
         for set_index, bad_way in places:
             lines = env.lines_in_set(slice_index, set_index, bad_way + 1)
             for way, line in enumerate(lines):
@@ -538,7 +541,7 @@ async def test_scrub_walk_finds_errors(dut):
 
     interval = 0
     await scrub_on(env, interval)
-    bound = scrub_bound(env, interval, env.sets * 16)
+    bound = scrub_bound(env, interval, env.sets * 16, valid)
     found = await collect_logged(env, wanted, bound + SEEN_MARGIN)
     await scrub_off(env, interval)
     for key, (cycles, kind, beat) in sorted(found.items()):
@@ -546,7 +549,8 @@ async def test_scrub_walk_finds_errors(dut):
     missing = [key for key in wanted if key not in found]
     assert not missing, f"not logged within {bound + SEEN_MARGIN} cycles: {missing}"
     late = {key: value[0] for key, value in found.items()
-            if value[0] > scrub_bound(env, interval, position(key[1], key[2]) + 1) + SEEN_MARGIN}
+            if value[0] > scrub_bound(env, interval, position(key[1], key[2]) + 1, valid)
+            + SEEN_MARGIN}
     assert not late, f"logged after the bound of their place in the walk: {late}"
     assert all(kind == KIND_DATA and beat == 0 for _, kind, beat in found.values()), found
     corrected = await env.apb.read(regs.TAG_CORR_COUNT)
@@ -578,6 +582,8 @@ async def test_scrub_corrects_single_bit_errors(dut):
                                 dirty={way} if dirty else set())
             places.append((slice_index, set_index, way, lines[way], dirty))
     bad_lines = [place[3] for place in places]
+    valid = max(sum(place[2] + 1 for place in places if place[0] == slice_index)
+                for slice_index in range(env.num_slices))
     dirty_places = [place for place in places if place[4]]
 
     # before the scrub every read corrects and counts, and returns the right data
@@ -590,11 +596,12 @@ async def test_scrub_corrects_single_bit_errors(dut):
 
     interval = 0
     await scrub_on(env, interval)
-    bound = scrub_bound(env, interval, env.sets * 16)
+    bound = scrub_bound(env, interval, env.sets * 16, valid)
     times, seen = await watch_count(env, len(bad_lines), bound + SEEN_MARGIN)
     env.report("cycles until the scrub corrected every planted line", times[-1] if times else "never")
     assert seen == len(bad_lines), f"{seen} of {len(bad_lines)} lines corrected within {bound} cycles"
-    late = late_finds(env, interval, [position(place[1], place[2]) for place in places], times)
+    late = late_finds(env, interval, [position(place[1], place[2]) for place in places], times,
+                      valid)
     assert not late, "; ".join(late)
 
     # a second round finds every line rewritten
@@ -629,13 +636,13 @@ async def test_scrub_interval_and_enable(dut):
 
     short = 1999
     await scrub_on(env, short)
-    times, seen = await watch_count(env, 2, scrub_bound(env, short, 5) + SEEN_MARGIN)
+    times, seen = await watch_count(env, 2, scrub_bound(env, short, 5, 8) + SEEN_MARGIN)
     await scrub_off(env, short)
     assert seen == 2, f"{seen} of ways 1 and 4 corrected at INTERVAL {short}"
     first, second = times
     env.report(f"cycles from ENABLE to way 1 at INTERVAL {short}", first)
     env.report(f"cycles from way 1 to way 4 at INTERVAL {short}", second - first)
-    assert short + 1 - POLL_SLACK <= first <= scrub_bound(env, short, 2) + SEEN_MARGIN, first
+    assert short + 1 - POLL_SLACK <= first <= scrub_bound(env, short, 2, 8) + SEEN_MARGIN, first
     spacing = second - first
     assert 3 * (short + 1) - POLL_SLACK <= spacing <= 3 * (short + 1) + wait + SEEN_MARGIN, spacing
 
@@ -751,7 +758,7 @@ async def test_scrub_during_range_flush(dut):
     assert status == DONE, f"flush ended with status {status:#x}"
 
     # the walk goes on; the flush status must not move
-    bound = scrub_bound(env, interval, env.sets * 16)
+    bound = scrub_bound(env, interval, env.sets * 16, len(lines) + 3)
     statuses = set()
     times, seen = await watch_count(env, planted, bound + SEEN_MARGIN)
     for _ in range(20):
@@ -787,7 +794,7 @@ async def test_reset_in_mid_scrub(dut):
         await plant(env, slice_index, 240, 1, bad={0})
     interval = 0
     await scrub_on(env, interval)
-    times, seen = await watch_count(env, 1, scrub_bound(env, interval, position(1, 0) + 1)
+    times, seen = await watch_count(env, 1, scrub_bound(env, interval, position(1, 0) + 1, 2)
                                     + SEEN_MARGIN)
     assert seen >= 1, "the scrub did not reach set 1"
     assert seen < 2 * env.num_slices, "the walk reached set 240 too early to test a reset before it"
@@ -802,7 +809,7 @@ async def test_reset_in_mid_scrub(dut):
     assert corrected == 0 and flush_status == 0, (corrected, flush_status)
 
     # initialization left every way invalid, so a whole walk counts nothing
-    bound = scrub_bound(env, interval, env.sets * 16)
+    bound = scrub_bound(env, interval, env.sets * 16, 1)
     _, seen = await watch_count(env, 1, bound + SEEN_MARGIN)
     assert seen == 0, f"the walk after reset counted {seen} corrections in lines that are gone"
     assert (await env.apb.read(regs.ERR_STATUS)) & 1 == 0
@@ -831,7 +838,7 @@ async def test_request_meets_scrub_step(dut):
     await env.quiesce()
 
     await scrub_on(env, interval)
-    _, seen = await watch_count(env, 1, scrub_bound(env, interval, 1) + SEEN_MARGIN)
+    _, seen = await watch_count(env, 1, scrub_bound(env, interval, 1, 17) + SEEN_MARGIN)
     assert seen == 1, "way 0 was not corrected"
     calibration = env.cycle
 
