@@ -882,3 +882,46 @@ async def test_request_meets_scrub_step(dut):
             wrong.append(f"way {way}: counted {gained} around the step, {final} on a later read")
     env.report("requests that took longer than an idle hit", waited)
     assert not wrong, "; ".join(wrong)
+
+
+@cocotb.test()
+async def test_scrub_beside_stalled_agents(dut):
+    """R9, scrub half: agents that keep trackers and response lines busy do not stop the walk."""
+    env = await setup(dut, max_cycles=200_000, hang_cycles=100_000)
+    await env.apb.write(regs.TIMEOUT, 60000)
+    await env.apb.write(regs.TRACKER_LIMIT, env.trackers - 2)
+    await env.cycles(regs.CONFIG_DELAY + 4)
+    lines = await plant(env, 0, 3, 1, bad={0})
+
+    # core 5 takes no data, cores 6 to 10 send no CompAck; all of it in slice 0
+    others = [env.lines_in_set(0, set_index, 1, first_tag=40)[0] for set_index in range(8, 60)]
+    stalled = env.cores[5]
+    stalled.ready_probability = 0.0
+    held = [stalled.issue(Op.READ_SHARED, line) for line in others[:10]]
+    silent = []
+    for index, core in enumerate(env.cores[6:11]):
+        core.withhold_comp_ack = True
+        silent += [core.issue(Op.READ_SHARED, line) for line in others[10 + 8 * index:18 + 8 * index]]
+    await env.cycles(600)
+    answered = sum(txn.done.is_set() for txn in silent)
+    env.report("requests of the silent cores answered before the scrub", answered)
+
+    interval = 0
+    await scrub_on(env, interval)
+    bound = scrub_bound(env, interval, position(3, 0) + 1, loaded=True)
+    times, seen = await watch_count(env, 1, bound + SEEN_MARGIN)
+    await scrub_off(env, interval)
+    env.report("cycles until the scrub corrected its line beside the stalled agents",
+               times[0] if times else "never")
+
+    stalled.ready_probability = 1.0
+    for core in env.cores[6:11]:
+        core.withhold_comp_ack = False
+    for txn in silent:
+        if txn.done.is_set():
+            env.agents[txn.agent].send_comp_ack(txn)
+    for txn in held + silent:
+        await txn.done.wait()
+    await env.quiesce()
+    assert seen == 1, f"the scrub did not correct slice 0 set 3 way 0 within {bound} cycles"
+    assert await read_gains(env, lines) == [0]
