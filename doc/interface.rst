@@ -2058,16 +2058,17 @@ RegFlushStatus. Tag errors in the set are corrected by the step's pass like
 by any other pass.
 
 Every way takes one step, invalid and locked ones included. Steps enter the
-tag pipeline at least ``INTERVAL + 1`` cycles apart, and at least 5 cycles
-apart, because a step never enters a set that an earlier pass still holds in
-T1 to T4. A step waits for the pipeline like a retry pass, at most ``Q``
+tag pipeline at least ``INTERVAL + 1`` cycles apart. Steps of one set are also
+at least 5 cycles apart, because a step never enters a set that an earlier
+pass still holds in T1 to T4. A step waits for the pipeline like a retry pass, at most ``Q``
 cycles (see `Tracker retirement bound`_), and for a free maintenance
 tracker. The flush engine's steps and the walk's steps take turns when both
 are waiting. A step on an invalid or locked way gives its tracker back after
 its pass, and a step on a valid way keeps it until its read and rewrite are
 done, at most 40 cycles when no request uses the slice. A setting written to
 RegScrubCtrl applies from ``ConfigDelay`` cycles after the write, like other
-configuration.
+configuration, and a walk enabled during initialization makes its first step
+once the slice has finished it.
 
 When no request and no flush uses a slice that holds ``V`` valid ways, the
 walk therefore reaches every way within
