@@ -323,6 +323,32 @@ async def test_reset_clears_flush_registers(dut):
 
 
 @cocotb.test()
+async def test_range_flush_of_lines_beside_others(dut):
+    """Range lines sit in way 1, behind lines outside the range: only the range leaves the cache."""
+    env = await setup(dut)
+    inside = list(range(0x6_0000, 0x6_0000 + 16))
+    outside = list(range(0x7_0000, 0x7_0000 + 16))
+    for line in outside + inside:
+        await env.run(16, Op.READ_ONCE, line)
+    await env.run(2, Op.READ_UNIQUE, outside[5])
+    env.cores[2].store(outside[5])
+    await env.evict(2, outside[5])
+
+    await set_range(env, inside[0], inside[-1])
+    status, _ = await flush(env, FLUSH_CLEAN_INVALID)
+    await env.quiesce()
+    assert status == DONE, f"status {status:#x}"
+    before = counts(env)
+    await read_all(env, inside)
+    flushed = delta(env, before, "memory_reads")
+    before = counts(env)
+    await read_all(env, outside)
+    lost = delta(env, before, "memory_reads")
+    assert (flushed, lost) == (len(inside), 0), \
+        f"{flushed} of {len(inside)} range lines left the cache, and {lost} lines outside it"
+
+
+@cocotb.test()
 async def test_flush_registers_copied_at_start(dut):
     """Range and way writes while BUSY leave the running flush alone and are kept for the next."""
     env = await setup(dut, private_capacity=1000)
