@@ -349,6 +349,45 @@ async def test_range_flush_of_lines_beside_others(dut):
 
 
 @cocotb.test()
+async def test_range_clean_shared_beside_others(dut):
+    """CleanShared of range lines in way 1: their Dirty data is written, the Dirty way 0 lines are not."""
+    env = await setup(dut)
+    inside = list(range(0x6_0000, 0x6_0000 + 16))
+    outside = list(range(0x7_0000, 0x7_0000 + 16))
+    for line in outside + inside:
+        await env.run(16, Op.READ_ONCE, line)
+    dirty_inside, dirty_outside = inside[2::5], outside[1::5]
+    for core, line in enumerate(dirty_inside + dirty_outside):
+        await env.run(core, Op.READ_UNIQUE, line)
+        env.cores[core].store(line)
+        await env.evict(core, line)
+
+    await set_range(env, inside[0], inside[-1])
+    before = counts(env)
+    status, _ = await flush(env, FLUSH_CLEAN_SHARED)
+    await env.quiesce()
+    assert status == DONE, f"status {status:#x}"
+    writes = delta(env, before, "memory_writes")
+    stale = [hex(line) for line in dirty_inside if not memory_is_latest(env, line)]
+    assert not stale, f"Dirty range lines not written: {stale}"
+    assert writes == len(dirty_inside), \
+        f"{writes} memory writes for {len(dirty_inside)} Dirty lines in the range"
+    before = counts(env)
+    await read_all(env, inside + outside)
+    assert delta(env, before, "memory_reads") == 0, "CleanShared took lines out of the cache"
+
+    # the lines outside are still Dirty, so a CleanShared of their range writes each once
+    await set_range(env, outside[0], outside[-1])
+    before = counts(env)
+    await flush(env, FLUSH_CLEAN_SHARED)
+    await env.quiesce()
+    written = delta(env, before, "memory_writes")
+    assert written == len(dirty_outside), \
+        f"{written} writes for the {len(dirty_outside)} Dirty lines outside the first range"
+    assert all(memory_is_latest(env, line) for line in dirty_outside)
+
+
+@cocotb.test()
 async def test_flush_registers_copied_at_start(dut):
     """Range and way writes while BUSY leave the running flush alone and are kept for the next."""
     env = await setup(dut, private_capacity=1000)
