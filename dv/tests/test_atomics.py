@@ -110,6 +110,43 @@ async def test_atomic_every_operation(dut):
 
 
 @cocotb.test()
+async def test_atomic_every_offset(dut):
+    """Every aligned offset of a line at both sizes, on a miss and on a line owned by a core."""
+    env = await setup(dut, ordered=True, seed=37, ready_probability=0.8)
+    wrong = []
+    index = 0
+    for size in (0, 1):
+        width = atomic_bytes(size)
+        for offset in range(0, 64, width):
+            op = index % 7
+            line = env.lines_in_set(index % env.num_slices, 200 + index // 4, 1)[0]
+            requester = 16 if index % 6 == 5 else (index * 5 + 1) % 16
+            if index % 2:
+                await prepare(env, "modified", line, (requester + 1) % 16)
+            before = env.scoreboard.current(line)
+            old = word(before, offset, size)
+            operand, compare = operands(op, size, old, index)
+            txn = await env.run(requester, Op.ATOMIC, line, atomic_op=op, atomic_size=size,
+                                offset=offset, operand=operand, compare=compare)
+            where = f"{OPERATIONS[op]}{8 * width} offset {offset} agent {requester}"
+            index += 1
+            if txn.response != "atomic" or txn.err != Err.NONE:
+                wrong.append(f"{where}: answered {txn.response} {Err(txn.err).name}")
+                continue
+            if txn.data_word != old:
+                wrong.append(f"{where}: old value {txn.data_word:#x}, expected {old:#x}")
+            expected = atomic_result(op, size, old, operand, compare)
+            once = await env.run(16, Op.READ_ONCE, line)
+            if word(once.data, offset, size) != expected:
+                wrong.append(f"{where}: word {word(once.data, offset, size):#x} after the "
+                             f"atomic, expected {expected:#x}")
+            if once.data[:offset] + once.data[offset + width:] != \
+                    before[:offset] + before[offset + width:]:
+                wrong.append(f"{where}: bytes outside the operand changed")
+    assert not wrong, f"{len(wrong)} atomics wrong: " + "; ".join(wrong[:12])
+
+
+@cocotb.test()
 async def test_atomic_illegal_encodings(dut):
     """Operation 7 and misaligned addresses: Comp with ErrProtocol, logged, nothing changes."""
     env = await setup(dut, ordered=True, seed=32)
