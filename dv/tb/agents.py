@@ -360,6 +360,7 @@ class PrivateCache(Agent):
         self.pending_snoops = []
         self.snoops_answered = 0
         self.stash_accept = 0.5
+        self.keep_on_snp_shared = True
         self.store_after_unique = 0.0
         self.stash_offers = {}
         self.stash_delay = None
@@ -493,7 +494,7 @@ class PrivateCache(Agent):
                 final = Priv.I
             else:
                 data = entry[1] if state == Priv.M else None
-                final = Priv.S if state != Priv.I else Priv.I
+                final = Priv.S if state != Priv.I and self.keep_on_snp_shared else Priv.I
             if final == Priv.I:
                 self.lines.pop(line, None)
             elif entry is not None:

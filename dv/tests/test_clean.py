@@ -4,7 +4,7 @@ import cocotb
 
 from tb import regs
 from tb.env import setup
-from tb.messages import Op, Priv, Err, RspKind
+from tb.messages import Op, Priv, Err, RspKind, SnpKind
 from tb.traffic import ConcurrentCore, final_sweep, run_concurrent
 
 KIND_WRITE = 6
@@ -95,6 +95,55 @@ async def test_clean_every_directory_case(dut):
                     if env.cores[core].state(line) != Priv.I:
                         await env.evict(core, line)
     assert not wrong, f"{len(wrong)} cases wrong: " + "; ".join(wrong[:10])
+
+
+@cocotb.test()
+async def test_clean_shared_owner_gives_up(dut):
+    """The owner answers CleanShared's SnpShared with I: its data reaches memory, no holder stays."""
+    env = await setup(dut, seed=56)
+    owner, prober = env.cores[8], env.cores[5]
+    owner.keep_on_snp_shared = False
+    wrong = []
+    for round_index, (agent, written) in enumerate(((16, False), (16, True), (3, True),
+                                                     (8, True), (8, False))):
+        line = env.lines_in_set(round_index % env.num_slices, 210 + round_index, 1)[0]
+        await owner.request(Op.READ_UNIQUE, line)
+        await env.quiesce()
+        if written:
+            owner.store(line)
+        latest = owner.lines[line][1]
+        where = f"CleanShared from agent {agent}, owner {'in M' if written else 'in E'}"
+        seen, hear = memory_at_comp(env, agent, line)
+        start = len(env.scoreboard.snoop_log)
+        writes = env.scoreboard.counts["memory_writes"]
+        txn = await env.agents[agent].request(Op.CLEAN_SHARED, line)
+        await env.quiesce()
+        env.agents[agent].listeners.remove(hear)
+        snooped = [(core, kind) for core, kind, snooped_line in env.scoreboard.snoop_log[start:]
+                   if snooped_line == line]
+        if txn.response != "comp" or txn.err != Err.NONE:
+            wrong.append(f"{where}: answered {txn.response} {Err(txn.err).name}")
+        if snooped != [(8, SnpKind.SHARED)]:
+            wrong.append(f"{where}: snoops {snooped}, expected SnpShared to core 8 only")
+        if owner.state(line) != Priv.I:
+            wrong.append(f"{where}: core 8 still holds the line in {owner.state(line).name}")
+        if seen.get("writing") or seen.get("data") != latest:
+            wrong.append(f"{where}: memory did not hold core 8's data at the Comp")
+        if env.scoreboard.counts["memory_writes"] - writes != int(written):
+            wrong.append(f"{where}: {env.scoreboard.counts['memory_writes'] - writes} memory "
+                         f"writes, expected {int(written)}")
+
+        # no holder and no owner: a ReadUnique snoops nobody and gets the cleaned data
+        start = len(env.scoreboard.snoop_log)
+        unique = await prober.request(Op.READ_UNIQUE, line)
+        await env.quiesce()
+        if [1 for _, _, snooped_line in env.scoreboard.snoop_log[start:] if snooped_line == line]:
+            wrong.append(f"{where}: a later ReadUnique snooped a core")
+        if unique.data != latest or unique.grant != Priv.E:
+            wrong.append(f"{where}: a later ReadUnique got other data or {unique.grant}")
+        await prober.wait_evicted(line)
+    owner.keep_on_snp_shared = True
+    assert not wrong, "; ".join(wrong)
 
 
 @cocotb.test()
