@@ -648,3 +648,213 @@ async def test_model_request_behind_accepted_stash(dut):
         expect_entry(env, line, True, {1, 2}, None)
         await probe(env, line, first_tag=300)
     target.snoop_delay = (0, 8)
+
+
+# cleans and atomics
+def word_of(data, offset, size=1):
+    width = 8 if size else 4
+    return int.from_bytes(data[offset:offset + width], "little")
+
+
+def with_word(data, offset, value, size=1):
+    width = 8 if size else 4
+    return data[:offset] + value.to_bytes(width, "little") + data[offset + width:]
+
+
+class WriteWatch:
+    """Cycles of the first AXI write of a line and of its B, and memory at a clean's Comp."""
+
+    def __init__(self, env, line, on_write=None):
+        self.env = env
+        self.line = line
+        self.on_write = on_write
+        self.write = None
+        self.b = None
+        self.at_comp = {}
+        env.hooks.append(self.tick)
+
+    def tick(self):
+        pending = self.env.memory.outstanding_writes(self.line)
+        if pending and self.write is None:
+            self.write = self.env.cycle
+            if self.on_write is not None:
+                self.on_write()
+        if not pending and self.write is not None and self.b is None:
+            self.b = self.env.cycle
+
+    def listen(self, agent):
+        def hear(listener, channel, fields):
+            txn = listener.txns.get(fields.get("txn_id"))
+            if (channel == "rsp" and fields["kind"] == RspKind.COMP and txn is not None
+                    and txn.line == self.line and txn.op in (Op.CLEAN_SHARED, Op.CLEAN_INVALID)):
+                self.at_comp = dict(cycle=self.env.cycle,
+                                    data=self.env.memory.store.line(self.line),
+                                    writing=bool(self.env.memory.outstanding_writes(self.line)))
+
+        self.agent = agent
+        self.hear = hear
+        agent.listeners.append(hear)
+
+    def close(self):
+        self.env.hooks.remove(self.tick)
+        self.agent.listeners.remove(self.hear)
+
+
+@cocotb.test()
+async def test_model_clean_miss_behind_victim_write(dut):
+    """Core 0's clean of X misses while X, made Dirty by its own atomic, waits for its B."""
+    env = await setup(dut, latency=40)
+    await one_way_setup(env)
+    adder, reader = env.cores[0], env.cores[1]
+    for round_index, op in enumerate((Op.CLEAN_SHARED, Op.CLEAN_INVALID)):
+        env.memory.write_latency = 400
+        x_line, y_line = env.lines_in_set(1, 170 + round_index, 2)
+        before = env.memory.store.line(x_line)
+        recorder = Recorder(env, [0, 1])
+        open_window(env)
+
+        atomic = await adder.request(Op.ATOMIC, x_line, atomic_op=0, atomic_size=1, offset=8,
+                                     operand=0x1111)
+        assert atomic.response == "atomic" and atomic.err == Err.NONE, atomic.describe()
+        result = with_word(before, 8, (word_of(before, 8) + 0x1111) & ((1 << 64) - 1))
+        started = {}
+
+        def clean_on_write():
+            started["txn"] = adder.issue(op, x_line)
+
+        watch = WriteWatch(env, x_line, on_write=clean_on_write)
+        watch.listen(adder)
+        read = await reader.request(Op.READ_SHARED, y_line)
+        for _ in range(3000):
+            if "txn" in started:
+                break
+            await env.cycles(1)
+        assert "txn" in started, "the eviction of X never wrote memory"
+        clean = started["txn"]
+        await clean.done.wait()
+        await env.quiesce()
+        watch.close()
+        recorder.close()
+        env.memory.write_latency = env.latency
+
+        outcomes = [serve(env, 0, Op.ATOMIC, x_line),
+                    serve(env, 1, Op.READ_SHARED, y_line),
+                    serve(env, 0, op, x_line)]
+        close_window(env, outcomes)
+        for txn, outcome in zip((atomic, read, clean), outcomes):
+            answered_as_modelled(env, txn, outcome)
+        assert atomic.data_word == word_of(before, 8)
+        assert not outcomes[2].hit, "the model found X still cached"
+        assert watch.b is not None, "X's write never got its B"
+        assert watch.at_comp, f"{op.name} X got no Comp"
+        assert not watch.at_comp["writing"] and watch.at_comp["cycle"] > watch.b, \
+            f"{op.name} X got its Comp in cycle {watch.at_comp['cycle']}, X's B came in " \
+            f"cycle {watch.b}"
+        assert watch.at_comp["data"] == result, \
+            f"memory lacked the atomic's result at the Comp of {op.name} X"
+        expect_entry(env, x_line)
+        expect_entry(env, y_line, False, {1}, None)
+        await probe(env, y_line)
+
+
+@cocotb.test()
+async def test_model_clean_dirty_line_comp_after_b(dut):
+    """A clean of a line left Dirty by an atomic answers only after the memory write's B."""
+    env = await setup(dut, latency=40)
+    requester = env.cores[1]
+    for round_index, op in enumerate((Op.CLEAN_SHARED, Op.CLEAN_INVALID)):
+        x_line = env.lines_in_set(2, 180 + round_index, 1)[0]
+        before = env.memory.store.line(x_line)
+        recorder = Recorder(env, [1])
+        open_window(env)
+        atomic = await requester.request(Op.ATOMIC, x_line, atomic_op=1, atomic_size=0,
+                                         offset=36, operand=0xA5A5_0F0F)
+        result = with_word(before, 36, 0xA5A5_0F0F, size=0)
+        await env.quiesce()
+
+        env.memory.write_latency = 300
+        watch = WriteWatch(env, x_line)
+        watch.listen(requester)
+        clean = await requester.request(op, x_line)
+        await env.quiesce()
+        watch.close()
+        recorder.close()
+        env.memory.write_latency = env.latency
+
+        outcomes = [serve(env, 1, Op.ATOMIC, x_line), serve(env, 1, op, x_line)]
+        close_window(env, outcomes)
+        answered_as_modelled(env, atomic, outcomes[0])
+        answered_as_modelled(env, clean, outcomes[1])
+        assert outcomes[1].mem_writes == [x_line], f"model writes {outcomes[1].mem_writes}"
+        assert atomic.data_word == word_of(before, 36, 0)
+        assert watch.write is not None and watch.b is not None, f"{op.name} wrote no memory"
+        assert watch.at_comp and watch.at_comp["cycle"] > watch.b, \
+            f"{op.name} got its Comp in cycle {watch.at_comp.get('cycle')}, before the B in " \
+            f"cycle {watch.b}"
+        assert watch.at_comp["data"] == result, f"memory at the Comp of {op.name} is not the " \
+            "atomic's result"
+        if op == Op.CLEAN_SHARED:
+            # Clean with no holder: a ReadOnce hits without a memory read, and the
+            # probe's eviction writes nothing
+            expect_entry(env, x_line, False, (), None)
+            open_window(env)
+            once = await env.io.request(Op.READ_ONCE, x_line)
+            window = env.scoreboard.window
+            env.scoreboard.window = None
+            assert window["reads"] == [] and window["writes"] == [], \
+                f"ReadOnce after CleanShared: reads {window['reads']}, writes {window['writes']}"
+            assert once.data == result
+            await probe(env, x_line)
+        else:
+            expect_entry(env, x_line)
+
+
+@cocotb.test()
+async def test_model_clean_from_holder(dut):
+    """Cleans and an atomic from a core that holds the line snoop that core too."""
+    env = await setup(dut, latency=40)
+    holder = env.cores[1]
+    holder.snoop_delay = (2, 2)
+    rounds = ((Op.CLEAN_INVALID, False), (Op.CLEAN_INVALID, True), (Op.ATOMIC, True),
+              (Op.CLEAN_SHARED, True), (Op.ATOMIC, False))
+    for round_index, (op, written) in enumerate(rounds):
+        line = env.lines_in_set(3, 190 + round_index, 1)[0]
+        recorder = Recorder(env, [1])
+        open_window(env)
+        unique = await holder.request(Op.READ_UNIQUE, line)
+        await env.quiesce()
+        if written:
+            holder.store(line)
+        latest = holder.lines[line][1]
+        state = holder.state(line)
+        fields = dict(atomic_op=0, atomic_size=1, offset=16, operand=3) if op == Op.ATOMIC else {}
+        txn = await holder.request(op, line, **fields)
+        await env.quiesce()
+        recorder.close()
+
+        outcomes = [serve(env, 1, Op.READ_UNIQUE, line),
+                    serve(env, 1, op, line, {(1, line): CoreView(state)})]
+        close_window(env, outcomes)
+        answered_as_modelled(env, unique, outcomes[0])
+        answered_as_modelled(env, txn, outcomes[1])
+        kind = SnpKind.SHARED if op == Op.CLEAN_SHARED else SnpKind.INVALIDATE
+        where = f"{op.name} from core 1 in {state.name}"
+        assert recorder.snoop_cycles(1, kind, line), f"{where}: core 1 was not snooped"
+        if op == Op.ATOMIC:
+            assert txn.data_word == word_of(latest, 16), \
+                f"{where}: old value {txn.data_word:#x}, core 1 held {word_of(latest, 16):#x}"
+            assert holder.state(line) == Priv.I
+            once = await env.io.request(Op.READ_ONCE, line)
+            assert once.data == with_word(latest, 16, (word_of(latest, 16) + 3) & ((1 << 64) - 1))
+            expect_entry(env, line, True, (), None)
+        elif op == Op.CLEAN_INVALID:
+            assert holder.state(line) == Priv.I
+            assert env.memory.store.line(line) == latest
+            assert (outcomes[1].mem_writes == [line]) == written
+            expect_entry(env, line)
+        else:
+            assert holder.state(line) == Priv.S and holder.lines[line][1] == latest
+            assert env.memory.store.line(line) == latest
+            expect_entry(env, line, False, {1}, None)
+        if op != Op.CLEAN_INVALID:
+            await probe(env, line, first_tag=300)
