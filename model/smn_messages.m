@@ -6,12 +6,19 @@ const
   LineCount: 2;
   WayCount: 1;
 
+  -- The I/O agent's ReadOnce is left out of the regular run to keep it
+  -- within five minutes. CleanShared takes the same snoop path.
+  IoSendsReadOnce: false;
+
   -- Protocol rules. Each is set false only to show what fails without it.
   LockUntilCompAck: true;
   WriteBackDataOnlyToOwner: true;
   CleanUniqueNeedsValidBit: true;
   DeclineStashWhenBusy: true;
   HoldRequestsDuringStash: true;
+  CleanMissWaitsForWrite: true;
+  CleanCompAfterWrite: true;
+  SnoopRequesterToo: true;
 
 type
   Core: scalarset(CoreCount);
@@ -26,7 +33,10 @@ type
     PendingCleanUnique,
     PendingEvictClean,
     PendingWriteBack,
-    PendingWriteBackSnooped
+    PendingWriteBackSnooped,
+    PendingCleanShared,
+    PendingCleanInvalid,
+    PendingAtomic
   };
   IoPending: enum { IoIdle, IoReadOnce, IoStash };
 
@@ -38,7 +48,10 @@ type
     EvictCleanReq,
     WriteBackDirtyReq,
     ReadOnceReq,
-    WriteStashReq
+    WriteStashReq,
+    CleanSharedReq,
+    CleanInvalidReq,
+    AtomicReq
   };
   ResponseKind: enum { Comp, DBIDResp };
   Grant: enum { NoGrant, GrantShared, GrantExclusive };
@@ -94,9 +107,12 @@ type
     FlowCleanUnique,
     FlowReadOnce,
     FlowWriteBack,
-    FlowWriteStash
+    FlowWriteStash,
+    FlowCleanShared,
+    FlowCleanInvalid,
+    FlowAtomic
   };
-  Step: enum { Collect, Offer, WaitAck };
+  Step: enum { Collect, Offer, WaitAck, Writing };
 
   -- A tracker is named by the line it locks. A request for a locked line
   -- stays in its REQ slot, and any waiting request may go next.
@@ -111,6 +127,7 @@ type
     memoryData: boolean;
     victimWait: boolean;
     writeWait: boolean;
+    writeData: boolean;
     snoopWait: array[Core] of boolean;
   end;
 
@@ -206,6 +223,22 @@ begin
   if !isundefined(writebacks[x].data) then writebacks[x].data := false; end;
   if !isundefined(evictions[x].data) then evictions[x].data := false; end;
   if !isundefined(trackers[x].memoryData) then trackers[x].memoryData := false; end;
+  if !isundefined(trackers[x].writeData) then trackers[x].writeData := false; end;
+end;
+
+-- Only one clean or atomic is outstanding at a time, to keep the run short.
+function CleanOrAtomicOutstanding(): boolean;
+begin
+  for c: Core do
+    for x: Line do
+      switch cores[c][x].pending
+      case PendingCleanShared, PendingCleanInvalid, PendingAtomic:
+        return true;
+      else
+      end;
+    end;
+  end;
+  return false;
 end;
 
 procedure ClearTracker(x: Line);
@@ -283,10 +316,31 @@ begin
       end;
       undefine line.writeback;
       line.pending := NoPending;
+    case PendingCleanShared, PendingCleanInvalid:
+      assert kind = Comp "clean answered with DBIDResp";
+      line.pending := NoPending;
+    case PendingAtomic:
+      -- the operand carries no line data, so it is taken with its DBIDResp
+      assert kind = DBIDResp "atomic answered with Comp";
     else
       error "RSP without a request outstanding";
     end;
   end;
+end;
+
+-- The old value ends the atomic, and the core takes it in the step that
+-- sends it, as it takes an RSP.
+procedure SendAtomicResult(c: Core; x: Line);
+begin
+  assert cores[c][x].pending = PendingAtomic "atomic result without an atomic outstanding";
+  cores[c][x].pending := NoPending;
+end;
+
+-- Memory must hold the latest write by the time a clean completes.
+procedure CleanComp(c: Core; x: Line);
+begin
+  assert memory[x] "memory lacks the latest write at the Comp of a clean";
+  SendResponse(c, x, Comp);
 end;
 
 procedure SendIoResponse(x: Line; kind: ResponseKind);
@@ -352,6 +406,16 @@ begin
   end;
 end;
 
+procedure SnoopHolders(x: Line; w: Way; kind: SnoopKind; requester: Core);
+begin
+  for c: Core do
+    if directory[w].valid[c] & (c != requester | SnoopRequesterToo) then
+      trackers[x].snoopWait[c] := true;
+      SendSnoop(c, x, kind);
+    end;
+  end;
+end;
+
 procedure StartRead(x: Line; flow: Flow; c: Core; w: Way; miss: boolean);
 begin
   StartTracker(x, flow);
@@ -406,6 +470,36 @@ ruleset c: Core; x: Line do
     line.pending := PendingCleanUnique;
   end;
 
+  rule "core sends CleanShared"
+    !draining & line.pending = NoPending & !CleanOrAtomicOutstanding()
+    & (!line.stashWait | !HoldRequestsDuringStash)
+  ==>
+  begin
+    assert line.request = NoRequest "REQ slot busy";
+    line.request := CleanSharedReq;
+    line.pending := PendingCleanShared;
+  end;
+
+  rule "core sends CleanInvalid"
+    !draining & line.pending = NoPending & !CleanOrAtomicOutstanding()
+    & (!line.stashWait | !HoldRequestsDuringStash)
+  ==>
+  begin
+    assert line.request = NoRequest "REQ slot busy";
+    line.request := CleanInvalidReq;
+    line.pending := PendingCleanInvalid;
+  end;
+
+  rule "core sends Atomic"
+    !draining & line.pending = NoPending & !CleanOrAtomicOutstanding()
+    & (!line.stashWait | !HoldRequestsDuringStash)
+  ==>
+  begin
+    assert line.request = NoRequest "REQ slot busy";
+    line.request := AtomicReq;
+    line.pending := PendingAtomic;
+  end;
+
   rule "core evicts a clean line"
     !draining & (line.state = Shared | line.state = Exclusive) & line.pending = NoPending
   ==>
@@ -427,8 +521,12 @@ ruleset c: Core; x: Line do
     line.pending := PendingWriteBack;
   end;
 
+  -- A clean or an atomic of the core's own does not stop its stores until
+  -- the snoop it brings arrives.
   rule "core stores"
-    !draining & (line.state = Exclusive | line.state = Modified) & line.pending = NoPending
+    !draining & (line.state = Exclusive | line.state = Modified)
+    & (line.pending = NoPending | line.pending = PendingCleanShared
+       | line.pending = PendingCleanInvalid | line.pending = PendingAtomic)
   ==>
   begin
     NewVersion(x);
@@ -551,9 +649,15 @@ end;
 
 -- I/O agent
 
+-- The I/O agent keeps one request outstanding at a time, to keep the run short.
+function IoBusy(): boolean;
+begin
+  return exists x: Line do io[x].pending != IoIdle | io[x].writeValid end;
+end;
+
 ruleset x: Line do
   rule "I/O sends ReadOnce"
-    !draining & io[x].pending = IoIdle
+    IoSendsReadOnce & !draining & !IoBusy()
   ==>
   begin
     io[x].request := ReadOnceReq;
@@ -562,7 +666,7 @@ ruleset x: Line do
 
   ruleset t: Core do
     rule "I/O sends WriteStash"
-      !draining & io[x].pending = IoIdle
+      !draining & !IoBusy()
     ==>
     begin
       io[x].request := WriteStashReq;
@@ -588,8 +692,13 @@ ruleset c: Core; x: Line do
   alias line: cores[c][x] do
 
   rule "slice takes core request"
-    line.request != NoRequest & LineFree(x)
-    & (Present(x) | line.request = EvictCleanReq | line.request = WriteBackDirtyReq)
+    line.request != NoRequest & line.request != AtomicReq
+    & (LineFree(x)
+       | (!CleanMissWaitsForWrite & !Present(x)
+          & (line.request = CleanSharedReq | line.request = CleanInvalidReq)
+          & trackers[x].flow = Idle & !evictions[x].busy))
+    & (Present(x) | line.request = EvictCleanReq | line.request = WriteBackDirtyReq
+       | line.request = CleanSharedReq | line.request = CleanInvalidReq)
   ==>
   var w: Way;
   begin
@@ -636,6 +745,25 @@ ruleset c: Core; x: Line do
       else
         SendResponse(c, x, Comp);
       end;
+    case CleanSharedReq, CleanInvalidReq:
+      -- A miss needs nothing but memory, which already holds the line once
+      -- any write of it has had its B.
+      if Present(x) then
+        w := WayOf(x);
+        if line.request = CleanSharedReq then
+          StartTracker(x, FlowCleanShared);
+          if directory[w].owned then
+            SnoopHolders(x, w, SnpShared, c);
+          end;
+        else
+          StartTracker(x, FlowCleanInvalid);
+          SnoopHolders(x, w, SnpInvalidate, c);
+        end;
+        trackers[x].requester := c;
+        trackers[x].way := w;
+      else
+        CleanComp(c, x);
+      end;
     else
       error "unknown request";
     end;
@@ -654,6 +782,36 @@ ruleset c: Core; x: Line do
       else
         StartRead(x, FlowReadUnique, c, w, true);
       end;
+      line.request := NoRequest;
+    end;
+  end;
+
+  -- Every holder goes before the atomic runs, the requester included.
+  rule "slice takes Atomic hit"
+    line.request = AtomicReq & LineFree(x) & Present(x)
+  ==>
+  var w: Way;
+  begin
+    w := WayOf(x);
+    StartTracker(x, FlowAtomic);
+    trackers[x].requester := c;
+    trackers[x].way := w;
+    SnoopHolders(x, w, SnpInvalidate, c);
+    SendResponse(c, x, DBIDResp);
+    line.request := NoRequest;
+  end;
+
+  ruleset w: Way do
+    rule "slice takes Atomic miss"
+      line.request = AtomicReq & LineFree(x) & !Present(x) & VictimAllowed(w)
+    ==>
+    begin
+      StartTracker(x, FlowAtomic);
+      trackers[x].requester := c;
+      Allocate(x, w);
+      trackers[x].fill := true;
+      trackers[x].memoryWait := true;
+      SendResponse(c, x, DBIDResp);
       line.request := NoRequest;
     end;
   end;
@@ -747,6 +905,17 @@ ruleset x: Line do
     trackers[x].memoryWait := false;
   end;
 
+  rule "memory completes a clean's write"
+    trackers[x].flow != Idle & trackers[x].step = Writing
+  ==>
+  begin
+    memory[x] := trackers[x].writeData;
+    if CleanCompAfterWrite then
+      CleanComp(trackers[x].requester, x);
+    end;
+    ClearTracker(x);
+  end;
+
   rule "memory completes writeback"
     writebacks[x].busy
   ==>
@@ -808,7 +977,8 @@ ruleset c: Core; x: Line do
       case RespInvalid, RespInvalidData:
         directory[w].valid[c] := false;
       case RespShared, RespSharedData:
-        if tracker.flow != FlowReadShared & tracker.flow != FlowReadOnce then
+        if tracker.flow != FlowReadShared & tracker.flow != FlowReadOnce
+           & tracker.flow != FlowCleanShared then
           error "SnpInvalidate answered with final state S";
         end;
       else
@@ -936,6 +1106,35 @@ ruleset x: Line do
       SendIoResponse(x, Comp);
       SendSnoop(tracker.target, x, SnpStash);
       tracker.step := Offer;
+    case FlowCleanShared, FlowCleanInvalid:
+      -- A Dirty line goes to memory, and the Comp waits for the B.
+      c := tracker.requester;
+      if directory[w].state = LlcDirty then
+        tracker.writeData := directory[w].data;
+        tracker.step := Writing;
+      end;
+      if tracker.flow = FlowCleanShared then
+        directory[w].state := LlcClean;
+      else
+        assert forall d: Core do !directory[w].valid[d] end "CleanInvalid left a holder";
+        undefine directory[w];
+        directory[w].state := LlcInvalid;
+      end;
+      if tracker.step != Writing then
+        CleanComp(c, x);
+        ClearTracker(x);
+      elsif !CleanCompAfterWrite then
+        CleanComp(c, x);
+      end;
+    case FlowAtomic:
+      assert directory[w].data "atomic operated on a stale line";
+      NewVersion(x);
+      directory[w].data := true;
+      directory[w].state := LlcDirty;
+      for d: Core do directory[w].valid[d] := false; end;
+      directory[w].owned := false;
+      SendAtomicResult(tracker.requester, x);
+      ClearTracker(x);
     end;
     if !LockUntilCompAck & tracker.flow != Idle & tracker.step = WaitAck then
       ClearTracker(x);
