@@ -16,12 +16,13 @@ Message model
 ``model/smn_messages.m`` has two cores, the I/O agent and one slice. Each
 core keeps a private line in I, S, E or M, at most one request outstanding per
 line, and a writeback that waits for DBIDResp or Comp. Cores send ReadShared,
-ReadUnique, CleanUnique, EvictClean and WriteBackDirty, and may store to a
-line they hold in E or M. The I/O agent sends ReadOnce and WriteStash, and a
-WriteStash names either core as its target. The cores follow the eight
-protocol rules of the specification and answer every snoop with one SRSP,
-from the answers the specification allows (a core in E or M may keep S or
-give the line up on SnpShared).
+ReadUnique, CleanUnique, EvictClean, WriteBackDirty, CleanShared,
+CleanInvalid and Atomic, and may store to a line they hold in E or M. A core
+may go on storing while its own clean or atomic of the line waits for the
+snoop it will bring. The I/O agent sends WriteStash, naming either core as
+its target. The cores follow the eight protocol rules of the specification
+and answer every snoop with one SRSP, from the answers the specification
+allows (a core in E or M may keep S or give the line up on SnpShared).
 
 The slice has one directory entry per way (Invalid, Clean or Dirty, exact
 core-valid bits and an owner flag), a tracker for each locked line, an
@@ -32,11 +33,20 @@ once the line is free. That covers every order of the real waiter chains,
 which the pipeline model runs as they are built.
 
 We track data with one bit per copy that is true while the copy holds the
-latest write. A store, and the moment a WriteStash writes its line, clear the
-bit in every other copy: memory, the LLC, the private caches, the writeback
-buffer and every message on its way. A copy with a clear bit that is handed
-to a reader, or that is all that is left of the line at quiescence, is a lost
-write.
+latest write. A store, and the moment a WriteStash or an atomic writes its
+line, clear the bit in every other copy: memory, the LLC, the private caches,
+the writeback buffer, a clean's memory write and every message on its way. A
+copy with a clear bit that is handed to a reader, that an atomic operates on,
+that memory holds when a clean gets its Comp, or that is all that is left of
+the line at quiescence, is a lost write.
+
+Cleans and atomics follow the tables of the specification. A CleanShared hit
+sends SnpShared to the owner, if there is one, and a CleanInvalid or Atomic
+hit sends SnpInvalidate to every holder, the requester included. A clean of
+a Dirty line writes it to memory and answers after the B, and a clean miss
+answers at once. An atomic miss allocates like a read. When every answer and,
+on a miss, the memory data are in, the atomic writes the line, which is left
+Dirty with no holder.
 
 Channels
 ~~~~~~~~
@@ -61,6 +71,10 @@ Three hops are taken in one step, to keep the run short:
 - An SRSP that says data follows is taken together with its WDAT. The
   tracker needs both before it moves on, so the order in which they arrive
   changes nothing.
+- An atomic's operand is taken with its DBIDResp, and its RDAT beat in the
+  step that sends it. The operand holds no line data and the tracker waits
+  for it and for the snoop answers in any order. While the old value is on
+  its way the core can do nothing more with the line, as with an RSP.
 
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
@@ -69,14 +83,25 @@ The set has one way and two lines. A version with two ways and three lines
 passed 12 million states in nine minutes without finishing. With one way
 every miss evicts the other line, so back-invalidation meets every request
 type, but the model never chooses between ways and never sees a hit in one
-way while the other way fills. A version in which the I/O agent also sends
-atomics, each a write of the whole line once every holder has answered, found
-no error in 10.1 million states, but took 474 s (445 s of CPU time on two
-threads), too long for the five-minute budget, so atomics stay out. The model
-also leaves out
-CleanShared, CleanInvalid, atomics, errors, timeouts, classes and way masks,
-data beats, the router and more than one slice. Cores send no ReadOnce, since
-the slice serves it exactly as it serves the I/O agent's.
+way while the other way fills.
+
+Cleans and atomics made the state space too large, so three limits bring it
+back below the 6.5 million states the model had without them. Only one clean or atomic is outstanding at a time in the whole
+model. It still meets every other request, eviction, writeback and stash on
+both lines, but two of them never meet, which would only queue them on the
+line lock like any two requests. The I/O agent keeps one request outstanding
+at a time, although the offer of a finished WriteStash can still overlap its
+next one. The I/O agent sends no ReadOnce (constant ``IoSendsReadOnce``),
+because the snoop that ReadOnce sends to an owner is the one CleanShared
+sends, and its directory change is part of CleanShared's. With ReadOnce on
+and the I/O agent free to keep one request per line, the model passed 8.4
+million states in 400 s without finishing.
+
+The I/O agent sends no CleanShared, CleanInvalid or Atomic, since the slice
+serves them exactly as a core's request from a core that holds nothing, and
+cores send no ReadOnce for the same reason. The model also leaves out
+errors (ErrWrite, ErrData and ErrProtocol), timeouts, classes and way masks,
+operand values, data beats, the router and more than one slice.
 
 Checks
 ~~~~~~
@@ -93,6 +118,13 @@ Checks
      - invariant ``private copies hold the latest data``
    * - ReadOnce returns the latest write
      - assertion as the RDAT leaves
+   * - An atomic operates on the latest write
+     - assertion as the atomic writes its line
+   * - Memory holds the latest write when a CleanShared or CleanInvalid gets
+       its Comp
+     - assertion as the Comp leaves
+   * - CleanInvalid leaves no core-valid bit behind
+     - assertion as it invalidates the way
    * - A valid private copy has its core-valid bit set, or is a victim copy
        whose SnpInvalidate is still unanswered
      - invariant ``inclusion``
@@ -195,7 +227,7 @@ Results
 Both models pass, and every cover property of the pipeline model is
 reached. ``model/README.rst`` has their state counts and run times.
 
-Five protocol rules and three lock rules have a constant in the models. We
+Eight protocol rules and three lock rules have a constant in the models. We
 ran each model once with each of its constants false and put every constant
 back to true. Every run failed, and each counterexample is a test case in
 ``dv/tests/cases``.
@@ -235,6 +267,21 @@ back to true. Every run failed, and each counterexample is a test case in
        of a core that already holds X. Had core 0 written X in between, the
        slice would have sent its older copy over the new data.
      - ``model_request_behind_accepted_stash.yaml``
+   * - A clean that misses waits for a memory write of its line
+     - Core 0's atomic on X misses and leaves X Dirty with no holder. Core 0
+       then sends CleanShared X, and core 1's ReadShared Y evicts X to the
+       writeback buffer. The CleanShared misses and gets its Comp while the
+       write of X is still on its way, so memory does not yet hold X.
+     - ``model_clean_miss_behind_victim_write.yaml``
+   * - A clean answers only after the B of its memory write
+     - Core 1's atomic leaves X Dirty with no holder. Core 1's CleanShared X
+       then writes X to memory and gets its Comp as the write starts, before
+       memory holds the data.
+     - ``model_clean_dirty_line_comp_after_b.yaml``
+   * - CleanShared, CleanInvalid and Atomic snoop the requester as well
+     - Core 1 holds Y in E and sends CleanInvalid Y. Without a snoop to core
+       1 the line leaves the cache while core 1 still holds it.
+     - ``model_clean_from_holder.yaml``
    * - A release replays the passes in T2 to T5
      - A miss on line 1 finds the only way of set 0 held by the fill of
        line 0 and decides in T2 to wait behind it. The fill's CompAck
@@ -310,31 +357,43 @@ Message protocol:
     an error. The specification must say what the slice does with
     ReadShared from a core whose bit is set, with ReadUnique from a core in
     S, and with CleanUnique from the owner. None of these is checked.
+14. CleanShared, CleanInvalid and Atomic may come from a core in any state.
+    A core that holds the line is snooped by its own request and answers
+    from its state like any other holder, and a core in E or M may go on
+    storing to the line until that snoop arrives.
+15. A clean that misses waits behind any memory write of its line, and a
+    clean of a Dirty line answers only after its own write's B, so memory
+    holds the latest write whenever a clean gets its Comp.
+16. An owner may answer SnpShared with I as well as S. It then gives the
+    line up, with its data when it was in M.
+17. An atomic runs once it has its operand, every snoop answer and, on a
+    miss, the memory data, in any order. It writes the line even when the
+    value does not change, and leaves it Dirty with no holder.
 
 Pipeline and locks:
 
-14. A release is compared with the passes in T2 to T5 of the cycle in which
+18. A release is compared with the passes in T2 to T5 of the cycle in which
     it happens, T2 included, so a T2 lookup may read the lock table from
     before the release.
-15. The compare is by line address. Any release of a line, and any handover
+19. The compare is by line address. Any release of a line, and any handover
     of it, makes every pass in T2 to T5 that would park on that line replay,
     whether it waits on the line as its own or for the line's way.
-16. A miss that cannot take a way first takes the lock of its own line, then
+20. A miss that cannot take a way first takes the lock of its own line, then
     parks behind the line of the way the victim order picks. Later requests
     for its own line queue behind it.
-17. A miss woken from a way's chain holds that line's lock and takes that
+21. A miss woken from a way's chain holds that line's lock and takes that
     way on its replay. It holds the line as its victim from then on, with
     the same successor link.
-18. When a dirty victim moves to the writeback buffer, the tracker hands its
+22. When a dirty victim moves to the writeback buffer, the tracker hands its
     victim lock to the writeback entry together with the successor link, in
     one cycle, and the handover counts as a release for the compare. A
     tracker whose victim is dirty waits for a free writeback entry while it
     holds its victim lock.
-19. A parked request keeps its tracker. When woken it enters stage A as a
+23. A parked request keeps its tracker. When woken it enters stage A as a
     retry, ahead of new requests and behind completion passes. A replayed
     pass enters the same way.
-20. Stage A judges the set hazard against the passes in T1 to T4, which are
+24. Stage A judges the set hazard against the passes in T1 to T4, which are
     in T2 to T5 when the new pass is in T1, and the bank rule against the
     pass in T4. The pass leaving T5 blocks nothing.
-21. An EvictClean that holds its line when served, because it was woken,
+25. An EvictClean that holds its line when served, because it was woken,
     releases the line in its own T5.
