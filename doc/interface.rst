@@ -776,11 +776,11 @@ at most ``TRACKERS - 1`` other snoops from that slice to that core.
      - not sent
    * - E, with or without a request outstanding
      - I
-     - S
+     - S or I
      - not sent
    * - M, with or without a request outstanding
      - I with data
-     - S with data
+     - S or I, with data
      - not sent
 
 "With data" means an SRSP with ``data_follows`` set, followed by two WDAT
@@ -789,10 +789,13 @@ line waiting in its writeback, sends data. A core sends the SRSP first and
 then the data beats, but the slice accepts them in either order of arrival
 and acts on the answer only when it has the SRSP and both beats. A core in
 S, E or M can be snooped by the tracker of its own CleanShared, CleanInvalid
-or Atomic, and answers like any other snoop.
+or Atomic, and answers like any other snoop. Until that snoop arrives, a core
+in E or M may go on writing the line, and its answer carries the data as it
+then is.
 
 SnpShared leaves the line with no owner. An owner that answers S keeps an S
-copy, and when it was in M its data makes the line Dirty in the cache.
+copy, and one that answers I gives the line up. When it was in M, its data
+makes the line Dirty in the cache either way.
 
 Once a core has answered with I, its core-valid bit is clear, so it gets no
 further snoop for the line until it requests the line again. In particular a
@@ -1125,8 +1128,10 @@ An atomic runs in the slice after every private copy has been removed.
      - DBIDResp, sends one WDAT beat, then one RDAT beat with the old value
      - Dirty, core_valid empty, no owner
 
-The line operated on is the owner's data if it sent any, otherwise the
-array's copy, or memory's on a miss. The line is written back and marked
+The slice performs the operation once it has the operand, every snoop answer
+and, on a miss, the memory data, in whatever order they arrive. The line
+operated on is the owner's data if it sent any, otherwise the array's copy,
+or memory's on a miss. The line is written back and marked
 Dirty even when the operation leaves the value unchanged. The RDAT beat has
 state I, and there is no CompAck. If the line's data is uncorrectable or the
 memory read fails, the operation is not performed, nothing is written, and
