@@ -230,7 +230,10 @@ reached. ``model/README.rst`` has their state counts and run times.
 Eight protocol rules and three lock rules have a constant in the models. We
 ran each model once with each of its constants false and put every constant
 back to true. Every run failed, and each counterexample is a test case in
-``dv/tests/cases``.
+``dv/tests/cases``. Since cleans and atomics joined the message model, the
+shortest counterexamples for its first three rules have core 0's atomic on
+X where the table below has the other core's request, and are otherwise the
+same. We ran all eight again after that change.
 
 .. list-table::
    :header-rows: 1
@@ -274,9 +277,10 @@ back to true. Every run failed, and each counterexample is a test case in
        write of X is still on its way, so memory does not yet hold X.
      - ``model_clean_miss_behind_victim_write.yaml``
    * - A clean answers only after the B of its memory write
-     - Core 1's atomic leaves X Dirty with no holder. Core 1's CleanShared X
-       then writes X to memory and gets its Comp as the write starts, before
-       memory holds the data.
+     - A WriteStash of X that core 1 declines leaves X Dirty with no holder.
+       Core 0's CleanShared X then writes X to memory and gets its Comp as
+       the write starts, before memory holds the data. The test makes X
+       Dirty with an atomic instead.
      - ``model_clean_dirty_line_comp_after_b.yaml``
    * - CleanShared, CleanInvalid and Atomic snoop the requester as well
      - Core 1 holds Y in E and sends CleanInvalid Y. Without a snoop to core
