@@ -84,6 +84,8 @@ class Agent:
         self.comp_ack_delay = 0
         self.withhold_comp_ack = False
         self.delayed_srsp = []
+        self.operand_delay = None
+        self.delayed_wdat = []
         self.ready_probability = 1.0
         self.completed = 0
         self.on_complete = None
@@ -275,8 +277,12 @@ class Agent:
             if txn.dbid_received:
                 raise ProtocolError(f"{txn.describe()}: second DBIDResp")
             txn.dbid_received = True
-            self.wdat_queue.append(WDAT.pack(data=self.atomic_operand(txn), beat=0,
-                                             slice=fields["slice"], handle=fields["handle"]))
+            operand = WDAT.pack(data=self.atomic_operand(txn), beat=0, slice=fields["slice"],
+                                handle=fields["handle"])
+            if self.operand_delay is None:
+                self.wdat_queue.append(operand)
+            else:
+                self.delayed_wdat.append((self.env.cycle + self.operand_delay, operand))
             self.env.scoreboard.atomic_sent(txn)
             return
         if kind == RspKind.DBID_RESP:
@@ -542,6 +548,11 @@ class PrivateCache(Agent):
             for entry in due:
                 self.srsp_queue.append(entry[1])
                 self.delayed_srsp.remove(entry)
+        if self.delayed_wdat:
+            due = [entry for entry in self.delayed_wdat if entry[0] <= self.env.cycle]
+            for entry in due:
+                self.wdat_queue.append(entry[1])
+                self.delayed_wdat.remove(entry)
         if not self.pending_snoops:
             return
         keep = []

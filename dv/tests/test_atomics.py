@@ -12,6 +12,7 @@ CASES = ["miss", "clean", "shared", "modified"]
 KIND_READ = 5
 KIND_DATA = 4
 KIND_PROTOCOL = 7
+KIND_TIMEOUT = 8
 IRQ_ERROR = 1 << 16
 INJECT_DATA_DOUBLE = 3
 
@@ -365,3 +366,57 @@ async def test_atomic_data_errors(dut):
         problems.append("the damaged line was never evicted by 48 newer lines")
     await env.apb.write(regs.ERR_STATUS, 1)
     assert not problems, "; ".join(problems)
+
+
+@cocotb.test()
+async def test_atomic_operand_timeout(dut):
+    """The operand comes after the timeout: ErrProtocol, nothing performed, the line kept."""
+    env = await setup(dut, seed=38)
+    timeout = 300
+    await env.apb.write(regs.TIMEOUT, timeout)
+    await env.cycles(8)
+    owner, requester = env.cores[3], env.cores[5]
+    problems = []
+    for round_index, case in enumerate(("modified", "miss")):
+        line = env.lines_in_set(1 + round_index, 75, 1)[0]
+        if case == "modified":
+            await owner.request(Op.READ_UNIQUE, line)
+            await env.quiesce()
+            owner.store(line)
+        latest = env.scoreboard.current(line)
+        memory_before = env.memory.store.line(line)
+        reads = env.scoreboard.counts["memory_reads"]
+        requester.operand_delay = 2 * timeout
+        txn = await requester.request(Op.ATOMIC, line, atomic_op=1, atomic_size=1, offset=8,
+                                      operand=0xDEAD_BEEF)
+        requester.operand_delay = None
+        await env.cycles(2 * timeout + 50)
+        await env.quiesce()
+        where = f"{case}: atomic with a late operand"
+        if txn.response != "atomic" or txn.err != Err.PROTOCOL or txn.grant != Priv.I:
+            problems.append(f"{where} answered {txn.response} {Err(txn.err).name} "
+                            f"state {txn.grant}")
+        if owner.state(line) != Priv.I:
+            problems.append(f"{where}: core 3 still holds the line")
+        status = await env.apb.read(regs.ERR_STATUS)
+        info = await env.apb.read(regs.ERR_INFO)
+        if not status & 1 or (status >> 4) & 0xF != KIND_TIMEOUT:
+            problems.append(f"{where}: error status {status:#x}, expected a timeout")
+        elif (info >> 9) & 0x1F != 5 or (info >> 14) & 0xF != int(Op.ATOMIC):
+            problems.append(f"{where}: timeout logged agent {(info >> 9) & 0x1F} "
+                            f"opcode {(info >> 14) & 0xF}")
+        if not status & (1 << 8):
+            problems.append(f"{where}: the late operand was not counted as a further error")
+        await env.apb.write(regs.ERR_STATUS, 1)
+
+        # the snooped or filled line stays in the cache, Dirty and unchanged
+        once = await env.io.request(Op.READ_ONCE, line)
+        if once.data != latest:
+            problems.append(f"{where}: the line changed, or lost core 3's data")
+        if env.scoreboard.counts["memory_reads"] != reads + (case == "miss"):
+            problems.append(f"{where}: {env.scoreboard.counts['memory_reads'] - reads} memory "
+                            "reads, so the line did not stay in the cache")
+        if env.memory.store.line(line) != memory_before:
+            problems.append(f"{where}: memory written")
+    assert not problems, "; ".join(problems)
+    await env.apb.write(regs.TIMEOUT, regs.TIMEOUT_RESET)
