@@ -420,3 +420,64 @@ async def test_atomic_operand_timeout(dut):
             problems.append(f"{where}: memory written")
     assert not problems, "; ".join(problems)
     await env.apb.write(regs.TIMEOUT, regs.TIMEOUT_RESET)
+
+
+@cocotb.test()
+async def test_atomic_owner_data_over_uncorrectable_line(dut):
+    """The array copy is uncorrectable: ErrData from a clean owner, the data of a dirty one used."""
+    env = await setup(dut, seed=39)
+    owner, requester = env.cores[2], env.cores[7]
+    problems = []
+    for round_index, written in enumerate((False, True)):
+        line = env.lines_in_set(3, 76 + round_index, 1)[0]
+        where = "owner in M" if written else "owner in E"
+        await owner.request(Op.READ_UNIQUE, line)
+        await env.quiesce()
+        owner.store(line)
+
+        # the owner's data that a ReadOnce's SnpShared writes is the damaged array write
+        await env.apb.write(regs.ERR_INJECT, 3 | (INJECT_DATA_DOUBLE << 4))
+        await env.cycles(8)
+        await env.io.request(Op.READ_ONCE, line)
+        await env.quiesce()
+        env.scoreboard.data_errors.clear()
+        upgrade = await owner.request(Op.CLEAN_UNIQUE, line)
+        await env.quiesce()
+        if upgrade.grant != Priv.E or owner.state(line) != Priv.E:
+            problems.append(f"{where}: CleanUnique granted {upgrade.grant}, core 2 in "
+                            f"{owner.state(line)}")
+            continue
+        if written:
+            owner.store(line)
+        latest = owner.lines[line][1]
+        old = word(latest, 24, 1)
+        await env.apb.write(regs.ERR_STATUS, 1)
+
+        txn = await requester.request(Op.ATOMIC, line, atomic_op=0, atomic_size=1, offset=24,
+                                      operand=0x77)
+        await env.quiesce()
+        if owner.state(line) != Priv.I:
+            problems.append(f"{where}: core 2 kept its copy through the atomic")
+        status = await env.apb.read(regs.ERR_STATUS)
+        if not written:
+            # the clean owner sends nothing, so the damaged array copy is all there is
+            if txn.response != "atomic" or txn.err != Err.DATA:
+                problems.append(f"{where}: atomic answered {txn.response} {Err(txn.err).name}, "
+                                "expected ErrData")
+            await check_error_log(env, KIND_DATA, problems, slice_index=3, beat=0)
+            await env.apb.write(regs.ERR_STATUS, 1)
+            continue
+        if txn.response != "atomic" or txn.err != Err.NONE:
+            problems.append(f"{where}: atomic answered {txn.response} {Err(txn.err).name}, "
+                            "expected the owner's data to be used")
+        elif txn.data_word != old:
+            problems.append(f"{where}: atomic saw {txn.data_word:#x}, core 2 had {old:#x}")
+        if status & 1:
+            problems.append(f"{where}: the atomic logged an error (status {status:#x})")
+        once = await env.io.request(Op.READ_ONCE, line)
+        if once.err != Err.NONE or any(error != Err.NONE for error in once.beat_err.values()):
+            problems.append(f"{where}: read after the atomic has beat errors {once.beat_err}")
+        elif word(once.data, 24, 1) != (old + 0x77) & ((1 << 64) - 1):
+            problems.append(f"{where}: word after the atomic {word(once.data, 24, 1):#x}")
+        await env.apb.write(regs.ERR_STATUS, 1)
+    assert not problems, "; ".join(problems)
