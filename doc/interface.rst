@@ -2226,6 +2226,13 @@ each request behaving as if it had run alone.
    * - A snoop crossing the core's CleanUnique
      - The core answers I. The CleanUnique then finds its bit clear and is
        served as ReadUnique with data (rule 6).
+   * - A snoop crossing the core's own CleanShared, CleanInvalid or Atomic
+       of the line
+     - The core answers from its state as in `Snoop answers`_, with its data
+       if it is in M, and may keep writing the line until then if it is in E
+       or M. Its own request then runs against the directory the other
+       request left, and snoops the core only if the core still holds the
+       line.
    * - An eviction of line X crossing a request for X
      - The request waits for the eviction's snoops and, when data was
        written, for its B, then misses and reads memory.
