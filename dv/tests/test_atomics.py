@@ -12,6 +12,7 @@ CASES = ["miss", "clean", "shared", "modified"]
 KIND_READ = 5
 KIND_DATA = 4
 KIND_PROTOCOL = 7
+KIND_TIMEOUT = 8
 IRQ_ERROR = 1 << 16
 INJECT_DATA_DOUBLE = 3
 
@@ -106,6 +107,43 @@ async def test_atomic_every_operation(dut):
                 if entry is None or not entry.dirty or entry.core_valid:
                     wrong.append(f"{where}: model entry {entry} after the atomic")
                 index += 1
+    assert not wrong, f"{len(wrong)} atomics wrong: " + "; ".join(wrong[:12])
+
+
+@cocotb.test()
+async def test_atomic_every_offset(dut):
+    """Every aligned offset of a line at both sizes, on a miss and on a line owned by a core."""
+    env = await setup(dut, ordered=True, seed=37, ready_probability=0.8)
+    wrong = []
+    index = 0
+    for size in (0, 1):
+        width = atomic_bytes(size)
+        for offset in range(0, 64, width):
+            op = index % 7
+            line = env.lines_in_set(index % env.num_slices, 200 + index // 4, 1)[0]
+            requester = 16 if index % 6 == 5 else (index * 5 + 1) % 16
+            if index % 2:
+                await prepare(env, "modified", line, (requester + 1) % 16)
+            before = env.scoreboard.current(line)
+            old = word(before, offset, size)
+            operand, compare = operands(op, size, old, index)
+            txn = await env.run(requester, Op.ATOMIC, line, atomic_op=op, atomic_size=size,
+                                offset=offset, operand=operand, compare=compare)
+            where = f"{OPERATIONS[op]}{8 * width} offset {offset} agent {requester}"
+            index += 1
+            if txn.response != "atomic" or txn.err != Err.NONE:
+                wrong.append(f"{where}: answered {txn.response} {Err(txn.err).name}")
+                continue
+            if txn.data_word != old:
+                wrong.append(f"{where}: old value {txn.data_word:#x}, expected {old:#x}")
+            expected = atomic_result(op, size, old, operand, compare)
+            once = await env.run(16, Op.READ_ONCE, line)
+            if word(once.data, offset, size) != expected:
+                wrong.append(f"{where}: word {word(once.data, offset, size):#x} after the "
+                             f"atomic, expected {expected:#x}")
+            if once.data[:offset] + once.data[offset + width:] != \
+                    before[:offset] + before[offset + width:]:
+                wrong.append(f"{where}: bytes outside the operand changed")
     assert not wrong, f"{len(wrong)} atomics wrong: " + "; ".join(wrong[:12])
 
 
@@ -327,4 +365,119 @@ async def test_atomic_data_errors(dut):
     if refetched.err != Err.NONE:
         problems.append("the damaged line was never evicted by 48 newer lines")
     await env.apb.write(regs.ERR_STATUS, 1)
+    assert not problems, "; ".join(problems)
+
+
+@cocotb.test()
+async def test_atomic_operand_timeout(dut):
+    """The operand comes after the timeout: ErrProtocol, nothing performed, the line kept."""
+    env = await setup(dut, seed=38)
+    timeout = 300
+    await env.apb.write(regs.TIMEOUT, timeout)
+    await env.cycles(8)
+    owner, requester = env.cores[3], env.cores[5]
+    problems = []
+    for round_index, case in enumerate(("modified", "miss")):
+        line = env.lines_in_set(1 + round_index, 75, 1)[0]
+        if case == "modified":
+            await owner.request(Op.READ_UNIQUE, line)
+            await env.quiesce()
+            owner.store(line)
+        latest = env.scoreboard.current(line)
+        memory_before = env.memory.store.line(line)
+        reads = env.scoreboard.counts["memory_reads"]
+        requester.operand_delay = 2 * timeout
+        txn = await requester.request(Op.ATOMIC, line, atomic_op=1, atomic_size=1, offset=8,
+                                      operand=0xDEAD_BEEF)
+        requester.operand_delay = None
+        await env.cycles(2 * timeout + 50)
+        await env.quiesce()
+        where = f"{case}: atomic with a late operand"
+        if txn.response != "atomic" or txn.err != Err.PROTOCOL or txn.grant != Priv.I:
+            problems.append(f"{where} answered {txn.response} {Err(txn.err).name} "
+                            f"state {txn.grant}")
+        if owner.state(line) != Priv.I:
+            problems.append(f"{where}: core 3 still holds the line")
+        status = await env.apb.read(regs.ERR_STATUS)
+        info = await env.apb.read(regs.ERR_INFO)
+        if not status & 1 or (status >> 4) & 0xF != KIND_TIMEOUT:
+            problems.append(f"{where}: error status {status:#x}, expected a timeout")
+        elif (info >> 9) & 0x1F != 5 or (info >> 14) & 0xF != int(Op.ATOMIC):
+            problems.append(f"{where}: timeout logged agent {(info >> 9) & 0x1F} "
+                            f"opcode {(info >> 14) & 0xF}")
+        if not status & (1 << 8):
+            problems.append(f"{where}: the late operand was not counted as a further error")
+        await env.apb.write(regs.ERR_STATUS, 1)
+
+        # the snooped or filled line stays in the cache, Dirty and unchanged
+        once = await env.io.request(Op.READ_ONCE, line)
+        if once.data != latest:
+            problems.append(f"{where}: the line changed, or lost core 3's data")
+        if env.scoreboard.counts["memory_reads"] != reads + (case == "miss"):
+            problems.append(f"{where}: {env.scoreboard.counts['memory_reads'] - reads} memory "
+                            "reads, so the line did not stay in the cache")
+        if env.memory.store.line(line) != memory_before:
+            problems.append(f"{where}: memory written")
+    assert not problems, "; ".join(problems)
+    await env.apb.write(regs.TIMEOUT, regs.TIMEOUT_RESET)
+
+
+@cocotb.test()
+async def test_atomic_owner_data_over_uncorrectable_line(dut):
+    """The array copy is uncorrectable: ErrData from a clean owner, the data of a dirty one used."""
+    env = await setup(dut, seed=39)
+    owner, requester = env.cores[2], env.cores[7]
+    problems = []
+    for round_index, written in enumerate((False, True)):
+        line = env.lines_in_set(3, 76 + round_index, 1)[0]
+        where = "owner in M" if written else "owner in E"
+        await owner.request(Op.READ_UNIQUE, line)
+        await env.quiesce()
+        owner.store(line)
+
+        # the owner's data that a ReadOnce's SnpShared writes is the damaged array write
+        await env.apb.write(regs.ERR_INJECT, 3 | (INJECT_DATA_DOUBLE << 4))
+        await env.cycles(8)
+        await env.io.request(Op.READ_ONCE, line)
+        await env.quiesce()
+        env.scoreboard.data_errors.clear()
+        upgrade = await owner.request(Op.CLEAN_UNIQUE, line)
+        await env.quiesce()
+        if upgrade.grant != Priv.E or owner.state(line) != Priv.E:
+            problems.append(f"{where}: CleanUnique granted {upgrade.grant}, core 2 in "
+                            f"{owner.state(line)}")
+            continue
+        if written:
+            owner.store(line)
+        latest = owner.lines[line][1]
+        old = word(latest, 24, 1)
+        await env.apb.write(regs.ERR_STATUS, 1)
+
+        txn = await requester.request(Op.ATOMIC, line, atomic_op=0, atomic_size=1, offset=24,
+                                      operand=0x77)
+        await env.quiesce()
+        if owner.state(line) != Priv.I:
+            problems.append(f"{where}: core 2 kept its copy through the atomic")
+        status = await env.apb.read(regs.ERR_STATUS)
+        if not written:
+            # the clean owner sends nothing, so the damaged array copy is all there is
+            if txn.response != "atomic" or txn.err != Err.DATA:
+                problems.append(f"{where}: atomic answered {txn.response} {Err(txn.err).name}, "
+                                "expected ErrData")
+            await check_error_log(env, KIND_DATA, problems, slice_index=3, beat=0)
+            await env.apb.write(regs.ERR_STATUS, 1)
+            continue
+        if txn.response != "atomic" or txn.err != Err.NONE:
+            problems.append(f"{where}: atomic answered {txn.response} {Err(txn.err).name}, "
+                            "expected the owner's data to be used")
+        elif txn.data_word != old:
+            problems.append(f"{where}: atomic saw {txn.data_word:#x}, core 2 had {old:#x}")
+        if status & 1:
+            problems.append(f"{where}: the atomic logged an error (status {status:#x})")
+        once = await env.io.request(Op.READ_ONCE, line)
+        if once.err != Err.NONE or any(error != Err.NONE for error in once.beat_err.values()):
+            problems.append(f"{where}: read after the atomic has beat errors {once.beat_err}")
+        elif word(once.data, 24, 1) != (old + 0x77) & ((1 << 64) - 1):
+            problems.append(f"{where}: word after the atomic {word(once.data, 24, 1):#x}")
+        await env.apb.write(regs.ERR_STATUS, 1)
     assert not problems, "; ".join(problems)
