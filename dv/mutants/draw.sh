@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Draw mutant lines from the unit RTL into dv/mutants/mutants.tsv: draw.sh [--list | --add COUNT [FILE...]]
+# Draw mutant lines from the unit RTL into dv/mutants/mutants.tsv: draw.sh [--list | --add COUNT [FILE[:FIRST-LAST]...]]
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -8,7 +8,7 @@ seed=semnan-mutants
 folders=(slice router monitor common)
 
 usage() {
-  echo "usage: $0 [--list | --add COUNT [FILE...]]" >&2
+  echo "usage: $0 [--list | --add COUNT [FILE[:FIRST-LAST]...]]" >&2
   exit 2
 }
 
@@ -365,13 +365,38 @@ if [ "$list" -eq 1 ]; then
   exit 0
 fi
 # A later draw can be kept to the files named after its count, for units built
-# after the first draw
+# after the first draw, and to a line range of a file (FILE:FIRST-LAST) for a
+# feature added to an older file
 if [ "${#only[@]}" -gt 0 ]; then
-  for file in "${only[@]}"; do
+  for entry in "${only[@]}"; do
+    file=${entry%%:*}
     [ -e "$work/tree/$file" ] || { echo "$file is not in the committed tree" >&2; exit 1; }
+    if [ "$file" != "$entry" ] && ! [[ "${entry#*:}" =~ ^[0-9]+-[0-9]+$ ]]; then
+      echo "$entry: the range must be FIRST-LAST" >&2
+      exit 1
+    fi
   done
-  awk -F '\t' 'NR == FNR { keep[$0] = 1; next } $2 in keep' \
-    <(printf '%s\n' "${only[@]}") "$work/all.tsv" >"$work/only.tsv"
+  awk -F '\t' '
+    NR == FNR {
+      file = $0
+      first = 1
+      last = 1e9
+      if (index(file, ":")) {
+        split(substr(file, index(file, ":") + 1), range, "-")
+        file = substr(file, 1, index(file, ":") - 1)
+        first = range[1]
+        last = range[2]
+      }
+      ranges[file] = ranges[file] " " first "-" last
+      next
+    }
+    $2 in ranges {
+      count = split(ranges[$2], each, " ")
+      for (i = 1; i <= count; i++) {
+        split(each[i], bounds, "-")
+        if ($3 >= bounds[1] + 0 && $3 <= bounds[2] + 0) { print; break }
+      }
+    }' <(printf '%s\n' "${only[@]}") "$work/all.tsv" >"$work/only.tsv"
   mv "$work/only.tsv" "$work/all.tsv"
 fi
 if [ "$add" -gt 0 ]; then

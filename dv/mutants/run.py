@@ -207,14 +207,16 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test")
     parser.add_argument("--keep", action="store_true", help="keep the mutated copies")
+    parser.add_argument("--build", default=os.environ.get("SMN_BUILD", str(ROOT / "build")),
+                        help="build folder; results, logs and copies go into its mutants/ folder")
     args = parser.parse_args()
 
     rows = select(read_table(), args.rows, args.all)
     waivers = read_waivers()
-    build = ROOT / "build" / "mutants"
+    build = Path(args.build).resolve() / "mutants"
     logs = build / "logs"
     logs.mkdir(parents=True, exist_ok=True)
-    work = Path(tempfile.mkdtemp(prefix="smn-mutants-"))
+    work = Path(tempfile.mkdtemp(prefix="copies-", dir=build))
     base = work / "base"
     base.mkdir()
     snapshot(base)
@@ -229,7 +231,7 @@ def main():
         passed, seconds, log = future.result()
         healthy[test] = passed
         print(f"baseline {'PASS' if passed else 'FAIL'} {test} ({seconds:.0f} s)"
-              + ("" if passed else f", see {log.relative_to(ROOT)}"), flush=True)
+              + ("" if passed else f", see {log}"), flush=True)
     if args.baseline:
         pool.shutdown()
         shutil.rmtree(work, ignore_errors=True)
