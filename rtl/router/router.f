@@ -1,4 +1,3 @@
-rtl/router/smn_router_rr_arb.sv
 rtl/router/smn_router_credit.sv
 rtl/router/smn_router_fifo2.sv
 rtl/router/smn_router_req_port.sv

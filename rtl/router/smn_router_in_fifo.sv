@@ -129,7 +129,7 @@ module smn_router_in_fifo
           && (avail_q[s] != '0);
     end
 
-    smn_router_rr_arb #(
+    smn_rr_arb #(
         .N(NUM_PORTS)
     ) u_arb (
         .clk_i        (clk_i),

@@ -55,7 +55,7 @@ module smn_router_out
       assign pick_request[d][s] = pending_i[s][d] && (room_q[d] != '0);
     end
 
-    smn_router_rr_arb #(
+    smn_rr_arb #(
         .N(NUM_SLICES)
     ) u_arb (
         .clk_i        (clk_i),
@@ -92,7 +92,7 @@ module smn_router_out
           && (room_q[d] != '0);
     end
 
-    smn_router_rr_arb #(
+    smn_rr_arb #(
         .N(NUM_DESTS)
     ) u_arb (
         .clk_i        (clk_i),

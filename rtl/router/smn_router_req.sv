@@ -99,7 +99,7 @@ module smn_router_req
             && room_one_q[s][a];
       end
 
-      smn_router_rr_arb #(
+      smn_rr_arb #(
           .N(NumAgents)
       ) u_arb (
           .clk_i        (clk_i),
