@@ -219,11 +219,19 @@ module smn_router_req
     end
   end
 
-  // Traversal into the slice FIFOs
+  // Traversal into the slice FIFOs. The head of each slice FIFO sits in its
+  // own register so that the slice port is driven straight from flops; the
+  // entries behind it wait in a FIFO one shorter.
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_out
     slice_req_t [Planes-1:0] lane_data;
-    logic [$clog2(SliceFifoDepth+1)-1:0] fifo_count;
-    logic fifo_empty;
+    slice_req_t [Planes-1:0] body_data;
+    slice_req_t body_head, head_q;
+    logic head_valid_q, head_load;
+    logic [Planes-1:0] body_push;
+    logic body_pop, body_empty;
+    logic [$clog2(SliceFifoDepth)-1:0] body_count;
+    logic [AvailW-1:0] fifo_count;
+    logic lane_to_head;
 
     always_comb begin
       for (int unsigned p = 0; p < Planes; p++) begin
@@ -235,21 +243,57 @@ module smn_router_req
       end
     end
 
+    // An empty body lets the first arriving lane into the head; the lanes
+    // left over go into the body in order
+    assign head_load = !head_valid_q || slice_pop[s];
+    assign body_pop = head_load && !body_empty;
+    assign lane_to_head = head_load && body_empty && (|lane_valid_q[s]);
+
+    always_comb begin
+      body_push = lane_valid_q[s];
+      body_data = lane_data;
+      if (lane_to_head) begin
+        if (lane_valid_q[s][0]) begin
+          body_push = {1'b0, lane_valid_q[s][1]};
+          body_data[0] = lane_data[1];
+        end else begin
+          body_push = '0;
+        end
+      end
+    end
+
     smn_router_fifo2 #(
         .T    (slice_req_t),
-        .DEPTH(SliceFifoDepth)
+        .DEPTH(SliceFifoDepth - 1)
     ) u_fifo (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .push_i (lane_valid_q[s]),
-        .data_i (lane_data),
-        .pop_i  (slice_pop[s]),
-        .data_o (slice_req_o[s]),
-        .empty_o(fifo_empty),
-        .count_o(fifo_count)
+        .push_i (body_push),
+        .data_i (body_data),
+        .pop_i  (body_pop),
+        .data_o (body_head),
+        .empty_o(body_empty),
+        .count_o(body_count)
     );
 
-    assign slice_valid_o[s] = !fifo_empty;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_valid_q <= 1'b0;
+      end else if (head_load) begin
+        head_valid_q <= !body_empty || (|lane_valid_q[s]);
+      end
+    end
+
+    // Data needs no reset, it is only read behind head_valid_q
+    always_ff @(posedge clk_i) begin
+      if (head_load) begin
+        head_q <= !body_empty ? body_head : lane_valid_q[s][0] ? lane_data[0] : lane_data[1];
+      end
+    end
+
+    assign fifo_count = AvailW'(body_count) + AvailW'(head_valid_q);
+    assign slice_valid_o[s] = head_valid_q;
+    assign slice_req_o[s] = head_q;
     assign slice_pop[s] = slice_valid_o[s] && slice_ready_i[s];
 
     // What is counted in flight toward the slice is what it holds and
