@@ -27,10 +27,10 @@ if {[info exists ::env(SYN_INNER_PORTS)]} {
 }
 
 # Inner ports that the driving block feeds straight from flops (WDAT and
-# SRSP to the slices, RDAT pending bits to the router, victim and error
-# events to the monitor) get a fifth of the period in the driver and four
-# fifths in the receiver. SYN_FLOP_PORTS lists
-# them for the block at hand.
+# SRSP to the slices, the RDAT, RSP and SNP pending bits to the router, the
+# RSP and SNP grants to the slices, victim and error events to the monitor)
+# get a fifth of the period in the driver and four fifths in the receiver.
+# SYN_FLOP_PORTS lists them for the block at hand.
 if {[info exists ::env(SYN_FLOP_PORTS)]} {
   foreach pattern $::env(SYN_FLOP_PORTS) {
     foreach port [get_ports -quiet $pattern] {
@@ -39,27 +39,6 @@ if {[info exists ::env(SYN_FLOP_PORTS)]} {
       } else {
         set_output_delay [expr {0.8 * $clock_period}] -clock clk $port
       }
-    }
-  }
-}
-
-# The RSP and SNP grants cross twice in one cycle: the router builds them
-# from the slices' pending bits of the same cycle. The slice gets a fifth up
-# to its pending outputs, the router two fifths up to the grant, and the
-# slice two fifths from the grant to its flops.
-if {[info exists ::env(SYN_INNER_PORTS)]} {
-  foreach port [get_ports -quiet {*rsp_pending_* *snp_pending_*}] {
-    if {[get_property $port direction] eq "input"} {
-      set_input_delay [expr {0.2 * $clock_period}] -clock clk $port
-    } else {
-      set_output_delay [expr {0.8 * $clock_period}] -clock clk $port
-    }
-  }
-  foreach port [get_ports -quiet {*rsp_grant_* *snp_grant_*}] {
-    if {[get_property $port direction] eq "input"} {
-      set_input_delay [expr {0.6 * $clock_period}] -clock clk $port
-    } else {
-      set_output_delay [expr {0.4 * $clock_period}] -clock clk $port
     }
   }
 }

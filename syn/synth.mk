@@ -49,8 +49,8 @@ SYN_UNITS_slice  := \
 
 SYN_INNER_PORTS_slice := req_* wdat_* srsp_* rdat_* rsp_* snp_* cfg_i inject_i maint_* \
   victim_event_o error_event_o init_done_o
-SYN_FLOP_PORTS_slice := wdat_i wdat_valid_i srsp_i srsp_valid_i rdat_pending_o victim_event_o \
-  error_event_o
+SYN_FLOP_PORTS_slice := wdat_i wdat_valid_i srsp_i srsp_valid_i rdat_pending_o rsp_pending_o \
+  rsp_grant_i snp_pending_o snp_grant_i victim_event_o error_event_o
 
 SYN_TOP_router    := smn_router
 SYN_PARAMS_router := NUM_SLICES=16
@@ -65,7 +65,7 @@ SYN_UNITS_router  := \
 
 SYN_INNER_PORTS_router := slice_* init_done_i
 SYN_FLOP_PORTS_router := slice_wdat_o slice_wdat_valid_o slice_srsp_o slice_srsp_valid_o \
-  slice_rdat_pending_i
+  slice_rdat_pending_i slice_rsp_pending_i slice_rsp_grant_o slice_snp_pending_i slice_snp_grant_o
 
 SYN_TOP_monitor    := smn_monitor
 SYN_PARAMS_monitor := NUM_SLICES=16 SETS=2048 TRACKERS=48

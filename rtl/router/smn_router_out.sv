@@ -3,10 +3,9 @@
 // Allocation takes two stages. In the first, every destination with room in
 // its output FIFO picks one slice, round robin among those pending for it.
 // In the second, every slice accepts one of the destinations that picked it,
-// checked against its pending bits of that cycle, and the grant goes out to
-// the slice from this stage without a flop so that the slice can send the
-// message in the next cycle. The message crosses into the destination's
-// FIFO as it arrives.
+// checked against its pending bits of that cycle. The grant leaves from a
+// register, the slice sends the message in the cycle after it sees the
+// grant, and the message crosses into the destination's FIFO as it arrives.
 
 `include "smn_assert.svh"
 
@@ -18,7 +17,7 @@ module smn_router_out
     parameter int unsigned NUM_SLICES = 16,
     localparam int unsigned DestW = $clog2(NUM_DESTS),
     localparam int unsigned SliceIdxW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1,
-    localparam int unsigned OutDepth = 3,
+    localparam int unsigned OutDepth = 4,
     localparam int unsigned RoomW = $clog2(OutDepth + 1)
 ) (
     input logic clk_i,
@@ -40,6 +39,11 @@ module smn_router_out
   logic [NUM_DESTS-1:0][RoomW-1:0] room_q;
   logic [NUM_DESTS-1:0] dest_pop;
 
+  // The slice sees a grant one cycle late, so its pending bits still show
+  // the message of the last grant for one more cycle. That slice and
+  // destination are left out of both stages for that cycle.
+  logic [NUM_SLICES-1:0][NUM_DESTS-1:0] granted_q;
+
   // Stage 1: each destination picks a slice
   logic [NUM_DESTS-1:0][NUM_SLICES-1:0] pick_request, pick;
   // The pick is kept one-hot, so the arbiters' index outputs go unused
@@ -52,7 +56,7 @@ module smn_router_out
 
   for (genvar d = 0; d < NUM_DESTS; d++) begin : g_pick
     for (genvar s = 0; s < NUM_SLICES; s++) begin : g_request
-      assign pick_request[d][s] = pending_i[s][d] && (room_q[d] != '0);
+      assign pick_request[d][s] = pending_i[s][d] && !granted_q[s][d] && (room_q[d] != '0);
     end
 
     smn_rr_arb #(
@@ -89,7 +93,7 @@ module smn_router_out
     // The pick may be a cycle old, so the slice's pending bit is checked again
     for (genvar d = 0; d < NUM_DESTS; d++) begin : g_request
       assign accept_request[s][d] = pick_valid_q[d] && pick_q[d][s] && pending_i[s][d]
-          && (room_q[d] != '0);
+          && !granted_q[s][d] && (room_q[d] != '0);
     end
 
     smn_rr_arb #(
@@ -103,10 +107,27 @@ module smn_router_out
         .grant_index_o(accept_index[s]),
         .valid_o      (accept_valid[s])
     );
-
-    assign grant_o[s].valid = accept_valid[s];
-    assign grant_o[s].agent = agent_id_t'(accept_index[s]);
   end
+
+  // Registered grants
+  grant_t [NUM_SLICES-1:0] grant_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q   <= '0;
+      granted_q <= '0;
+    end else begin
+      granted_q <= accept;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        grant_q[s].valid <= accept_valid[s];
+        if (accept_valid[s]) begin
+          grant_q[s].agent <= agent_id_t'(accept_index[s]);
+        end
+      end
+    end
+  end
+
+  assign grant_o = grant_q;
 
   always_comb begin
     dest_granted = '0;
@@ -114,14 +135,16 @@ module smn_router_out
     for (int unsigned d = 0; d < NUM_DESTS; d++) begin
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
         dest_granted[d] |= accept[s][d];
-        dest_source[d][s] = accept[s][d];
+        dest_source[d][s] = granted_q[s][d];
       end
     end
   end
 
-  // Traversal in the cycle after the grant
+  // Traversal two cycles after the decision. A message that does not come
+  // (a snoop whose slot gave up in the meantime) returns its place.
   logic [NUM_DESTS-1:0] expect_q;
   logic [NUM_DESTS-1:0][NUM_SLICES-1:0] source_q;
+  logic [NUM_DESTS-1:0] missing;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,10 +152,10 @@ module smn_router_out
       source_q <= '0;
       room_q   <= {NUM_DESTS{RoomW'(OutDepth)}};
     end else begin
-      expect_q <= dest_granted;
       for (int unsigned d = 0; d < NUM_DESTS; d++) begin
-        room_q[d] <= room_q[d] - RoomW'(dest_granted[d]) + RoomW'(dest_pop[d]);
-        if (dest_granted[d]) begin
+        expect_q[d] <= |dest_source[d];
+        room_q[d] <= room_q[d] - RoomW'(dest_granted[d]) + RoomW'(dest_pop[d]) + RoomW'(missing[d]);
+        if (|dest_source[d]) begin
           source_q[d] <= dest_source[d];
         end
       end
@@ -154,13 +177,15 @@ module smn_router_out
       end
     end
 
+    assign missing[d] = expect_q[d] && !arriving_valid;
+
     smn_fifo #(
         .T    (T),
         .DEPTH(OutDepth)
     ) u_fifo (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .push_i (expect_q[d]),
+        .push_i (expect_q[d] && arriving_valid),
         .data_i (arriving),
         .full_o (fifo_full),
         .pop_i  (dest_pop[d]),
@@ -172,39 +197,36 @@ module smn_router_out
     assign valid_o[d]  = !fifo_empty;
     assign dest_pop[d] = valid_o[d] && ready_i[d];
 
-    `SMN_ASSERT(SliceSent, expect_q[d] |-> arriving_valid)
-    `SMN_ASSERT(RoomAccounted, (32'(room_q[d]) + 32'(fifo_count) + 32'(expect_q[d])) == OutDepth)
+    `SMN_ASSERT(
+        RoomAccounted,
+        (32'(room_q[d]) + 32'(fifo_count) + 32'(expect_q[d]) + 32'(|dest_source[d])) == OutDepth)
     `SMN_ASSERT(NoPushWhenFull, expect_q[d] |-> !fifo_full || dest_pop[d])
+    `SMN_ASSERT(OneSourceInFlight, $onehot0(dest_source[d]))
     `SMN_ASSERT(OutStable, valid_o[d] && !ready_i[d] |=> $stable(data_o[d]))
     `SMN_ASSERT(OutHeld, valid_o[d] && !ready_i[d] |=> valid_o[d])
-    `SMN_ASSERT(GrantOneSource, $onehot0(dest_source[d]))
   end
 
   // Slice side checks
   logic [NUM_SLICES-1:0] sending_q;
+  agent_id_t [NUM_SLICES-1:0] sending_dest_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sending_q <= '0;
+      sending_dest_q <= '0;
     end else begin
-      sending_q <= accept_valid;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        sending_q[s] <= grant_q[s].valid;
+        sending_dest_q[s] <= grant_q[s].agent;
+      end
     end
   end
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_check
-    agent_id_t granted_dest_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        granted_dest_q <= '0;
-      end else if (accept_valid[s]) begin
-        granted_dest_q <= grant_o[s].agent;
-      end
-    end
-
-    `SMN_ASSERT(GrantPending, grant_o[s].valid |-> pending_i[s][accept_index[s]])
+    `SMN_ASSERT(AcceptPending, accept_valid[s] |-> pending_i[s][accept_index[s]])
+    `SMN_ASSERT(AcceptOneHot, $onehot0(accept[s]))
     `SMN_ASSERT(SendOnlyWhenGranted, slice_valid_i[s] |-> sending_q[s])
-    `SMN_ASSERT(SendToGrantedDest, sending_q[s] |-> slice_dest_i[s] == granted_dest_q)
+    `SMN_ASSERT(SendToGrantedDest, slice_valid_i[s] |-> slice_dest_i[s] == sending_dest_q[s])
     `SMN_ASSERT_VALID_KNOWN(SliceDataKnown, slice_valid_i[s], slice_data_i[s])
   end
 

@@ -409,10 +409,13 @@ module smn_snoop_engine
   assign snp_offer = snp_offer_q[snp_core];
   assign snp_pick_index = snp_offer.index;
 
+  logic [NumCores-1:0] snp_pending_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snp_pick_q  <= '0;
-      snp_offer_q <= '0;
+      snp_pick_q    <= '0;
+      snp_offer_q   <= '0;
+      snp_pending_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumCores; c++) begin
         logic [TRACKERS-1:0] sent;
@@ -431,15 +434,16 @@ module smn_snoop_engine
           end
         end
         offer.kind = snp_kind_e'(kind);
-        snp_pick_q[c]  <= next;
-        snp_offer_q[c] <= offer;
+        snp_pick_q[c]    <= next;
+        snp_offer_q[c]   <= offer;
+        snp_pending_q[c] <= |next;
       end
     end
   end
 
-  for (genvar c = 0; c < NumCores; c++) begin : g_pending
-    assign snp_pending_o[c] = |snp_pick_q[c];
-  end
+  // The pending bits leave straight from flops, because the router times
+  // them against a short share of the cycle
+  assign snp_pending_o = snp_pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -660,7 +664,9 @@ module smn_snoop_engine
   `SMN_ASSERT(RequestHasCores, request_valid_i |-> request_i.cores != '0)
   `SMN_ASSERT(RequestHeld, request_valid_i && !request_ready_o |=> request_valid_i && $stable
                            (request_i))
-  `SMN_ASSERT(SnpGrantPending, snp_grant_i.valid |-> |snp_pick)
+  // A slot that gives up between the pending bit and the grant leaves the
+  // pick empty; nothing is sent and the router takes its place back
+  `SMN_ASSERT(SnpGrantPending, snp_grant_i.valid |-> |snp_pick || $past(|expired))
   `SMN_ASSERT(SendOnlyActive, (send_any & ~active_q) == '0)
   `SMN_ASSERT(DoneWhenActive, done_take |-> active_at[done_index])
   `SMN_ASSERT(OneSinkAtOnce, !(linebuf_write_valid_o && wb_data_valid_o))

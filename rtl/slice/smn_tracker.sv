@@ -770,10 +770,13 @@ module smn_tracker
   logic rsp_valid_q;
   slice_rsp_t rsp_q;
 
+  logic [NumAgents-1:0] rsp_pending_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_pick_q  <= '0;
-      rsp_offer_q <= '0;
+      rsp_pick_q    <= '0;
+      rsp_offer_q   <= '0;
+      rsp_pending_q <= '0;
     end else begin
       for (int unsigned a = 0; a < NumAgents; a++) begin
         logic [TRACKERS-1:0] waiting;
@@ -790,15 +793,16 @@ module smn_tracker
             offer.message = offer.message | rsp_data[t];
           end
         end
-        rsp_pick_q[a]  <= next;
-        rsp_offer_q[a] <= offer;
+        rsp_pick_q[a]    <= next;
+        rsp_offer_q[a]   <= offer;
+        rsp_pending_q[a] <= |waiting;
       end
     end
   end
 
-  for (genvar a = 0; a < NumAgents; a++) begin : g_rsp_pending
-    assign rsp_pending_o[a] = |rsp_pick_q[a];
-  end
+  // The pending bits leave straight from flops, because the router times
+  // them against a short share of the cycle
+  assign rsp_pending_o = rsp_pending_q;
 
   assign rsp_grant_ok = rsp_grant_i.valid && (32'(rsp_grant_i.agent) < NumAgents);
   assign rsp_pick = rsp_grant_ok ? rsp_pick_q[rsp_grant_i.agent] : '0;
