@@ -22,7 +22,16 @@ module smn_router_credit #(
 
   // One credit a cycle while any is owed, none before every slice is ready
   assign credit_d = enable_i && (owed_q != '0);
-  assign owed_d   = owed_q - CountW'(credit_d) + CountW'(free_count_i);
+
+  // The freed count comes late from the slice grants, so every sum is
+  // formed ahead of it and the count only selects one
+  logic [MAX_FREE:0][CountW-1:0] owed_after;
+
+  for (genvar free = 0; free <= MAX_FREE; free++) begin : g_owed_after
+    assign owed_after[free] = owed_q - CountW'(credit_d) + CountW'(free);
+  end
+
+  assign owed_d = owed_after[free_count_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -173,13 +173,20 @@ module smn_router_in_fifo
   end
 
   // The head of each slice FIFO sits in its own register so that the slice
-  // port is driven straight from flops; the entries behind it wait in a FIFO
-  // one shorter.
+  // port is driven straight from flops; the entries behind it wait in a body
+  // one shorter. The slice's ready comes late, so an arriving entry is
+  // written into the body whether or not it goes on to the head, and the
+  // ready only moves the body's count and the head register.
+  localparam int unsigned BodyDepth = SliceFifoDepth - 1;
+  localparam int unsigned BodyPtrW = $clog2(BodyDepth);
+  localparam int unsigned BodyCountW = $clog2(BodyDepth + 1);
+
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_out
-    slice_entry_t lane_entry, fifo_entry, head_q;
-    logic head_valid_q, head_load;
-    logic fifo_push, fifo_pop, fifo_full, fifo_empty;
-    logic [$clog2(SliceFifoDepth)-1:0] fifo_count;
+    slice_entry_t lane_entry, head_q;
+    slice_entry_t [BodyDepth-1:0] body_q;
+    logic [BodyPtrW-1:0] body_read_q, body_write;
+    logic [BodyCountW-1:0] body_count_q;
+    logic head_valid_q, head_load, body_empty, body_pop, body_push;
 
     always_comb begin
       lane_entry.data = '0;
@@ -189,37 +196,38 @@ module smn_router_in_fifo
       lane_entry.port = lane_port_q[s];
     end
 
-    assign head_load = !head_valid_q || slice_pop[s];
-    assign fifo_pop  = head_load && !fifo_empty;
-    assign fifo_push = lane_valid_q[s] && !(head_load && fifo_empty);
+    assign body_empty = (body_count_q == '0);
+    assign body_write = BodyPtrW'((32'(body_read_q) + 32'(body_count_q)) % BodyDepth);
+    assign head_load  = !head_valid_q || slice_pop[s];
+    assign body_pop   = head_load && !body_empty;
+    assign body_push  = lane_valid_q[s] && !(head_load && body_empty);
 
-    smn_fifo #(
-        .T    (slice_entry_t),
-        .DEPTH(SliceFifoDepth - 1)
-    ) u_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (fifo_push),
-        .data_i (lane_entry),
-        .full_o (fifo_full),
-        .pop_i  (fifo_pop),
-        .data_o (fifo_entry),
-        .empty_o(fifo_empty),
-        .count_o(fifo_count)
-    );
+    always_ff @(posedge clk_i) begin
+      if (lane_valid_q[s]) begin
+        body_q[body_write] <= lane_entry;
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         head_valid_q <= 1'b0;
-      end else if (head_load) begin
-        head_valid_q <= !fifo_empty || lane_valid_q[s];
+        body_read_q  <= '0;
+        body_count_q <= '0;
+      end else begin
+        if (head_load) begin
+          head_valid_q <= !body_empty || lane_valid_q[s];
+        end
+        if (body_pop) begin
+          body_read_q <= BodyPtrW'((32'(body_read_q) + 1) % BodyDepth);
+        end
+        body_count_q <= body_count_q + BodyCountW'(body_push) - BodyCountW'(body_pop);
       end
     end
 
     // Data needs no reset, it is only read behind head_valid_q
     always_ff @(posedge clk_i) begin
       if (head_load) begin
-        head_q <= fifo_empty ? lane_entry : fifo_entry;
+        head_q <= body_empty ? lane_entry : body_q[body_read_q];
       end
     end
 
@@ -229,9 +237,10 @@ module smn_router_in_fifo
     assign slice_pop[s] = slice_valid_o[s] && slice_ready_i[s];
 
     `SMN_ASSERT(RoomAccounted,
-                (32'(avail_q[s]) + 32'(fifo_count) + 32'(head_valid_q) + 32'(lane_valid_q[s]))
+                (32'(avail_q[s]) + 32'(body_count_q) + 32'(head_valid_q) + 32'(lane_valid_q[s]))
                 == SliceFifoDepth)
-    `SMN_ASSERT(NoPushWhenFull, fifo_push |-> !fifo_full || fifo_pop)
+    `SMN_ASSERT(BodyNoOverflow, lane_valid_q[s] |-> 32'(body_count_q) < BodyDepth)
+    `SMN_ASSERT(HeadBeforeBody, !head_valid_q |-> body_empty)
     `SMN_ASSERT(SliceOutStable, slice_valid_o[s] && !slice_ready_i[s] |=> $stable(head_q))
     `SMN_ASSERT(SliceOutHeld, slice_valid_o[s] && !slice_ready_i[s] |=> slice_valid_o[s])
   end

@@ -43,7 +43,9 @@ module smn_router_rdat
   logic [NumAgents-1:0] dest_pop;
   logic [NumAgents-1:0] short_line;
 
-  // Requests: a whole line must fit in the agent's FIFO
+  // Requests: a whole line must fit in the agent's FIFO. The compare is
+  // registered because the first wavefront stage needs all of its cycle.
+  logic [NumAgents-1:0] line_room_q;
   logic [NUM_SLICES-1:0][NumAgents-1:0] request;
   logic [NUM_SLICES-1:0] slice_grant;
   logic [NUM_SLICES-1:0][ColW-1:0] slice_grant_col;
@@ -51,7 +53,7 @@ module smn_router_rdat
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_request
     for (genvar a = 0; a < NumAgents; a++) begin : g_agent
-      assign request[s][a] = pending_i[s][a] && (room_q[a] >= RoomW'(BeatsPerLine));
+      assign request[s][a] = pending_i[s][a] && line_room_q[a];
     end
   end
 
@@ -162,16 +164,21 @@ module smn_router_rdat
     `SMN_ASSERT(OutStable, rdat_valid_o[a] && !rdat_ready_i[a] |=> $stable(rdat_o[a]))
     `SMN_ASSERT(OutHeld, rdat_valid_o[a] && !rdat_ready_i[a] |=> rdat_valid_o[a])
     `SMN_ASSERT(GrantOneSource, $onehot0(dest_source[a]))
+    `SMN_ASSERT(LineRoomTracks, line_room_q[a] == (room_q[a] >= RoomW'(BeatsPerLine)))
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stream_q <= {NumAgents{StreamIdle}};
-      source_q <= '0;
-      room_q   <= {NumAgents{RoomW'(OutDepth)}};
+      stream_q    <= {NumAgents{StreamIdle}};
+      source_q    <= '0;
+      room_q      <= {NumAgents{RoomW'(OutDepth)}};
+      line_room_q <= '1;
     end else begin
       stream_q <= stream_d;
       room_q   <= room_d;
+      for (int unsigned a = 0; a < NumAgents; a++) begin
+        line_room_q[a] <= room_d[a] >= RoomW'(BeatsPerLine);
+      end
       for (int unsigned a = 0; a < NumAgents; a++) begin
         if (dest_granted[a]) begin
           source_q[a] <= dest_source[a];

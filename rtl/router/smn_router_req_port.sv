@@ -110,15 +110,34 @@ module smn_router_req_port
   assign upper = eligible & pointer_mask_q;
   assign lower = eligible & ~pointer_mask_q;
 
+  // Bit i is set when any bit below i is set. The picks and the next mask
+  // use this prefix OR rather than an add, to keep the carry chain off the
+  // offer path.
+  function automatic logic [NUM_SLICES-1:0] any_below(logic [NUM_SLICES-1:0] bits);
+    logic [NUM_SLICES-1:0] prefix;
+    prefix = bits << 1;
+    for (int unsigned shift = 1; shift < NUM_SLICES; shift = shift * 2) begin
+      prefix = prefix | (prefix << shift);
+    end
+    return prefix;
+  endfunction
+
+  logic [NUM_SLICES-1:0] upper_below, lower_below, rest_below, lower_rest, lower_rest_below;
+
+  assign upper_below = any_below(upper);
+  assign lower_below = any_below(lower);
+  assign upper_rest = upper & upper_below;
+  assign lower_rest = lower & lower_below;
+  assign lower_rest_below = any_below(lower_rest);
+  assign rest_below = any_below(upper_rest);
+
   always_comb begin
     if (|upper) begin
-      first_pick = upper & (~upper + 1'b1);
-      upper_rest = upper & ~first_pick;
-      second_pick = (|upper_rest) ? (upper_rest & (~upper_rest + 1'b1)) : (lower & (~lower + 1'b1));
+      first_pick  = upper & ~upper_below;
+      second_pick = (|upper_rest) ? (upper_rest & ~rest_below) : (lower & ~lower_below);
     end else begin
-      upper_rest  = '0;
-      first_pick  = lower & (~lower + 1'b1);
-      second_pick = (lower & ~first_pick) & (~(lower & ~first_pick) + 1'b1);
+      first_pick  = lower & ~lower_below;
+      second_pick = lower_rest & ~lower_rest_below;
     end
     last_pick = (|second_pick) ? second_pick : first_pick;
   end
@@ -134,7 +153,7 @@ module smn_router_req_port
       offer_onehot_q[0] <= first_pick;
       offer_onehot_q[1] <= second_pick;
       if (|last_pick) begin
-        pointer_mask_q <= ~((last_pick << 1) - NUM_SLICES'(1));
+        pointer_mask_q <= any_below(last_pick);
       end
     end
   end

@@ -3,8 +3,8 @@
 // A frame samples the request matrix in its first cycle and grants in its
 // second. The matrix is padded to N x N and its columns are rotated so that
 // the diagonal with top priority comes first; the wavefront then visits the N
-// wrapped diagonals in order, half in each cycle, and a cell wins when its row
-// and column are still free. The result is a maximal matching, and the top
+// wrapped diagonals in order, two thirds in the first cycle and the rest in
+// the second, and a cell wins when its row and column are still free. The result is a maximal matching, and the top
 // diagonal moves on by one every frame. A new frame starts in the cycle after
 // a second stage, or at once when the allocator is idle.
 
@@ -16,8 +16,8 @@ module smn_router_wavefront #(
     localparam int unsigned N = (ROWS > COLS) ? ROWS : COLS,
     localparam int unsigned IndexW = $clog2(N),
     localparam int unsigned ColW = $clog2(COLS),
-    localparam int unsigned FirstSteps = (N + 1) / 2,
-    localparam int unsigned LateSteps = N - FirstSteps
+    localparam int unsigned LateSteps = (N + 2) / 3,
+    localparam int unsigned FirstSteps = N - LateSteps
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
