@@ -34,7 +34,12 @@ run_one() {
   echo $? > "$work/$name.rc"
 }
 
+# ROUTER_TB_JOBS caps the runs at once on a shared machine
+jobs="${ROUTER_TB_JOBS:-${#tests[@]}}"
 for line in "${tests[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
   # shellcheck disable=SC2086
   run_one $line &
 done
