@@ -34,6 +34,7 @@ module tb_router;
   // Traffic knobs, percent per cycle
   int unsigned req_rate, wdat_rate, srsp_rate;
   int unsigned rdat_rate, rsp_rate, snp_rate;
+  int unsigned snp_withdraw_rate;
   int unsigned agent_ready_rate, slice_ready_rate;
   bit traffic_on;
   bit io_traffic;
@@ -484,6 +485,8 @@ module tb_router;
   int unsigned rsp_count[NUM_SLICES];
   snp_t snp_queue[NUM_SLICES][NumCores][$];
   int unsigned snp_count[NUM_SLICES];
+  int unsigned snp_withdrawn_at[NUM_SLICES][NumCores];
+  int unsigned total_withdrawn, total_stale_grants;
 
   // Stream state: 0 idle, 1 beat 0 out, 2 beat 1 out
   int unsigned rdat_stream[NUM_SLICES];
@@ -569,7 +572,11 @@ module tb_router;
         slice_snp_valid[s] <= 1'b0;
         if (slice_snp_grant[s].valid) begin
           d = slice_snp_grant[s].agent;
-          if (d >= NumCores || snp_queue[s][d].size() == 0) begin
+          if (d < NumCores && snp_queue[s][d].size() == 0 && snp_withdrawn_at[s][d] + 1 == cycle)
+          begin
+            // Granted on the pending bit of the cycle it was withdrawn in
+            total_stale_grants++;
+          end else if (d >= NumCores || snp_queue[s][d].size() == 0) begin
             fail($sformatf("SNP grant to slice %0d for core %0d with nothing pending", s, d));
           end else begin
             slice_snp_t out;
@@ -579,6 +586,18 @@ module tb_router;
             slice_snp[s] <= out;
             slice_snp_valid[s] <= 1'b1;
             exp_snp[s][d].push_back(out.snp);
+          end
+        end
+
+        // A snoop can be withdrawn, as when its slot gives up. The router
+        // may still grant it on the stale pending bit, and then gets nothing.
+        if (traffic_on && chance(snp_withdraw_rate)) begin
+          d = $urandom_range(NumCores - 1, 0);
+          if (snp_queue[s][d].size() != 0) begin
+            void'(snp_queue[s][d].pop_back());
+            snp_count[s]--;
+            snp_withdrawn_at[s][d] = cycle;
+            total_withdrawn++;
           end
         end
 
@@ -818,6 +837,7 @@ module tb_router;
     rdat_rate = 40;
     rsp_rate = 40;
     snp_rate = 30;
+    snp_withdraw_rate = 0;
     agent_ready_rate = 70;
     slice_ready_rate = 75;
     io_traffic = 1;
@@ -847,6 +867,7 @@ module tb_router;
 
   task automatic test_random();
     set_random_traffic();
+    snp_withdraw_rate = 3;
     start(40);
     traffic_on = 1;
     wait_cycles(traffic_cycles / 2);
@@ -1130,6 +1151,8 @@ module tb_router;
       for (int a = 0; a < NumAgents; a++) beats += got_rdat_beats[a];
       $display("Delivered: %0d REQ, %0d WDAT, %0d SRSP, %0d RDAT beats, %0d RSP, %0d SNP",
                requests, total_wdat, total_srsp, beats, total_rsp, total_snp);
+      $display("Withdrawn: %0d SNP, %0d of them granted on a stale pending bit", total_withdrawn,
+               total_stale_grants);
     end
     if (errors == 0) begin
       $display("TEST %s PASS (%0d slices, %0d cycles)", test_name, NUM_SLICES, cycle);
