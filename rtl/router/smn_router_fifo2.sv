@@ -64,7 +64,7 @@ module smn_router_fifo2 #(
     end
   end
 
-  `SMN_ASSERT(Overflow, (count_q + CountW'(push_count) - CountW'(pop_i)) <= CountW'(DEPTH))
+  `SMN_ASSERT(Overflow, 32'(count_q) + 32'(push_count) - 32'(pop_i) <= DEPTH)
   `SMN_ASSERT(PopWhenEmpty, pop_i |-> !empty_o)
 
 endmodule
