@@ -25,9 +25,9 @@ module smn_router_credit #(
 
   // The freed count comes late from the slice grants, so every sum is
   // formed ahead of it and the count only selects one
-  logic [MAX_FREE:0][CountW-1:0] owed_after;
+  logic [(1<<FreeW)-1:0][CountW-1:0] owed_after;
 
-  for (genvar free = 0; free <= MAX_FREE; free++) begin : g_owed_after
+  for (genvar free = 0; free < (1 << FreeW); free++) begin : g_owed_after
     assign owed_after[free] = owed_q - CountW'(credit_d) + CountW'(free);
   end
 

@@ -30,9 +30,19 @@ module smn_router_fifo2 #(
 
   assign write_ptr_1 = next_ptr(write_ptr_q);
   assign write_ptr_2 = next_ptr(write_ptr_1);
-  assign push_count = 2'(push_i[0]) + 2'(push_i[1]);
+  assign push_count  = 2'(push_i[0]) + 2'(push_i[1]);
 
-  assign data_o = storage_q[read_ptr_q];
+  // The pointer never passes DEPTH-1; the guard keeps depths that are not
+  // a power of two free of an out-of-range read
+  always_comb begin
+    data_o = storage_q[0];
+    for (int unsigned entry = 1; entry < DEPTH; entry++) begin
+      if (read_ptr_q == PtrW'(entry)) begin
+        data_o = storage_q[entry];
+      end
+    end
+  end
+
   assign empty_o = (count_q == '0);
   assign count_o = count_q;
 
