@@ -488,16 +488,24 @@ module smn_tag_pipe
   logic t3_lookup;
   logic t3_maint;
   logic t3_flush_way;
+  logic t3_scrub;
+  logic t3_way_step;
   logic t3_line_park;
   logic t3_way_park;
+  logic t3_way_skip;
   logic t3_error;
   logic t3_allocate;
 
   assign t3_lookup = t3_pass_q.kind == PassLookup;
   assign t3_maint = t3_pass_q.kind == PassMaint;
   assign t3_flush_way = t3_maint && t3_pass_q.maint_kind == MaintFlushWay;
-  assign t3_line_park = (t3_lookup || (t3_maint && !t3_flush_way)) && answer_i.line_locked;
+  assign t3_scrub = t3_maint && t3_pass_q.maint_kind == MaintScrub;
+  assign t3_way_step = t3_flush_way || t3_scrub;
+  assign t3_line_park = (t3_lookup || (t3_maint && !t3_way_step)) && answer_i.line_locked;
+
+  // A flush waits for a locked way, a scrub step skips it
   assign t3_way_park = t3_flush_way && answer_i.way_locked[t3_pass_q.way];
+  assign t3_way_skip = t3_scrub && answer_i.way_locked[t3_pass_q.way];
   assign t3_error = t3_lookup && !t3_line_park && t3_action.error;
   assign t3_allocate = t3_lookup && !t3_line_park && !t3_action.error && !t3_hit
       && t3_action.allocate;
@@ -512,6 +520,7 @@ module smn_tag_pipe
   way_t                   t4_hit_way_q;
   logic                   t4_line_park_q;
   logic                   t4_way_park_q;
+  logic                   t4_way_skip_q;
   logic                   t4_error_q;
   logic                   t4_allocate_q;
   holder_t                t4_park_holder_q;
@@ -539,6 +548,7 @@ module smn_tag_pipe
       t4_hit_way_q <= t3_hit_way;
       t4_line_park_q <= t3_line_park;
       t4_way_park_q <= t3_way_park;
+      t4_way_skip_q <= t3_way_skip;
       t4_error_q <= t3_error;
       t4_allocate_q <= t3_allocate;
       t4_park_holder_q <= answer_i.tail;
@@ -556,6 +566,8 @@ module smn_tag_pipe
   logic t4_complete;
   logic t4_init;
   logic t4_flush_way;
+  logic t4_scrub;
+  logic t4_way_step;
   logic t4_hit_done;
   logic t4_fill;
 
@@ -563,16 +575,19 @@ module smn_tag_pipe
   assign t4_complete = t4_pass_q.kind == PassComplete;
   assign t4_init = t4_pass_q.kind == PassInit;
   assign t4_flush_way = t4_pass_q.kind == PassMaint && t4_pass_q.maint_kind == MaintFlushWay;
+  assign t4_scrub = t4_pass_q.kind == PassMaint && t4_pass_q.maint_kind == MaintScrub;
+  assign t4_way_step = t4_flush_way || t4_scrub;
   assign t4_hit_done = t4_lookup && t4_hit_q && !t4_line_park_q && !t4_error_q;
   assign t4_fill = t4_allocate_q && t4_found;
 
-  // A flush of a valid way that is not locked reports the line in it as a
-  // hit, so the lock table locks that line and the way for the step
-  logic t4_flush_hit;
+  // A flush or scrub step of a valid way that is not locked reports the line
+  // in it as a hit, so the lock table locks that line and the way for the step
+  logic t4_way_hit;
 
-  assign t4_flush_hit = t4_flush_way && !t4_way_park_q && t4_valid_ways_q[t4_pass_q.way];
+  assign t4_way_hit = t4_way_step && !t4_way_park_q && !t4_way_skip_q
+      && t4_valid_ways_q[t4_pass_q.way];
 
-  // The way whose line the result names: victim, park way or flushed way.
+  // The way whose line the result names: victim, park way or the step's way.
   // The victim comes late in T4 and one-hot, so the ways it selects are read
   // through one-hot muxes rather than by index.
   typedef struct packed {
@@ -589,7 +604,7 @@ module smn_tag_pipe
     assign t4_way_reads[w] = '{entry: t4_row_q[w], share: t4_tag_share_q[w]};
   end
 
-  assign t4_target_onehot = t4_flush_way ? way_mask_t'(1) << t4_pass_q.way : t4_victim_onehot;
+  assign t4_target_onehot = t4_way_step ? way_mask_t'(1) << t4_pass_q.way : t4_victim_onehot;
 
   smn_onehot_mux #(
       .N(Ways),
@@ -627,7 +642,7 @@ module smn_tag_pipe
   entry_t    t4_old_entry;
 
   always_comb begin
-    if (t4_complete || t4_flush_way) begin
+    if (t4_complete || t4_way_step) begin
       t4_way = t4_pass_q.way;
       t4_way_onehot = way_mask_t'(1) << t4_pass_q.way;
     end else if (t4_hit_q) begin
@@ -758,13 +773,13 @@ module smn_tag_pipe
     t4_result.kind = t4_pass_q.kind;
     t4_result.tracker = t4_pass_q.tracker;
     t4_result.opcode = t4_pass_q.opcode;
-    t4_result.line_addr = t4_flush_way ? t4_target_line : t4_pass_q.line_addr;
+    t4_result.line_addr = t4_way_step ? t4_target_line : t4_pass_q.line_addr;
     t4_result.set = t4_pass_q.set;
     t4_result.agent = t4_pass_q.agent;
     t4_result.cls = t4_pass_q.cls;
     t4_result.outcome = t4_outcome;
-    t4_result.hit = t4_hit_q && (t4_lookup || (t4_pass_q.kind == PassMaint && !t4_flush_way)) ||
-        t4_flush_hit;
+    t4_result.hit = t4_hit_q && (t4_lookup || (t4_pass_q.kind == PassMaint && !t4_way_step)) ||
+        t4_way_hit;
     t4_result.way = t4_way;
     t4_result.old_entry = to_dir(t4_old_entry);
     t4_result.action = (t4_lookup && !t4_line_park_q) ? t4_action_q : '0;
@@ -946,11 +961,15 @@ module smn_tag_pipe
   `SMN_ASSERT_VALID_KNOWN(WbAllocKnown, wb_alloc_valid_o, wb_alloc_o)
   `SMN_ASSERT_KNOWN(EventsKnown, {error_event_o.valid, victim_event_o.valid, wb_alloc_valid_o,
                                   data_read_valid_o, query_valid_o, init_done_o})
+  `SMN_ASSERT(ScrubNeverWaits, t4_valid_q && t4_scrub |-> t4_outcome == OutcomeDone)
   `SMN_COVER(Fill, t5_commit)
   `SMN_COVER(WbReplay, t5_wb_replay)
   `SMN_COVER(LockReplay, replay_i)
   `SMN_COVER(ParkWay, lock_result_o.valid && lock_result_o.outcome == OutcomeParkWay)
   `SMN_COVER(UncorrectableSeen, error_event_o.valid && error_event_o.kind == EvTagUncorr)
   `SMN_COVER(Injected, inject_now)
+  `SMN_COVER(ScrubHit, t4_valid_q && t4_scrub && t4_way_hit)
+  `SMN_COVER(ScrubSkipsLocked,
+             t4_valid_q && t4_scrub && t4_way_skip_q && t4_valid_ways_q[t4_pass_q.way])
 
 endmodule

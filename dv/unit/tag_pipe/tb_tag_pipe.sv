@@ -190,6 +190,9 @@ module tb_tag_pipe
   int unsigned              cover_shield_broken;
   int unsigned              cover_masked_fill;
   int unsigned              cover_flush_hit;
+  int unsigned              cover_scrub_hit;
+  int unsigned              cover_scrub_invalid;
+  int unsigned              cover_scrub_locked;
   int unsigned              cover_seed_in_traffic;
   int unsigned              cover_mixed_errors;
   int unsigned              cover_init_clears;
@@ -590,7 +593,7 @@ module tb_tag_pipe
       if (model_row[set][p.way].state == 0) p.update = '0;
     end else if (roll < 80) begin
       p.kind = PassMaint;
-      p.maint_kind = maint_kind_e'($urandom_range(2));
+      p.maint_kind = maint_kind_e'($urandom_range(3));
     end else if (roll < 82) begin
       p.kind = PassInit;
     end else begin
@@ -784,6 +787,10 @@ module tb_tag_pipe
             check_way = 1;
             way = p.way;
           end
+        end else if (p.maint_kind == MaintScrub) begin
+          // A scrub step skips a locked way and ignores line locks
+          check_way = 1;
+          way = p.way;
         end else if (a.line_locked) begin
           outcome = OutcomePark;
           park_line_valid = 1;
@@ -861,7 +868,8 @@ module tb_tag_pipe
     end
     if (lock_result.kind != p.kind || lock_result.tracker != p.tracker
         || (lock_result.line_addr != p.line_addr &&
-            !(p.kind == PassMaint && p.maint_kind == MaintFlushWay)) || lock_result.set != p.set
+            !(p.kind == PassMaint && p.maint_kind inside {MaintFlushWay, MaintScrub}))
+        || lock_result.set != p.set
         || lock_result.agent != p.agent || lock_result.cls != p.cls
         || (p.kind == PassLookup && lock_result.opcode != p.opcode)) begin
       fail("result does not carry its pass");
@@ -882,14 +890,21 @@ module tb_tag_pipe
     if (replay) cover_lock_replay++;
     cover_outcome[outcome]++;
     // The hit flag reports the tag match of a lookup, whatever the outcome
-    exp_hit = hit && (p.kind == PassLookup || (p.kind == PassMaint && p.maint_kind != MaintFlushWay));
-    // A flush of a valid, unlocked way reports its line as a hit
-    if (p.kind == PassMaint && p.maint_kind == MaintFlushWay) begin
+    exp_hit = hit && (p.kind == PassLookup ||
+                      (p.kind == PassMaint && !(p.maint_kind inside {MaintFlushWay, MaintScrub})));
+    // A flush or scrub step of a valid, unlocked way reports its line as a hit
+    if (p.kind == PassMaint && p.maint_kind inside {MaintFlushWay, MaintScrub}) begin
       exp_hit = !a.way_locked[p.way] && !uncorr[p.way] && row[p.way].state != 0;
       if (exp_hit && lock_result.line_addr != make_line(row[p.way].tag, set)) begin
-        fail($sformatf("flushed way %0d reports line %h", p.way, lock_result.line_addr));
+        fail($sformatf("way %0d of a way step reports line %h", p.way, lock_result.line_addr));
       end
-      if (exp_hit) cover_flush_hit++;
+      if (exp_hit && p.maint_kind == MaintFlushWay) cover_flush_hit++;
+      if (p.maint_kind == MaintScrub) begin
+        if (exp_hit) cover_scrub_hit++;
+        else if (a.way_locked[p.way] && !uncorr[p.way] && row[p.way].state != 0)
+          cover_scrub_locked++;
+        else cover_scrub_invalid++;
+      end
     end
     if (p.kind inside {PassLookup, PassMaint} && lock_result.hit != exp_hit) begin
       fail($sformatf("hit %0d, expected %0d", lock_result.hit, exp_hit));
@@ -1407,6 +1422,9 @@ module tb_tag_pipe
     require("shield broken by quota", cover_shield_broken);
     require("masked fills", cover_masked_fill);
     require("flushed valid ways", cover_flush_hit);
+    require("scrubbed valid ways", cover_scrub_hit);
+    require("scrub steps on locked ways", cover_scrub_locked);
+    require("scrub steps on invalid ways", cover_scrub_invalid);
     require("writeback entries", cover_wb_taken);
     require("writeback replays", cover_wb_replay);
     require("lock replays", cover_lock_replay);
