@@ -2,17 +2,18 @@
 //
 // Tracker passes (completions and woken retries) go first, then new requests
 // from an eight-entry input buffer, then maintenance, which moves ahead of new
-// requests once it has waited MaintPatience cycles. No pass may read its tag
-// bank in the cycle that the pass issued four cycles earlier writes it, or
-// enter a set that a pass in T1 to T4 holds, so we choose among all buffered
-// requests: the old batch before later arrivals, then round robin over agents
-// and classes, then age, and never a request ahead of an older one for the
-// same line. New requests and maintenance take the lowest free tracker here,
-// and two trackers are kept back for maintenance. Per agent we also tell the
-// router how many more requests we can take (its tracker limit less what it
-// holds and has buffered here), so requests of an agent at its limit wait in
-// that agent's own port buffer. A buffered request is never held back by its
-// agent's limit, so it cannot block the buffer even after the limit drops.
+// requests once it has waited MaintPatience cycles (ScrubPatience for a scrub
+// step). Flush steps and scrub steps take turns when both can go. No pass may
+// read its tag bank in the cycle that the pass issued four cycles earlier
+// writes it, or enter a set that a pass in T1 to T4 holds, so we choose among
+// all buffered requests: the old batch before later arrivals, then round robin
+// over agents and classes, then age, and never a request ahead of an older one
+// for the same line. New requests and maintenance take the lowest free tracker
+// here, and two trackers are kept back for maintenance. Per agent we also tell
+// the router how many more requests we can take (its tracker limit less what
+// it holds and has buffered here), so requests of an agent at its limit wait
+// in that agent's own port buffer. A buffered request is never held back by
+// its agent's limit, so it cannot block the buffer even after the limit drops.
 
 `include "smn_assert.svh"
 
@@ -51,6 +52,11 @@ module smn_slice_arb
     input  maint_req_t maint_i,
     output logic       maint_ready_o,
 
+    // Scrub steps, held by the walk until taken
+    input  logic       scrub_valid_i,
+    input  maint_req_t scrub_i,
+    output logic       scrub_taken_o,
+
     // Room for a hit's array read four cycles on; completion passes never read
     input logic hit_read_ready_i,
 
@@ -77,6 +83,12 @@ module smn_slice_arb
   localparam int unsigned InFlight = 4;
   localparam int unsigned MaintPatience = 8;
   localparam int unsigned WaitW = unsigned'($clog2(MaintPatience + 1));
+
+  // A scrub step at the shortest interval would otherwise take one pass in
+  // nine from full-rate hits. At 64 it takes at most one in 65 and still waits
+  // far less than the Q cycles a pass may wait.
+  localparam int unsigned ScrubPatience = 64;
+  localparam int unsigned ScrubWaitW = unsigned'($clog2(ScrubPatience + 1));
   localparam int unsigned CountLeaves = 64;
 
   typedef logic [TRACKERS-1:0] tracker_vec_t;
@@ -85,6 +97,8 @@ module smn_slice_arb
 
   logic take_track;
   logic take_maint;
+  logic take_flush;
+  logic take_scrub;
   logic take_new;
   logic pass_valid_d;
 
@@ -361,7 +375,7 @@ module smn_slice_arb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       maint_held_q <= 1'b0;
-    end else if (take_maint) begin
+    end else if (take_flush) begin
       maint_held_q <= 1'b0;
     end else if (maint_valid_i && maint_ready_o) begin
       maint_held_q <= 1'b1;
@@ -386,8 +400,35 @@ module smn_slice_arb
       hit_read_ready_i;
   assign maint_urgent = 32'(maint_wait_q) == MaintPatience;
 
+  // Scrub step, waiting and turning urgent like a flush step
+  logic                  scrub_blocked;
+  logic                  scrub_ok;
+  logic                  scrub_urgent;
+  logic [ScrubWaitW-1:0] scrub_wait_q;
+  set_t                  scrub_set;
+
+  assign scrub_set = set_t'(scrub_i.set[SetBits-1:0]);
+  assign scrub_blocked = set_blocked(scrub_set, flight_valid_q, flight_set_q);
+  assign scrub_ok = init_done_i && scrub_valid_i && free_for_maint && !scrub_blocked &&
+      hit_read_ready_i;
+  assign scrub_urgent = 32'(scrub_wait_q) == ScrubPatience;
+
+  // Flush engine and scrub walk in turn, so neither can starve the other
+  logic       scrub_turn_q;
+  logic       scrub_pick;
+  maint_req_t step;
+  set_t       step_set;
+
+  assign scrub_pick = scrub_ok && (!maint_ok || scrub_turn_q);
+  assign step = scrub_pick ? scrub_i : maint_q;
+  assign step_set = scrub_pick ? scrub_set : maint_set;
+
   assign take_track = track_ok;
-  assign take_maint = !track_ok && maint_ok && (maint_urgent || !new_ok);
+  assign take_maint = !track_ok && (maint_ok || scrub_ok) &&
+      ((maint_ok && maint_urgent) || (scrub_ok && scrub_urgent) || !new_ok);
+  assign take_flush = take_maint && !scrub_pick;
+  assign take_scrub = take_maint && scrub_pick;
+  assign scrub_taken_o = take_scrub;
   assign take_new = !track_ok && !take_maint && init_done_i && new_ok && hit_read_ready_i;
   assign pass_valid_d = take_track || take_maint || take_new;
 
@@ -402,13 +443,13 @@ module smn_slice_arb
     end else if (take_maint) begin
       pass_d.kind = PassMaint;
       pass_d.tracker = free_index;
-      pass_d.opcode = (maint_q.kind == MaintCleanShared) ? OpCleanShared : OpCleanInvalid;
-      pass_d.line_addr = maint_q.line_addr;
-      pass_d.set = maint_set;
-      pass_d.maint_kind = maint_q.kind;
-      pass_d.way = maint_q.way;
+      pass_d.opcode = (step.kind == MaintCleanShared) ? OpCleanShared : OpCleanInvalid;
+      pass_d.line_addr = step.line_addr;
+      pass_d.set = step_set;
+      pass_d.maint_kind = step.kind;
+      pass_d.way = step.way;
       alloc_d.maint = 1'b1;
-      alloc_d.maint_req = maint_q;
+      alloc_d.maint_req = step;
     end else begin
       pass_d.kind = PassLookup;
       pass_d.tracker = free_index;
@@ -505,6 +546,8 @@ module smn_slice_arb
     if (!rst_ni) begin
       free_count_q <= '0;
       maint_wait_q <= '0;
+      scrub_wait_q <= '0;
+      scrub_turn_q <= 1'b0;
       flight_valid_q <= '0;
       flight_set_q <= '0;
       pass_valid_q <= 1'b0;
@@ -514,10 +557,18 @@ module smn_slice_arb
       alloc_mask_q <= '0;
     end else begin
       free_count_q <= free_count_d;
-      if (take_maint || !maint_held_q) begin
+      if (take_flush || !maint_held_q) begin
         maint_wait_q <= '0;
       end else if (!maint_urgent) begin
         maint_wait_q <= maint_wait_q + 1'b1;
+      end
+      if (take_scrub || !scrub_valid_i) begin
+        scrub_wait_q <= '0;
+      end else if (!scrub_urgent) begin
+        scrub_wait_q <= scrub_wait_q + 1'b1;
+      end
+      if (take_maint) begin
+        scrub_turn_q <= take_flush;
       end
       flight_valid_q  <= {flight_valid_q[InFlight-2:0], pass_valid_d};
       flight_set_q[0] <= pass_d.set;
@@ -692,6 +743,10 @@ module smn_slice_arb
   `SMN_ASSERT_KNOWN(MaintValidKnown, maint_valid_i)
   `SMN_ASSERT_VALID_KNOWN(MaintKnown, maint_valid_i, maint_i)
   `SMN_ASSERT_VALID_KNOWN(HeldMaintKnown, maint_held_q, maint_q)
+  `SMN_ASSERT_KNOWN(ScrubValidKnown, scrub_valid_i)
+  `SMN_ASSERT_VALID_KNOWN(ScrubKnown, scrub_valid_i, scrub_i)
+  `SMN_ASSERT(ScrubStepOnly, scrub_valid_i |-> scrub_i.kind == MaintScrub)
+  `SMN_ASSERT(ScrubTakenWhenOffered, scrub_taken_o |-> scrub_valid_i)
   `SMN_ASSERT_KNOWN(FreeKnown, tracker_free_i)
   `SMN_ASSERT_KNOWN(RetireValidKnown, tracker_retire_valid_i)
   `SMN_ASSERT_VALID_KNOWN(RetireKnown, tracker_retire_valid_i, {tracker_retire_tracker_i,
@@ -738,6 +793,8 @@ module smn_slice_arb
   `SMN_COVER(CoverBufferFull, &valid_q)
   `SMN_COVER(CoverAgentAtLimitPassed, take_new && |(valid_q & ~cand_ok))
   `SMN_COVER(CoverMaintUrgent, take_maint && new_ok)
+  `SMN_COVER(CoverScrubUrgent, take_scrub && new_ok)
+  `SMN_COVER(CoverScrubBesideFlush, take_maint && maint_ok && scrub_ok)
   `SMN_COVER(CoverTrackerBlocked, pass_request_valid_i && init_done_i && !track_ok)
 
 `ifndef SYNTHESIS
@@ -777,7 +834,7 @@ module smn_slice_arb
   // older request for its line, never for its agent's limit
   `SMN_ASSERT(
       BufferedPassesWhenFree,
-      init_done_i && hit_read_ready_i && free_for_request && !track_ok && !maint_ok && |cand_ok |-> take_new)
+      init_done_i && hit_read_ready_i && free_for_request && !track_ok && !maint_ok && !scrub_ok && |cand_ok |-> take_new)
 
   // Same-line order and the per-entry copies, from the entries themselves
   logic line_order_ok;

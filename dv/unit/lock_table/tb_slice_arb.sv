@@ -14,6 +14,7 @@ module tb_slice_arb #(
   localparam int unsigned SliceBits = $clog2(NUM_SLICES);
   localparam int unsigned SetBits = $clog2(SETS);
   localparam int unsigned MaintPatience = 8;
+  localparam int unsigned ScrubPatience = 64;
   localparam int unsigned AllowanceW = 3;
   localparam int unsigned AllowanceMax = (1 << AllowanceW) - 1;
 
@@ -35,6 +36,9 @@ module tb_slice_arb #(
   logic                                           maint_valid;
   maint_req_t                                     maint;
   logic                                           maint_ready;
+  logic                                           scrub_valid;
+  maint_req_t                                     scrub;
+  logic                                           scrub_taken;
   logic           [ TRACKERS-1:0]                 free;
   logic                                           retire_valid;
   tracker_id_t                                    retire_tracker;
@@ -69,6 +73,9 @@ module tb_slice_arb #(
       .maint_valid_i           (maint_valid),
       .maint_i                 (maint),
       .maint_ready_o           (maint_ready),
+      .scrub_valid_i           (scrub_valid),
+      .scrub_i                 (scrub),
+      .scrub_taken_o           (scrub_taken),
       .rdat_room_i             (room),
       .hit_read_ready_i        (1'b1),
       .tracker_free_i          (free),
@@ -197,6 +204,12 @@ module tb_slice_arb #(
   // Steps the arbiter has taken and not yet issued, with the cycle offered
   maint_req_t  maint_taken            [        $];
   longint      maint_taken_at         [        $];
+  // Scrub steps: the walk stand-in offers one at a time and holds it until taken
+  int unsigned issued_scrub;
+  longint      scrub_since;
+  longint      scrub_max_wait;
+  int          scrub_gap;
+  int          scrub_percent;
 
   // Traffic
   logic        random_mode;
@@ -240,6 +253,12 @@ module tb_slice_arb #(
     maint_max_wait = 0;
     maint_taken.delete();
     maint_taken_at.delete();
+    issued_scrub = 0;
+    scrub_since = -1;
+    scrub_max_wait = 0;
+    scrub_gap = -1;
+    scrub_valid = 0;
+    scrub = '0;
     have_req = 0;
     req_valid = 0;
     req = '0;
@@ -290,10 +309,14 @@ module tb_slice_arb #(
 
   // Outputs of one cycle, checked against the requests the testbench made
   task automatic check_outputs(logic pr_was_valid, pass_t pr_was, logic pr_was_taken,
-                               logic maint_was_taken, maint_req_t maint_was, int free_before,
-                               int limit_was);
+                               logic maint_was_taken, maint_req_t maint_was, logic scrub_was_taken,
+                               maint_req_t scrub_was, int free_before, int limit_was);
     int found;
     int unsigned set;
+    if (scrub_was_taken && !(pass_valid && pass.kind == PassMaint && alloc_valid &&
+                             alloc.maint_req.kind == MaintScrub)) begin
+      fail("scrub step taken but not issued");
+    end
     if (!pass_valid) begin
       if (alloc_valid) fail("allocation without a pass");
       return;
@@ -319,6 +342,21 @@ module tb_slice_arb #(
     if (pass.tracker != alloc.tracker) fail("pass and allocation name different trackers");
     for (int t = 0; t < int'(alloc.tracker); t++) begin
       if (!tr_busy[t]) fail($sformatf("tracker %0d taken while %0d free", alloc.tracker, t));
+    end
+
+    if (pass.kind == PassMaint && alloc.maint_req.kind == MaintScrub) begin
+      issued_scrub++;
+      if (!scrub_was_taken) fail("scrub pass without a step taken");
+      if (!alloc.maint || alloc.maint_req != scrub_was || pass.way != scrub_was.way ||
+          pass.maint_kind != MaintScrub || pass.set != set_t'(scrub_was.set % SETS)) begin
+        fail("scrub pass wrong");
+      end
+      if (cycle_count - 1 - scrub_since > scrub_max_wait) begin
+        scrub_max_wait = cycle_count - 1 - scrub_since;
+      end
+      if (free_before < 1) fail("scrub step without a free tracker");
+      tr_maint[alloc.tracker] = 1;
+      return;
     end
 
     if (pass.kind == PassMaint) begin
@@ -434,9 +472,10 @@ module tb_slice_arb #(
   // ---------------------------------------------------------------------
 
   task automatic cycle();
-    logic pr_was_valid, pr_was_taken, maint_was_taken, must_take;
+    logic pr_was_valid, pr_was_taken, maint_was_taken, scrub_was_taken, must_take;
     pass_t      pr_was;
     maint_req_t maint_was;
+    maint_req_t scrub_was;
     int         free_before;
     int         limit_was;
     int         t;
@@ -512,6 +551,16 @@ module tb_slice_arb #(
         maint_since = cycle_count;
       end
     end
+    if (!scrub_valid && scrub_gap > 0) begin
+      scrub_gap--;
+    end else if (!scrub_valid && (scrub_gap == 0 || $urandom_range(999) < scrub_percent)) begin
+      scrub.kind = MaintScrub;
+      scrub.set = 11'($urandom_range(SETS - 1));
+      scrub.way = way_t'($urandom_range(15));
+      scrub.line_addr = '0;
+      scrub_valid = 1;
+      scrub_since = cycle_count;
+    end
     if (!have_req) begin
       for (int i = 0; i < port_queue.size(); i++) begin
         if (allowance[port_queue[i].agent] != 0) begin
@@ -539,6 +588,9 @@ module tb_slice_arb #(
     if (maint_ready !== (init_done && !dut.maint_held_q))
       fail("maintenance ready not from its register");
     maint_was_taken = maint_valid && maint_ready;
+    scrub_was = scrub;
+    scrub_was_taken = scrub_taken;
+    if (scrub_taken && !scrub_valid) fail("scrub step taken while none was offered");
     if (maint_was_taken) begin
       maint_taken.push_back(maint);
       maint_taken_at.push_back(maint_since);
@@ -559,8 +611,9 @@ module tb_slice_arb #(
     cycle_count++;
     if (pr_was_taken) pr_valid = 0;
     if (maint_was_taken) maint_valid = 0;
-    check_outputs(pr_was_valid, pr_was, pr_was_taken, maint_was_taken, maint_was, free_before,
-                  limit_was);
+    if (scrub_was_taken) scrub_valid = 0;
+    check_outputs(pr_was_valid, pr_was, pr_was_taken, maint_was_taken, maint_was, scrub_was_taken,
+                  scrub_was, free_before, limit_was);
     check_allowance(limit_was);
     if (alloc_valid && pass_valid && !tr_busy[alloc.tracker]) begin
       tr_busy[alloc.tracker] = 1;
@@ -980,6 +1033,79 @@ module tb_slice_arb #(
     end_test("priority");
   endtask
 
+  // Scrub steps: taken at once on an idle slice, in turn with flush steps,
+  // after at most ScrubPatience cycles behind a stream of requests, and never
+  // without a free tracker
+  task automatic test_scrub();
+    begin_test();
+    scrub_gap = 0;
+    run(40);
+    if (issued_scrub < 6) fail($sformatf("%0d scrub steps on an idle slice", issued_scrub));
+    if (scrub_max_wait > 4) fail($sformatf("idle scrub step waited %0d", scrub_max_wait));
+
+    issued_scrub   = 0;
+    issued_maint   = 0;
+    scrub_max_wait = 0;
+    maint_max_wait = 0;
+    for (int i = 0; i < 40; i++) begin
+      if (!maint_valid) begin
+        maint = '{
+            kind: MaintFlushWay,
+            set: 11'($urandom_range(SETS - 1)),
+            way: 4'd1,
+            line_addr: '0
+        };
+        maint_valid = 1;
+        maint_since = cycle_count;
+      end
+      cycle();
+    end
+    if (issued_scrub < 10 || issued_maint < 10 || scrub_max_wait > 8 || maint_max_wait > 8) begin
+      fail($sformatf(
+           "flush and scrub not in turn: %0d and %0d issued, waits up to %0d and %0d",
+           issued_maint,
+           issued_scrub,
+           maint_max_wait,
+           scrub_max_wait
+           ));
+    end
+
+    scrub_gap = -1;
+    run(10);
+    random_mode   = 1;
+    load_percent  = 100;
+    track_percent = 0;
+    maint_percent = 0;
+    run(20);
+    issued_scrub   = 0;
+    issued_new     = 0;
+    scrub_max_wait = 0;
+    scrub_gap      = 0;
+    run(400);
+    if (issued_scrub < 400 / (ScrubPatience + 10)) begin
+      fail($sformatf("%0d scrub steps beside full traffic", issued_scrub));
+    end
+    if (scrub_max_wait > ScrubPatience + 6) begin
+      fail($sformatf("scrub step waited %0d", scrub_max_wait));
+    end
+    if (issued_new < 300) fail($sformatf("requests held back by the scrub: %0d", issued_new));
+    scrub_gap   = -1;
+    random_mode = 0;
+    run(40);
+
+    issued_scrub = 0;
+    hold_trackers(0);
+    scrub_gap = 0;
+    run(20);
+    if (issued_scrub != 0) fail("scrub step without a free tracker");
+    release_trackers();
+    run(10);
+    if (issued_scrub == 0) fail("scrub step not taken once a tracker was free");
+    scrub_gap = -1;
+    run(20);
+    end_test("scrub");
+  endtask
+
   // ---------------------------------------------------------------------
   // Random traffic and the pass rate
   // ---------------------------------------------------------------------
@@ -1009,6 +1135,7 @@ module tb_slice_arb #(
     cfg.agent_tracker_limit = 6'($urandom_range(16, 1));
     track_percent = 20;
     maint_percent = 50;
+    scrub_percent = 50;
     hold_min = 5;
     hold_max = 120;
     for (int part = 0; part < 10; part++) begin
@@ -1021,7 +1148,7 @@ module tb_slice_arb #(
     random_mode = 0;
     for (
         int guard = 0;
-        guard < 4000 && (waiting.size() != 0 || have_req || pr_valid || maint_valid);
+        guard < 4000 && (waiting.size() != 0 || have_req || pr_valid || maint_valid || scrub_valid);
         guard++
     ) begin
       cycle();
@@ -1029,9 +1156,11 @@ module tb_slice_arb #(
     if (waiting.size() != 0) fail($sformatf("%0d requests never issued", waiting.size()));
     if (pr_valid) fail("tracker pass never issued");
     if (maint_valid) fail("maintenance never issued");
+    if (scrub_valid) fail("scrub step never issued");
     $display(
-        "  mixed: %0d requests (%0d refused by the port checks), %0d tracker passes, %0d maintenance, longest wait %0d",
-        issued_new, seen_illegal, issued_track, issued_maint, max_wait);
+        "  mixed: %0d requests (%0d refused by the port checks), %0d tracker passes, %0d maintenance, %0d scrub, longest wait %0d",
+        issued_new, seen_illegal, issued_track, issued_maint, issued_scrub, max_wait);
+    if (issued_scrub == 0) fail("no scrub step in the mix");
     if (seen_illegal == 0) fail("no request failed the port checks");
     end_test("random");
   endtask
@@ -1042,6 +1171,7 @@ module tb_slice_arb #(
     tests_passed = 0;
     tests_failed = 0;
     cycle_count = 0;
+    scrub_percent = 0;
     cfg = '0;
     cfg.agent_tracker_limit = 6'd16;
     clear_tb();
@@ -1058,6 +1188,7 @@ module tb_slice_arb #(
       test_allowance();
       test_reserve();
       test_priority();
+      test_scrub();
     end
     if (which == "all" || which == "random") begin
       test_random(cycles);
