@@ -558,6 +558,8 @@ module tb_lock_table;
   int                          tr_set          [ TRACKERS];
   pass_kind_e                  tr_kind         [ TRACKERS];
   logic                        tr_flush        [ TRACKERS];
+  logic                        tr_scrub        [ TRACKERS];
+  int                          scrub_slot      [ TRACKERS];
   logic                        tr_has_way      [ TRACKERS];
   int                          tr_way          [ TRACKERS];
   int                          tr_hold         [ TRACKERS];
@@ -615,6 +617,8 @@ module tb_lock_table;
       tr_state[t] = TrIdle;
       tr_has_way[t] = 0;
       tr_flush[t] = 0;
+      tr_scrub[t] = 0;
+      scrub_slot[t] = 0;
       tr_completed[t] = 0;
       tr_wakes[t] = 0;
       tr_replays[t] = 0;
@@ -708,6 +712,17 @@ module tb_lock_table;
     p.victim_wb = 0;
     p.outcome = OutcomeDone;
     if (p.kind == PassComplete) return;
+
+    // A scrub step ignores line locks, skips a locked or invalid way, and
+    // otherwise holds the way with the line in it
+    if (tr_scrub[t]) begin
+      p.way_slot = scrub_slot[t];
+      if (c_valid[p.set_slot][scrub_slot[t]] && !p.answer.way_locked[WayNumber[scrub_slot[t]]]) begin
+        p.hit  = 1;
+        p.line = c_line[p.set_slot][scrub_slot[t]];
+      end
+      return;
+    end
 
     // A flush of one way waits behind that way's line while the way is locked
     if (tr_flush[t]) begin
@@ -894,6 +909,9 @@ module tb_lock_table;
         tr_set[t] = set_slot;
         tr_line[t] = line_of(set_slot, int'($urandom_range(7)));
         tr_kind[t] = ($urandom_range(9) == 0) ? PassMaint : PassLookup;
+        tr_scrub[t] = tr_kind[t] == PassMaint && $urandom_range(1) == 0;
+        scrub_slot[t] = int'($urandom_range(NumWays - 1));
+        if (tr_scrub[t]) tr_line[t] = '0;
         tr_has_way[t] = 0;
         tr_completed[t] = 0;
         tr_state[t] = TrPending;
@@ -904,14 +922,14 @@ module tb_lock_table;
       if (tr_state[u] == TrActive && tr_hold[u] > 0) begin
         tr_hold[u]--;
       end else if (tr_state[u] == TrActive && tr_hold[u] == 0) begin
-        if (!tr_completed[u] && $urandom_range(3) == 0) begin
+        if (!tr_completed[u] && !tr_scrub[u] && $urandom_range(3) == 0) begin
           tr_completed[u] = 1;
           tr_state[u] = TrPending;
           pending.push_back(u);
         end else begin
           tr_state[u] = TrLeaving;
-          release_queue.push_back('{tracker: u, keep_way: tr_has_way[u] && $urandom_range(4) != 0
-                                  });
+          release_queue.push_back(
+              '{tracker: u, keep_way: tr_has_way[u] && (tr_scrub[u] || $urandom_range(4) != 0)});
         end
       end
     end
@@ -1723,6 +1741,79 @@ module tb_lock_table;
     end_test("flush_way_parks");
   endtask
 
+  // Scrub steps: an invalid or locked way is skipped with no lock taken, a
+  // valid way is held with its line until the step ends, and a request for
+  // that line waits behind the step and then gets the way
+  task automatic test_scrub_step();
+    line_addr_t line;
+    line_addr_t held;
+    begin_test();
+    line = line_of(3, 4);
+    held = line_of(3, 5);
+    put_line(3, 0, line, 0);
+    put_line(3, 1, held, 0);
+    issue(1, 3, held);
+    settle();
+    expect_state(1, TrActive, "request holding its way");
+
+    tr_scrub[10]   = 1;
+    scrub_slot[10] = 2;
+    issue(10, 3, '0, PassMaint);
+    settle();
+    expect_state(10, TrActive, "scrub of an invalid way");
+    if (dut.a_valid_q[10] || dut.way_a_q[10].valid) fail("scrub of an invalid way holds a lock");
+    give_up(10, 0);
+    settle();
+
+    tr_scrub[11]   = 1;
+    scrub_slot[11] = 1;
+    issue(11, 3, '0, PassMaint);
+    settle();
+    expect_state(11, TrActive, "scrub of a locked way");
+    if (dut.a_valid_q[11] || dut.way_a_q[11].valid) fail("scrub of a locked way holds a lock");
+    if (!dut.a_valid_q[1] || dut.a_next_q[1].valid) fail("scrub of a locked way queued on it");
+    give_up(11, 0);
+    settle();
+
+    tr_scrub[12]   = 1;
+    scrub_slot[12] = 0;
+    issue(12, 3, '0, PassMaint);
+    settle();
+    expect_state(12, TrActive, "scrub of a valid way");
+    if (!dut.a_valid_q[12] || dut.a_line_q[12] != line || !dut.way_a_q[12].valid
+        || dut.way_a_q[12].way != way_t'(WayNumber[0])) begin
+      fail("scrubbed way and line not locked");
+    end
+
+    issue(13, 3, line);
+    run_to_stage(13, 3);
+    if (!answer.line_locked || answer.tail != holder_t'{wb: 1'b0, id: 6'd12}) begin
+      fail($sformatf("request not behind the scrub step: %p", answer));
+    end
+    settle();
+    expect_state(13, TrParked, "request behind the scrub step");
+
+    issue(14, 3, line_of(3, 6));
+    run_to_stage(14, 3);
+    if (!answer.way_locked[WayNumber[0]]) fail("scrubbed way open to a miss");
+    settle();
+    run(40);
+    expect_state(13, TrParked, "request still behind the scrub step");
+
+    give_up(12, 1);
+    settle();
+    if (tr_wakes[13] != 1) fail("request not woken when the step ended");
+    expect_state(13, TrActive, "request after the scrub step");
+    if (!dut.way_a_q[13].valid || dut.way_a_q[13].way != way_t'(WayNumber[0])) begin
+      fail("way not held by the request after the step");
+    end
+    give_up(1, 1);
+    give_up(13, 1);
+    give_up(14, 1);
+    settle();
+    end_test("scrub_step");
+  endtask
+
   // The buffer hands an entry back on a drop or on B, and a miss needing an
   // entry has its T5 from the cycle of the drop or B to five cycles later.
   // Whichever entry it gets, its victim must stay locked until that entry's
@@ -1921,6 +2012,7 @@ module tb_lock_table;
       test_error_keeps_way();
       test_wb_reuse();
       test_flush_way();
+      test_scrub_step();
       for (int offset = 0; offset <= 5; offset++) begin
         test_buffer_reuse(0, offset);
         test_buffer_reuse(1, offset);
