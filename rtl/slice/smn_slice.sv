@@ -180,6 +180,23 @@ module smn_slice
   error_event_t [EventSources-1:0] unit_events;
   logic events_lost;
 
+  // Background scrub, one way a step, its passes taken like flush steps
+  logic scrub_valid;
+  maint_req_t scrub_step;
+  logic scrub_taken;
+
+  smn_scrub_walk #(
+      .SETS(SETS)
+  ) u_scrub_walk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (cfg_i.scrub_enable),
+      .interval_i  (cfg_i.scrub_interval),
+      .step_valid_o(scrub_valid),
+      .step_o      (scrub_step),
+      .step_taken_i(scrub_taken)
+  );
+
   smn_slice_arb #(
       .NUM_SLICES (NUM_SLICES),
       .SETS       (SETS),
@@ -200,6 +217,9 @@ module smn_slice
       .maint_valid_i           (maint_valid_i),
       .maint_i                 (maint_i),
       .maint_ready_o           (maint_ready_o),
+      .scrub_valid_i           (scrub_valid),
+      .scrub_i                 (scrub_step),
+      .scrub_taken_o           (scrub_taken),
       .rdat_room_i             (rdat_agent_room),
       .hit_read_ready_i        (data_read_ready[0]),
       .tracker_free_i          (tracker_free),
