@@ -403,14 +403,15 @@ module smn_slice_arb
   // Scrub step, waiting and turning urgent like a flush step
   logic                  scrub_blocked;
   logic                  scrub_ok;
+  logic                  scrub_room;
   logic                  scrub_urgent;
   logic [ScrubWaitW-1:0] scrub_wait_q;
   set_t                  scrub_set;
 
   assign scrub_set = set_t'(scrub_i.set[SetBits-1:0]);
   assign scrub_blocked = set_blocked(scrub_set, flight_valid_q, flight_set_q);
-  assign scrub_ok = init_done_i && scrub_valid_i && free_for_maint && !scrub_blocked &&
-      hit_read_ready_i;
+  assign scrub_ok = init_done_i && scrub_valid_i && free_for_maint && scrub_room &&
+      !scrub_blocked && hit_read_ready_i;
   assign scrub_urgent = 32'(scrub_wait_q) == ScrubPatience;
 
   // Flush engine and scrub walk in turn, so neither can starve the other
@@ -614,6 +615,38 @@ module smn_slice_arb
 
   assign retire_tracker = tracker_retire_valid_i ? tracker_vec_t'(1) << tracker_retire_tracker_i :
       '0;
+
+  // Scrub steps hold at most as many trackers as are kept for maintenance.
+  // The data array scrubs one line at a time, about one every six cycles,
+  // so without a cap a walk over valid ways at INTERVAL 0 would pile up
+  // steps in trackers until none were left for requests. Scrub trackers
+  // retire through the ordinary retirement input.
+  localparam int unsigned ScrubTrackers = ReservedTrackers;
+  localparam int unsigned ScrubCountW = unsigned'($clog2(ScrubTrackers + 1));
+
+  tracker_vec_t                   scrub_busy_q;
+  logic         [ScrubCountW-1:0] scrub_count_q;
+  logic                           scrub_retire;
+
+  assign scrub_retire = |(scrub_busy_q & retire_tracker);
+  assign scrub_room   = 32'(scrub_count_q) < ScrubTrackers;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_busy_q  <= '0;
+      scrub_count_q <= '0;
+    end else begin
+      scrub_count_q <= scrub_count_q + ScrubCountW'(take_scrub) - ScrubCountW'(scrub_retire);
+      scrub_busy_q  <= scrub_busy_q & ~retire_tracker;
+      if (alloc_valid_q && alloc_q.maint && alloc_q.maint_req.kind == MaintScrub) begin
+        scrub_busy_q <= (scrub_busy_q & ~retire_tracker) | alloc_mask_q;
+      end
+    end
+  end
+
+  `SMN_ASSERT(ScrubTrackersCapped, 32'(scrub_count_q) <= ScrubTrackers)
+  `SMN_ASSERT(ScrubCountMatches, 32'(scrub_count_q) == 32'($countones(scrub_busy_q)
+              ) + 32'(alloc_valid_q && alloc_q.maint && alloc_q.maint_req.kind == MaintScrub))
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

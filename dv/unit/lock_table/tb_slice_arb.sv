@@ -153,6 +153,7 @@ module tb_slice_arb #(
   logic      tr_busy     [ TRACKERS];
   logic      tr_new      [ TRACKERS];
   logic      tr_maint    [ TRACKERS];
+  logic      tr_scrub    [ TRACKERS];
   agent_id_t tr_agent    [ TRACKERS];
   int        tr_timer    [ TRACKERS];
   int        retire_queue[        $];
@@ -224,6 +225,7 @@ module tb_slice_arb #(
       tr_busy[t]  = 0;
       tr_new[t]   = 0;
       tr_maint[t] = 0;
+      tr_scrub[t] = 0;
       tr_timer[t] = -1;
     end
     for (int a = 0; a < NumAgents; a++) begin
@@ -278,6 +280,13 @@ module tb_slice_arb #(
     int count;
     count = 0;
     for (int t = 0; t < TRACKERS; t++) if (!tr_busy[t]) count++;
+    return count;
+  endfunction
+
+  function automatic int scrub_trackers();
+    int count;
+    count = 0;
+    for (int t = 0; t < TRACKERS; t++) if (tr_busy[t] && tr_scrub[t]) count++;
     return count;
   endfunction
 
@@ -355,7 +364,9 @@ module tb_slice_arb #(
         scrub_max_wait = cycle_count - 1 - scrub_since;
       end
       if (free_before < 1) fail("scrub step without a free tracker");
+      if (scrub_trackers() >= 2) fail("a third scrub step in trackers");
       tr_maint[alloc.tracker] = 1;
+      tr_scrub[alloc.tracker] = 1;
       return;
     end
 
@@ -379,6 +390,7 @@ module tb_slice_arb #(
       end
       if (free_before < 1) fail("maintenance without a free tracker");
       tr_maint[alloc.tracker] = 1;
+      tr_scrub[alloc.tracker] = 0;
       return;
     end
 
@@ -428,6 +440,7 @@ module tb_slice_arb #(
     issued_order.push_back(int'(alloc.request.req.txn_id) + 256 * int'(alloc.request.agent));
     tr_agent[alloc.tracker] = alloc.request.agent;
     tr_maint[alloc.tracker] = 0;
+    tr_scrub[alloc.tracker] = 0;
     tr_owner[alloc.tracker] = line_owner(alloc.request);
     admit_queue.push_back('{due: longint'(cycle_count) + 1, agents: line_agents(alloc.request),
                           owner: line_owner(alloc.request)});
@@ -678,6 +691,7 @@ module tb_slice_arb #(
       if (!tr_busy[t]) begin
         tr_busy[t]  = 1;
         tr_maint[t] = 1;
+        tr_scrub[t] = 0;
         tr_timer[t] = -1;
         left--;
       end
@@ -1033,15 +1047,19 @@ module tb_slice_arb #(
     end_test("priority");
   endtask
 
-  // Scrub steps: taken at once on an idle slice, in turn with flush steps,
-  // after at most ScrubPatience cycles behind a stream of requests, and never
-  // without a free tracker
+  // Scrub steps: at most two in trackers, taken soon on an idle slice, in
+  // turn with flush steps, after at most ScrubPatience cycles behind a stream
+  // of requests, and never without a free tracker
   task automatic test_scrub();
     begin_test();
+    hold_min  = 4;
+    hold_max  = 8;
     scrub_gap = 0;
-    run(40);
-    if (issued_scrub < 6) fail($sformatf("%0d scrub steps on an idle slice", issued_scrub));
-    if (scrub_max_wait > 4) fail($sformatf("idle scrub step waited %0d", scrub_max_wait));
+    run(80);
+    if (issued_scrub < 12) fail($sformatf("%0d scrub steps on an idle slice", issued_scrub));
+    if (scrub_max_wait > hold_max + 6) begin
+      fail($sformatf("idle scrub step waited %0d", scrub_max_wait));
+    end
 
     issued_scrub   = 0;
     issued_maint   = 0;
@@ -1060,7 +1078,8 @@ module tb_slice_arb #(
       end
       cycle();
     end
-    if (issued_scrub < 10 || issued_maint < 10 || scrub_max_wait > 8 || maint_max_wait > 8) begin
+    if (issued_scrub < 6 || issued_maint < 10 || scrub_max_wait > hold_max + 6 ||
+        maint_max_wait > 8) begin
       fail($sformatf(
            "flush and scrub not in turn: %0d and %0d issued, waits up to %0d and %0d",
            issued_maint,
@@ -1071,6 +1090,8 @@ module tb_slice_arb #(
     end
 
     scrub_gap = -1;
+    hold_min  = 10;
+    hold_max  = 30;
     run(10);
     random_mode   = 1;
     load_percent  = 100;
