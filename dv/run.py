@@ -26,7 +26,7 @@ GROUPS = {
     "directed": ["test_flows", "test_races", "test_reset", "test_registers", "test_victim",
                  "test_errors", "test_model_cases", "test_robust", "test_maintenance",
                  "test_atomics", "test_stash", "test_clean", "test_counts", "test_attacks",
-                 "test_coverage_victim"],
+                 "test_coverage_victim", "test_coverage_writeback"],
     "random": ["test_random"],
     "perf": ["test_performance", "test_mixes"],
     "full": ["test_full_size"],
