@@ -13,7 +13,7 @@ BUILDS        := FULL REDUCED
 include tools/flow.mk
 include syn/synth.mk
 
-.PHONY: all ci lint elab test coverage model mutants synth clean
+.PHONY: all ci lint elab test coverage formal model mutants synth clean
 
 all: lint elab test
 
@@ -45,6 +45,10 @@ test:
 
 coverage:
 	python3 dv/coverage/run_coverage.py --build $(BUILD)
+
+# SymbiYosys proofs of small units; every task must pass
+formal:
+	formal/run.sh $(BUILD)
 
 mutants:
 	python3 dv/mutants/run.py $(MUTANTS)
