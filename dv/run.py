@@ -20,6 +20,8 @@ REDUCED = dict(NUM_SLICES=4, SETS=256, TRACKERS=48)
 DESIGN_LIST = ROOT / "rtl" / "smn_llc.f"
 MACRO_LIST = ROOT / "rtl" / "common" / "macros" / "macros.f"
 HARNESS_LIST = DV / "harness" / "harness.f"
+# Property checkers of the formal proofs, bound into the RTL they check
+CHECK_LIST = ROOT / "formal" / "checks.f"
 TOPLEVEL = "smn_tb_top"
 GROUPS = {
     "model": ["model"],
@@ -77,6 +79,8 @@ def file_list(build):
     expand_list(design, lines, seen)
     if "SMN_DESIGN_F" not in os.environ and MACRO_LIST.exists():
         expand_list(MACRO_LIST, lines, seen)
+    if "SMN_DESIGN_F" not in os.environ:
+        expand_list(CHECK_LIST, lines, seen)
     expand_list(HARNESS_LIST, lines, seen)
     target = build / "files.f"
     target.write_text("\n".join(lines) + "\n")

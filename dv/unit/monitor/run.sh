@@ -16,6 +16,7 @@ sources=(
   rtl/common/smn_lowest_one.sv
   -f rtl/monitor/monitor.f
   rtl/slice/smn_victim_sel.sv
+  formal/smn_monitor_errors_check.sv
   dv/unit/monitor/tb_monitor.sv
 )
 
@@ -36,7 +37,7 @@ done
 (
   timeout 300 tools/sim.sh -Irtl/common rtl/pkg/smn_pkg.sv rtl/common/smn_fifo.sv \
     rtl/common/smn_rr_arb.sv rtl/common/smn_onehot_mux.sv rtl/slice/smn_event_merge.sv \
-    dv/unit/monitor/tb_event_merge.sv \
+    formal/smn_fifo_check.sv formal/smn_rr_arb_check.sv dv/unit/monitor/tb_event_merge.sv \
     --top tb_event_merge --seed "$seed" >"$out/merge.log" 2>&1
   echo $? >"$out/merge.rc"
 ) &
