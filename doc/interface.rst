@@ -776,11 +776,11 @@ at most ``TRACKERS - 1`` other snoops from that slice to that core.
      - not sent
    * - E, with or without a request outstanding
      - I
-     - S
+     - S or I
      - not sent
    * - M, with or without a request outstanding
      - I with data
-     - S with data
+     - S or I, with data
      - not sent
 
 "With data" means an SRSP with ``data_follows`` set, followed by two WDAT
@@ -789,10 +789,13 @@ line waiting in its writeback, sends data. A core sends the SRSP first and
 then the data beats, but the slice accepts them in either order of arrival
 and acts on the answer only when it has the SRSP and both beats. A core in
 S, E or M can be snooped by the tracker of its own CleanShared, CleanInvalid
-or Atomic, and answers like any other snoop.
+or Atomic, and answers like any other snoop. Until that snoop arrives, a core
+in E or M may go on writing the line, and its answer carries the data as it
+then is.
 
 SnpShared leaves the line with no owner. An owner that answers S keeps an S
-copy, and when it was in M its data makes the line Dirty in the cache.
+copy, and one that answers I gives the line up. When it was in M, its data
+makes the line Dirty in the cache either way.
 
 Once a core has answered with I, its core-valid bit is clear, so it gets no
 further snoop for the line until it requests the line again. In particular a
@@ -1125,8 +1128,10 @@ An atomic runs in the slice after every private copy has been removed.
      - DBIDResp, sends one WDAT beat, then one RDAT beat with the old value
      - Dirty, core_valid empty, no owner
 
-The line operated on is the owner's data if it sent any, otherwise the
-array's copy, or memory's on a miss. The line is written back and marked
+The slice performs the operation once it has the operand, every snoop answer
+and, on a miss, the memory data, in whatever order they arrive. The line
+operated on is the owner's data if it sent any, otherwise the array's copy,
+or memory's on a miss. The line is written back and marked
 Dirty even when the operation leaves the value unchanged. The RDAT beat has
 state I, and there is no CompAck. If the line's data is uncorrectable or the
 memory read fails, the operation is not performed, nothing is written, and
@@ -2058,17 +2063,26 @@ RegFlushStatus. Tag errors in the set are corrected by the step's pass like
 by any other pass.
 
 Every way takes one step, invalid and locked ones included. Steps enter the
-tag pipeline at least ``INTERVAL + 1`` cycles apart. A step waits for the
-pipeline like a retry pass, at most ``Q`` cycles (see `Tracker retirement
-bound`_), and for a free maintenance tracker. A setting written to RegScrubCtrl applies from ``ConfigDelay`` cycles after
-the write, like other configuration. When no request and no flush uses the
-slice, the walk reaches every way within
-``SETS * 16 * max(INTERVAL + 1, 4) + Q`` cycles of ``ENABLE`` being set. Under
-any request traffic, with no flush running, it reaches every way within
-``SETS * 16 * (INTERVAL + 1 + 2 * Q)`` cycles. For example, with
+tag pipeline at least ``INTERVAL + 1`` cycles apart. Steps of one set are also
+at least 5 cycles apart, because a step never enters a set that an earlier
+pass still holds in T1 to T4. A step waits for the pipeline like a retry pass, at most ``Q``
+cycles (see `Tracker retirement bound`_), and for a free maintenance
+tracker. The flush engine's steps and the walk's steps take turns when both
+are waiting. A step on an invalid or locked way gives its tracker back after
+its pass, and a step on a valid way keeps it until its read and rewrite are
+done, at most 40 cycles when no request uses the slice. A setting written to
+RegScrubCtrl applies from ``ConfigDelay`` cycles after the write, like other
+configuration, and a walk enabled during initialization makes its first step
+once the slice has finished it.
+
+When no request and no flush uses a slice that holds ``V`` valid ways, the
+walk therefore reaches every way within
+``SETS * 16 * max(INTERVAL + 1, 5) + 40 * V + Q`` cycles of ``ENABLE`` being
+set. Under any request traffic, with no flush running, it reaches every way
+within ``SETS * 16 * (INTERVAL + 1 + 2 * Q)`` cycles. For example, with
 ``INTERVAL`` 0 in the reduced build (256 sets, 48 trackers), an idle slice
-reaches its last way within 16,624 cycles, and with ``INTERVAL`` 255 within
-1,048,816 cycles.
+with 100 valid ways reaches its last way within 24,720 cycles, and with
+``INTERVAL`` 255 within 1,052,816 cycles.
 
 A request for a line that a scrub step holds waits for the step, as for any
 other lock, and then reads the rewritten line. A step that finds its way
@@ -2163,8 +2177,9 @@ the injection applies to the first matching write from then on. Kinds 1 and
 2 form the tag group and kinds 3 and 4 the data group. A tag injection and a
 data injection can be armed at the same time, and a second arm of the same
 group before the first has fired replaces it. A write with ``SLICE`` at or
-above ``NUM_SLICES`` or with ``KIND`` 5 to 7 is answered with ``PSLVERR`` and
-arms nothing.
+above ``NUM_SLICES`` or with ``KIND`` 5 to 7 is answered with ``PSLVERR``,
+arms nothing and leaves the register as it was. Otherwise the register reads
+back the last value written.
 
 For example, software that wants to see the scrubber at work writes
 RegErrInject with ``SLICE`` 2 and ``KIND`` 4, and then lets an agent read a
@@ -2211,6 +2226,13 @@ each request behaving as if it had run alone.
    * - A snoop crossing the core's CleanUnique
      - The core answers I. The CleanUnique then finds its bit clear and is
        served as ReadUnique with data (rule 6).
+   * - A snoop crossing the core's own CleanShared, CleanInvalid or Atomic
+       of the line
+     - The core answers from its state as in `Snoop answers`_, with its data
+       if it is in M, and may keep writing the line until then if it is in E
+       or M. Its own request then runs against the directory the other
+       request left, and snoops the core only if the core still holds the
+       line.
    * - An eviction of line X crossing a request for X
      - The request waits for the eviction's snoops and, when data was
        written, for its B, then misses and reads memory.

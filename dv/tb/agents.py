@@ -84,6 +84,8 @@ class Agent:
         self.comp_ack_delay = 0
         self.withhold_comp_ack = False
         self.delayed_srsp = []
+        self.operand_delay = None
+        self.delayed_wdat = []
         self.ready_probability = 1.0
         self.completed = 0
         self.on_complete = None
@@ -275,8 +277,12 @@ class Agent:
             if txn.dbid_received:
                 raise ProtocolError(f"{txn.describe()}: second DBIDResp")
             txn.dbid_received = True
-            self.wdat_queue.append(WDAT.pack(data=self.atomic_operand(txn), beat=0,
-                                             slice=fields["slice"], handle=fields["handle"]))
+            operand = WDAT.pack(data=self.atomic_operand(txn), beat=0, slice=fields["slice"],
+                                handle=fields["handle"])
+            if self.operand_delay is None:
+                self.wdat_queue.append(operand)
+            else:
+                self.delayed_wdat.append((self.env.cycle + self.operand_delay, operand))
             self.env.scoreboard.atomic_sent(txn)
             return
         if kind == RspKind.DBID_RESP:
@@ -360,6 +366,7 @@ class PrivateCache(Agent):
         self.pending_snoops = []
         self.snoops_answered = 0
         self.stash_accept = 0.5
+        self.keep_on_snp_shared = True
         self.store_after_unique = 0.0
         self.stash_offers = {}
         self.stash_delay = None
@@ -493,7 +500,7 @@ class PrivateCache(Agent):
                 final = Priv.I
             else:
                 data = entry[1] if state == Priv.M else None
-                final = Priv.S if state != Priv.I else Priv.I
+                final = Priv.S if state != Priv.I and self.keep_on_snp_shared else Priv.I
             if final == Priv.I:
                 self.lines.pop(line, None)
             elif entry is not None:
@@ -541,6 +548,11 @@ class PrivateCache(Agent):
             for entry in due:
                 self.srsp_queue.append(entry[1])
                 self.delayed_srsp.remove(entry)
+        if self.delayed_wdat:
+            due = [entry for entry in self.delayed_wdat if entry[0] <= self.env.cycle]
+            for entry in due:
+                self.wdat_queue.append(entry[1])
+                self.delayed_wdat.remove(entry)
         if not self.pending_snoops:
             return
         keep = []
