@@ -17,11 +17,12 @@ include syn/synth.mk
 
 all: lint elab test
 
-# What CI runs: lint, the elaboration check and the tests side by side, then
-# the mutants of the units whose own tests pass. Each lint build is one long
-# single-threaded run, so the tests fill the other cores meanwhile.
+# What CI runs: lint, the elaboration check, the formal proofs and the tests
+# side by side, then the mutants of the units whose own tests pass. Each lint
+# build is one long single-threaded run, so the tests fill the other cores
+# meanwhile.
 ci:
-	$(MAKE) -j8 lint elab test
+	$(MAKE) -j8 lint elab formal test
 	$(MAKE) mutants
 
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
