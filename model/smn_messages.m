@@ -226,7 +226,8 @@ begin
   if !isundefined(trackers[x].writeData) then trackers[x].writeData := false; end;
 end;
 
--- Only one clean or atomic is outstanding at a time, to keep the run short.
+-- Only one clean or atomic is outstanding at a time, and none while the I/O
+-- agent waits for its Comp, to keep the run short.
 function CleanOrAtomicOutstanding(): boolean;
 begin
   for c: Core do
@@ -239,6 +240,12 @@ begin
     end;
   end;
   return false;
+end;
+
+-- The I/O agent keeps one request outstanding at a time, to keep the run short.
+function IoBusy(): boolean;
+begin
+  return exists x: Line do io[x].pending != IoIdle | io[x].writeValid end;
 end;
 
 procedure ClearTracker(x: Line);
@@ -471,7 +478,7 @@ ruleset c: Core; x: Line do
   end;
 
   rule "core sends CleanShared"
-    !draining & line.pending = NoPending & !CleanOrAtomicOutstanding()
+    !draining & line.pending = NoPending & !CleanOrAtomicOutstanding() & !IoBusy()
     & (!line.stashWait | !HoldRequestsDuringStash)
   ==>
   begin
@@ -481,7 +488,7 @@ ruleset c: Core; x: Line do
   end;
 
   rule "core sends CleanInvalid"
-    !draining & line.pending = NoPending & !CleanOrAtomicOutstanding()
+    !draining & line.pending = NoPending & !CleanOrAtomicOutstanding() & !IoBusy()
     & (!line.stashWait | !HoldRequestsDuringStash)
   ==>
   begin
@@ -491,7 +498,7 @@ ruleset c: Core; x: Line do
   end;
 
   rule "core sends Atomic"
-    !draining & line.pending = NoPending & !CleanOrAtomicOutstanding()
+    !draining & line.pending = NoPending & !CleanOrAtomicOutstanding() & !IoBusy()
     & (!line.stashWait | !HoldRequestsDuringStash)
   ==>
   begin
@@ -649,12 +656,6 @@ end;
 
 -- I/O agent
 
--- The I/O agent keeps one request outstanding at a time, to keep the run short.
-function IoBusy(): boolean;
-begin
-  return exists x: Line do io[x].pending != IoIdle | io[x].writeValid end;
-end;
-
 ruleset x: Line do
   rule "I/O sends ReadOnce"
     IoSendsReadOnce & !draining & !IoBusy()
@@ -666,7 +667,7 @@ ruleset x: Line do
 
   ruleset t: Core do
     rule "I/O sends WriteStash"
-      !draining & !IoBusy()
+      !draining & !IoBusy() & !CleanOrAtomicOutstanding()
     ==>
     begin
       io[x].request := WriteStashReq;
