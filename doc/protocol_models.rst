@@ -85,17 +85,21 @@ every miss evicts the other line, so back-invalidation meets every request
 type, but the model never chooses between ways and never sees a hit in one
 way while the other way fills.
 
-Cleans and atomics made the state space too large, so three limits bring it
-back below the 6.5 million states the model had without them. Only one clean or atomic is outstanding at a time in the whole
-model. It still meets every other request, eviction, writeback and stash on
-both lines, but two of them never meet, which would only queue them on the
-line lock like any two requests. The I/O agent keeps one request outstanding
-at a time, although the offer of a finished WriteStash can still overlap its
-next one. The I/O agent sends no ReadOnce (constant ``IoSendsReadOnce``),
-because the snoop that ReadOnce sends to an owner is the one CleanShared
-sends, and its directory change is part of CleanShared's. With ReadOnce on
-and the I/O agent free to keep one request per line, the model passed 8.4
-million states in 400 s without finishing.
+Cleans and atomics made the state space too large, so three limits keep it
+at 2.2 million states. Only one clean or atomic is outstanding at a
+time in the whole model, and none is sent while the I/O agent waits for the
+Comp of its WriteStash. A clean or atomic still meets every core request,
+eviction and writeback on both lines, and a stash offer, but two of them
+never meet, which would only queue them on the line lock like any two
+requests. The I/O agent keeps one request outstanding at a time, although
+the offer of a finished WriteStash can still overlap its next one. The I/O
+agent sends no ReadOnce (constant ``IoSendsReadOnce``), because the snoop
+that ReadOnce sends to an owner is the one CleanShared sends, and its
+directory change is part of CleanShared's. With ReadOnce on and the I/O
+agent free to keep one request per line, the model passed 8.4 million states
+in 400 s without finishing. With cleans and atomics free to overlap a
+WriteStash it found no error in 6,015,341 states, but took 593 s at a load
+average near 40.
 
 The I/O agent sends no CleanShared, CleanInvalid or Atomic, since the slice
 serves them exactly as a core's request from a core that holds nothing, and
@@ -231,9 +235,9 @@ Eight protocol rules and three lock rules have a constant in the models. We
 ran each model once with each of its constants false and put every constant
 back to true. Every run failed, and each counterexample is a test case in
 ``dv/tests/cases``. Since cleans and atomics joined the message model, the
-shortest counterexamples for its first three rules have core 0's atomic on
-X where the table below has the other core's request, and are otherwise the
-same. We ran all eight again after that change.
+shortest counterexamples for its second and third rules have core 0's
+atomic on X where the table below has core 0's ReadUnique X, and are
+otherwise the same. We ran all eight again after that change.
 
 .. list-table::
    :header-rows: 1
@@ -277,14 +281,14 @@ same. We ran all eight again after that change.
        write of X is still on its way, so memory does not yet hold X.
      - ``model_clean_miss_behind_victim_write.yaml``
    * - A clean answers only after the B of its memory write
-     - A WriteStash of X that core 1 declines leaves X Dirty with no holder.
-       Core 0's CleanShared X then writes X to memory and gets its Comp as
-       the write starts, before memory holds the data. The test makes X
-       Dirty with an atomic instead.
+     - Core 1's atomic leaves X Dirty with no holder. Core 1's CleanShared X
+       then writes X to memory and gets its Comp as the write starts, before
+       memory holds the data.
      - ``model_clean_dirty_line_comp_after_b.yaml``
    * - CleanShared, CleanInvalid and Atomic snoop the requester as well
-     - Core 1 holds Y in E and sends CleanInvalid Y. Without a snoop to core
-       1 the line leaves the cache while core 1 still holds it.
+     - Core 0 accepts a stash of X, holds X in E and sends CleanInvalid X.
+       Without a snoop to core 0 the line leaves the cache while core 0
+       still holds it. The test takes X in E with a ReadUnique.
      - ``model_clean_from_holder.yaml``
    * - A release replays the passes in T2 to T5
      - A miss on line 1 finds the only way of set 0 held by the fill of
