@@ -56,6 +56,8 @@ catching_test() {
       printf 'data\tdv/unit/data/run.sh' ;;
     rtl/slice/smn_atomic.sv)
       printf 'atomic\tdv/unit/atomic/run.sh' ;;
+    rtl/slice/smn_stash.sv)
+      printf 'stash\tdv/unit/stash/run.sh' ;;
     rtl/slice/smn_tag_pipe.sv | rtl/slice/smn_tag_ecc_stage.sv | rtl/slice/smn_victim_sel.sv)
       printf 'tag_pipe\tdv/unit/tag_pipe/run.sh' ;;
     rtl/slice/smn_dir_decide.sv | rtl/slice/smn_tracker*.sv | rtl/slice/smn_snoop_engine.sv | \
