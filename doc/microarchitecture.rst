@@ -281,7 +281,10 @@ data are matched by handle and core, and the slot reports done when every
 snooped core has answered and any announced data has arrived, or on timeout.
 
 The RSP queue is one pending message per tracker, offered to the router per
-destination.
+destination. Each destination's pick and its message are registered a cycle
+ahead, with a pending bit per destination that leaves the slice from a flop.
+The grant comes from a router register and selects a registered pick, and
+the message leaves in the next cycle.
 
 Stash, clean and atomic flows
 -----------------------------
@@ -350,6 +353,15 @@ when its target reached 8 still comes in.
 Read beats are decoded in the sink stage. Correctable errors are corrected on
 the way out and counted once per beat, whichever sink the beat goes to.
 Uncorrectable beats carry their error flag.
+
+Error injection flips check bits of word 0 of beat 0, one bit for a one-bit
+injection and two for a two-bit one, and never data bits. A tracker write
+that also answers the request takes its response from the data bits of its
+write queue entry, so the answer stays clean, while every later read through
+the decoder corrects or flags the beat. The data arm is one flag and one kind
+bit per slice, set by the monitor's arm pulse and cleared by the next
+accepted write that stores a line. A scrub rewrite blocks tracker writes in
+its cycle, so it never takes the arm.
 
 Every bank registers the RAM request, address and write data before the
 macros, because one address drives all 64 macros of a bank, and the RAM's
@@ -450,7 +462,10 @@ granted requests into a four-entry input FIFO that it drains into its input
 buffer at one a cycle. One plane with a single-pass allocator cannot carry
 0.9 requests a cycle from every port under uniform traffic, which two planes
 can. A request takes four cycles from the port to the slice: buffer write,
-port offer, slice grant and crossbar traversal.
+port offer, slice grant and crossbar traversal. The slice side of each slice
+FIFO is a head register with a three-entry two-lane FIFO behind it, so
+``slice_req_o`` comes straight from flops while the depth (four) and the
+latency stay as they were.
 
 A port offers a slice again while an earlier offer to it is in flight only
 when a second request for that slice waits behind the first and the
@@ -466,9 +481,11 @@ that count is below the allowance, and the port's offers use the same
 compare a cycle earlier. An agent at its limit therefore keeps its requests
 in its own port buffer and never fills a slice FIFO that other agents need.
 
-The allocation arbiters (``smn_router_rr_arb``) find both round-robin picks
-with a prefix OR and take the next mask from the same prefix, so the grant
-and the mask need no carry chain.
+Every round-robin arbiter of the design, in the router and in the slices,
+is ``smn_rr_arb``. It finds both picks with a prefix OR and takes the next
+mask from the same prefix, so the grant and the mask need no carry chain. The
+request ports pick their two slices and move their priority mask the same
+way.
 
 WDAT and SRSP
 -------------
@@ -491,8 +508,10 @@ for every slice with a whole line queued for an agent whose five-beat output
 FIFO has room for two beats. In the first cycle of a frame the allocator
 samples the matrix, pads it to 17 by 17 and rotates its columns so that the
 diagonal with top priority comes first. It then visits the 17 wrapped
-diagonals in order, half in each cycle, and a cell wins when its slice and
-its agent are both still free. The result is a maximal matching, so no
+diagonals in order, eleven in the first cycle and six in the second, and a
+cell wins when its slice and its agent are both still free. Whether an
+agent's FIFO has room for a whole line is registered a cycle ahead, because
+the first stage needs all of its cycle. The result is a maximal matching, so no
 slice and agent that could be paired are left idle in a frame, and the top
 diagonal moves on by one every frame. Frames never overlap, so no slice or
 agent is granted while it still streams. The granted slice sends beat 0 in
@@ -506,11 +525,23 @@ RSP and SNP
 -----------
 
 RSP and SNP carry single-beat messages and allocate in two stages. In the
-first, every destination with room in its three-entry output FIFO picks one
+first, every destination with room in its four-entry output FIFO picks one
 slice, round robin among those pending for it. In the second, every slice
 accepts one of the destinations that picked it, checked against its pending
-bits of that cycle, and the grant goes to the slice without a flop so that
-the slice sends the message in the next cycle.
+bits of that cycle.
+
+The grant is registered. The slice sees it one cycle after the decision and
+sends the message in the cycle after that, so a message reaches its
+destination FIFO two cycles after the decision. The slice drives its pending
+bits from flops, so no path crosses between the blocks twice in a cycle. In
+the cycle the grant is on its way, the slice's pending bit still shows the
+message just granted, so the router leaves that slice and destination out of
+both stages for one cycle. One slice can therefore send to one destination
+every other cycle, while every destination can still take a message a cycle
+from different slices, which the fourth FIFO entry covers. A snoop whose
+slot gives up after its pending bit was sampled can leave a grant with
+nothing to send. The slice then sends nothing, and the router sees no
+message in the expected cycle and returns the FIFO place.
 
 Credits
 -------
