@@ -283,4 +283,17 @@ package smn_slice_pkg;
     logic        error;
   } wb_done_t;
 
+  // ---------------------------------------------------------------------
+  // Stash unit
+  // ---------------------------------------------------------------------
+
+  // Line a WriteStash tracker offers to its target, held by the tracker
+  // until the offer is over
+  typedef struct packed {
+    core_id_t   target;
+    line_addr_t line_addr;
+    set_t       set;
+    way_t       way;
+  } stash_offer_t;
+
 endpackage

@@ -1,10 +1,11 @@
 // Transaction trackers of one slice
 //
-// TRACKERS copies of smn_tracker_entry run the flows. This module steers the
-// inputs to them by tracker index, picks round robin among their requests for
-// each shared port, holds the line buffers in one 1R1W RAM (two rows per
-// tracker) and keeps the slice's RSP queue as one pending message per tracker,
-// offered to the router per destination.
+// TRACKERS copies of smn_tracker_entry run the flows, and the stash unit
+// runs the stash offers for them. This module steers the inputs to them by
+// tracker index, picks round robin among their requests for each shared
+// port, holds the line buffers in one 1R1W RAM (two rows per tracker) and
+// keeps the slice's RSP queue as one pending message per tracker, offered to
+// the router per destination.
 
 `include "smn_assert.svh"
 
@@ -135,6 +136,9 @@ module smn_tracker
   snoop_request_t [TRACKERS-1:0]      snoop_data;
   logic           [TRACKERS-1:0]      snoop_issued;
   logic           [TRACKERS-1:0]      snoop_done;
+  logic           [TRACKERS-1:0]      entry_snoop_request;
+  snoop_request_t [TRACKERS-1:0]      entry_snoop_data;
+  logic           [TRACKERS-1:0]      entry_snoop_done;
 
   logic           [TRACKERS-1:0]      mem_request;
   mem_read_t      [TRACKERS-1:0]      mem_data;
@@ -150,6 +154,25 @@ module smn_tracker
   data_write_t    [TRACKERS-1:0]      write_data;
   logic           [TRACKERS-1:0]      write_issued;
   logic           [TRACKERS-1:0]      write_done;
+  logic           [TRACKERS-1:0]      entry_write_request;
+  data_write_t    [TRACKERS-1:0]      entry_write_data;
+  logic           [TRACKERS-1:0]      entry_write_done;
+
+  logic           [TRACKERS-1:0]      offer_valid;
+  stash_offer_t   [TRACKERS-1:0]      offer_data;
+  logic           [TRACKERS-1:0]      stash_accept;
+  logic           [TRACKERS-1:0]      stash_finished;
+  logic           [TRACKERS-1:0]      stash_timed_out;
+  logic           [TRACKERS-1:0]      stash_owed;
+  logic           [TRACKERS-1:0]      stash_snoop_request;
+  snoop_request_t [TRACKERS-1:0]      stash_snoop_data;
+  logic           [TRACKERS-1:0]      stash_snoop_open;
+  logic           [TRACKERS-1:0]      stash_snoop_done;
+  logic           [TRACKERS-1:0]      stash_write_request;
+  data_write_t    [TRACKERS-1:0]      stash_write_data;
+  logic           [TRACKERS-1:0]      stash_write_open;
+  logic           [TRACKERS-1:0]      stash_write_done;
+  logic                               stash_ack_expected;
 
   logic           [TRACKERS-1:0]      linebuf_hit;
   logic           [TRACKERS-1:0][1:0] wdat_open;
@@ -242,11 +265,17 @@ module smn_tracker
         .retire_maint_o     (retire_maint[t]),
         .retire_error_o     (retire_error[t]),
         .retire_issued_i    (retire_issued[t]),
-        .snoop_request_o    (snoop_request[t]),
-        .snoop_o            (snoop_data[t]),
-        .snoop_issued_i     (snoop_issued[t]),
-        .snoop_done_i       (snoop_done[t]),
+        .snoop_request_o    (entry_snoop_request[t]),
+        .snoop_o            (entry_snoop_data[t]),
+        .snoop_issued_i     (snoop_issued[t] && entry_snoop_request[t]),
+        .snoop_done_i       (entry_snoop_done[t]),
         .snoop_done_data_i  (snoop_done_i),
+        .offer_valid_o      (offer_valid[t]),
+        .offer_o            (offer_data[t]),
+        .stash_accept_i     (stash_accept[t]),
+        .stash_finished_i   (stash_finished[t]),
+        .stash_timed_out_i  (stash_timed_out[t]),
+        .stash_owed_i       (stash_owed[t]),
         .mem_request_o      (mem_request[t]),
         .mem_o              (mem_data[t]),
         .mem_issued_i       (mem_issued[t]),
@@ -256,10 +285,10 @@ module smn_tracker
         .read_o             (read_data[t]),
         .read_issued_i      (read_issued[t]),
         .read_accepted_i    (read_accepted[t]),
-        .write_request_o    (write_request[t]),
-        .write_o            (write_data[t]),
-        .write_issued_i     (write_issued[t]),
-        .write_done_i       (write_done[t]),
+        .write_request_o    (entry_write_request[t]),
+        .write_o            (entry_write_data[t]),
+        .write_issued_i     (write_issued[t] && entry_write_request[t]),
+        .write_done_i       (entry_write_done[t]),
         .linebuf_write_i    (linebuf_hit[t]),
         .linebuf_beat_i     (linebuf_beat_q),
         .linebuf_error_i    (linebuf_error_q),
@@ -293,6 +322,52 @@ module smn_tracker
         .record_o           (record_data[t]),
         .record_issued_i    (record_issued[t])
     );
+  end
+
+  // ---------------------------------------------------------------------
+  // Stash offers
+  // ---------------------------------------------------------------------
+
+  // An offer goes out through its tracker's snoop slot and write request, so
+  // it keeps the tracker's place in both round robins. The two never ask at
+  // once: the offer starts after the tracker's own snoops and line write.
+  smn_stash #(
+      .TRACKERS(TRACKERS)
+  ) u_stash (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .timeout_i        (cfg_i.timeout),
+      .offer_valid_i    (offer_valid),
+      .offer_i          (offer_data),
+      .accept_o         (stash_accept),
+      .finished_o       (stash_finished),
+      .timed_out_o      (stash_timed_out),
+      .owed_o           (stash_owed),
+      .snoop_request_o  (stash_snoop_request),
+      .snoop_o          (stash_snoop_data),
+      .snoop_issued_i   (snoop_issued & stash_snoop_request),
+      .snoop_open_o     (stash_snoop_open),
+      .snoop_done_i     (stash_snoop_done),
+      .snoop_done_data_i(snoop_done_i),
+      .write_request_o  (stash_write_request),
+      .write_o          (stash_write_data),
+      .write_issued_i   (write_issued & stash_write_request),
+      .write_open_o     (stash_write_open),
+      .write_done_i     (stash_write_done),
+      .srsp_valid_i     (srsp_valid_i),
+      .srsp_i           (srsp_i),
+      .ack_expected_o   (stash_ack_expected)
+  );
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_stash_mux
+    assign snoop_request[t] = entry_snoop_request[t] || stash_snoop_request[t];
+    assign snoop_data[t] = stash_snoop_request[t] ? stash_snoop_data[t] : entry_snoop_data[t];
+    assign entry_snoop_done[t] = snoop_done[t] && !stash_snoop_open[t];
+    assign stash_snoop_done[t] = snoop_done[t] && stash_snoop_open[t];
+    assign write_request[t] = entry_write_request[t] || stash_write_request[t];
+    assign write_data[t] = stash_write_request[t] ? stash_write_data[t] : entry_write_data[t];
+    assign entry_write_done[t] = write_done[t] && !stash_write_open[t];
+    assign stash_write_done[t] = write_done[t] && stash_write_open[t];
   end
 
   // Padded views, so that a read by a tracker or agent index never passes the
@@ -516,7 +591,7 @@ module smn_tracker
   assign ack_expected = ack_from_agent && ack_open_at[TrackerBits'(ack_tracker)];
   assign ack_is_late = ack_from_agent && ack_owed_at[TrackerBits'(ack_tracker)];
   assign ack_malformed = (srsp_i.srsp.state != PrivI) || srsp_i.srsp.data_follows;
-  assign unexpected_srsp = srsp_mine && (!ack_expected || ack_malformed);
+  assign unexpected_srsp = srsp_mine && (!(ack_expected || stash_ack_expected) || ack_malformed);
 
   for (genvar t = 0; t < TRACKERS; t++) begin : g_ack
     assign ack[t] = srsp_mine && ack_expected && (ack_tracker == tracker_id_t'(unsigned'(t)));
@@ -924,6 +999,9 @@ module smn_tracker
   `SMN_ASSERT(ReleaseOnePerTracker, $onehot0(release_issued))
   `SMN_ASSERT(RecordOnePerCycle, $onehot0(record_issued))
   `SMN_ASSERT(RetireOnePerTracker, $onehot0(retire_issued))
+  `SMN_ASSERT(SnoopAskedOnce, (entry_snoop_request & stash_snoop_request) == '0)
+  `SMN_ASSERT(WriteAskedOnce, (entry_write_request & stash_write_request) == '0)
+  `SMN_ASSERT(AckOneTaker, !(ack_expected && stash_ack_expected))
   `SMN_ASSERT(WbDoneHasTracker,
               wb_done_valid_i && wb_done_i.notify |-> 32'(wb_done_i.tracker) < TRACKERS)
 

@@ -58,6 +58,14 @@ module smn_tracker_entry
     input  logic           snoop_done_i,
     input  snoop_done_t    snoop_done_data_i,
 
+    // Stash offer, held until the stash unit reports it finished
+    output logic         offer_valid_o,
+    output stash_offer_t offer_o,
+    input  logic         stash_accept_i,
+    input  logic         stash_finished_i,
+    input  logic         stash_timed_out_i,
+    input  logic         stash_owed_i,
+
     // Memory read
     output logic      mem_request_o,
     output mem_read_t mem_o,
@@ -85,7 +93,7 @@ module smn_tracker_entry
     output logic       wdat_operand_o,
     input  logic       operand_write_i,
 
-    // CompAck, from the requester or the stash target
+    // CompAck from the requester
     output logic      ack_open_o,
     output agent_id_t ack_agent_o,
     input  logic      ack_i,
@@ -214,13 +222,6 @@ module smn_tracker_entry
   logic                invalidated_q;
   logic                retire_sent_q;
 
-  // Stash offer
-  logic                offer_sent_q;
-  logic                offer_done_q;
-  logic                accepted_q;
-  logic                offer_write_sent_q;
-  logic                offer_write_done_q;
-
   // Memory write of a clean operation
   logic                wb_requested_q;
   logic                wb_taken_q;
@@ -258,9 +259,6 @@ module smn_tracker_entry
   logic                comp_needed;
   logic                comp_ready;
   logic                rsp_queued;
-  logic                offer_needed;
-  logic                offer_ready;
-  logic                offer_write_needed;
   logic                commit_needed;
   logic                commit_ready;
   logic                complete_needed;
@@ -352,9 +350,9 @@ module smn_tracker_entry
 
   // The stash offer follows the Comp, and only a line the I/O agent wrote
   // is offered
-  assign offer_needed = stash_q && !timed_out_q && rsp_sent_q && write_done_q;
-  assign offer_ready = offer_needed && snoops_settled;
-  assign offer_write_needed = offer_done_q && accepted_q;
+  assign offer_valid_o = in_flow && stash_q && !timed_out_q && rsp_sent_q && write_done_q
+      && snoops_settled;
+  assign offer_o = '{target: target_q, line_addr: line_q, set: set_q, way: way_q};
 
   assign commit_needed = victim_wb_q || wb_taken_q;
   assign commit_ready = (!victim_snoop || snoop_done_q)
@@ -364,9 +362,9 @@ module smn_tracker_entry
 
   assign wdat_complete = !want_wdat_q || timed_out_q || (atomic_q ? operand_q : line_complete);
 
-  assign ack_needed = stash_q ? (offer_done_q && accepted_q) : expect_ack_q;
+  assign ack_needed = expect_ack_q;
 
-  assign record_needed = timed_out_q || protocol_q;
+  assign record_needed = timed_out_q || protocol_q || stash_timed_out_i;
 
   assign done = in_flow
       && (!need_snoop || snoop_done_q)
@@ -377,8 +375,7 @@ module smn_tracker_entry
       && rsp_queued
       && (!commit_needed || commit_sent_q)
       && (!clean_q || settled_q)
-      && (!stash_q || timed_out_q || offer_done_q)
-      && (!offer_write_needed || (offer_write_sent_q && offer_write_done_q))
+      && (!stash_q || timed_out_q || stash_finished_i)
       && (!complete_needed || complete_done_q)
       && (!ack_needed || ack_done_q || timed_out_q)
       && (!record_needed || recorded_q);
@@ -389,7 +386,7 @@ module smn_tracker_entry
 
   logic owed;
 
-  assign owed = (wdat_owed_q != '0) || ack_owed_q || snoop_owed_i;
+  assign owed = (wdat_owed_q != '0) || ack_owed_q || snoop_owed_i || stash_owed_i;
 
   assign free_o = (state_q == StIdle);
   assign agent_o = agent_q;
@@ -423,25 +420,18 @@ module smn_tracker_entry
   assign retire_maint_o = maint_q;
   assign retire_error_o = wb_error_q;
 
-  // One snoop slot per tracker: the hit's or victim's snoops, then the offer
+  // The hit's or the victim's snoops. A stash offer uses the same slot later,
+  // through the stash unit.
   logic snoop_first;
-  logic offer_request;
 
   assign snoop_first = need_snoop && !snoop_sent_q;
-  assign offer_request = offer_ready && !offer_sent_q;
-  assign snoop_request_o = in_flow && (snoop_first || offer_request);
+  assign snoop_request_o = in_flow && snoop_first;
 
   always_comb begin
     snoop_o = '0;
     snoop_o.tracker = Self;
     snoop_o.opcode = opcode_q;
-    if (!snoop_first) begin
-      snoop_o.kind = SnpStash;
-      snoop_o.line_addr = line_q;
-      snoop_o.cores = core_vec_t'(1) << target_q;
-      snoop_o.sink = SinkDrop;
-      snoop_o.wb_id = '0;
-    end else if (victim_snoop) begin
+    if (victim_snoop) begin
       snoop_o.kind = SnpInvalidate;
       snoop_o.line_addr = victim_line_q;
       snoop_o.cores = victim_holders_q;
@@ -459,7 +449,7 @@ module smn_tracker_entry
   assign mem_request_o = in_flow && miss_q && !mem_sent_q;
   assign mem_o = '{tracker: Self, line_addr: line_q};
 
-  // Header of the data that goes to the requester, or to the stash target
+  // Header of the data that goes to the requester
   rdat_header_t header;
 
   always_comb begin
@@ -468,12 +458,6 @@ module smn_tracker_entry
     header.txn_id = txn_id_q;
     header.handle = OwnHandle;
     header.state = (miss_q && mem_error_q) ? PrivI : grant_q;
-    if (offer_write_needed) begin
-      header.agent  = agent_id_t'(target_q);
-      header.txn_id = '0;
-      header.state  = PrivE;
-      header.stash  = 1'b1;
-    end
   end
 
   assign read_request_o = in_flow && read_needed && !read_sent_q;
@@ -494,11 +478,9 @@ module smn_tracker_entry
   end
 
   logic line_write;
-  logic offer_write;
 
   assign line_write = write_needed && write_ready && !write_sent_q;
-  assign offer_write = offer_write_needed && !offer_write_sent_q;
-  assign write_request_o = in_flow && (line_write || offer_write);
+  assign write_request_o = in_flow && line_write;
 
   always_comb begin
     write_o = '0;
@@ -506,22 +488,17 @@ module smn_tracker_entry
     write_o.way = way_q;
     write_o.tracker = Self;
     write_o.header = header;
-    if (offer_write_needed) begin
-      write_o.write   = 1'b0;
-      write_o.respond = 1'b1;
-    end else begin
-      write_o.write   = write_to_array;
-      write_o.respond = write_respond;
-      write_o.error   = linebuf_error_q || (miss_q && mem_error_q);
-      if (atomic_q) begin
-        write_o.atomic = '{
-            valid: 1'b1,
-            protocol_error: timed_out_q,
-            op: atomic_op_q,
-            size: atomic_size_q,
-            offset: offset_q
-        };
-      end
+    write_o.write = write_to_array;
+    write_o.respond = write_respond;
+    write_o.error = linebuf_error_q || (miss_q && mem_error_q);
+    if (atomic_q) begin
+      write_o.atomic = '{
+          valid: 1'b1,
+          protocol_error: timed_out_q,
+          op: atomic_op_q,
+          size: atomic_size_q,
+          offset: offset_q
+      };
     end
   end
 
@@ -530,9 +507,8 @@ module smn_tracker_entry
   assign wdat_open_o = {2{in_flow && want_wdat_q && response_queued_q && !timed_out_q}}
       & (atomic_q ? {1'b0, !operand_q} : ~beats_q);
   assign wdat_operand_o = atomic_q;
-  assign ack_open_o = in_flow && ack_needed && !ack_done_q && !timed_out_q
-      && (stash_q ? offer_write_sent_q : response_queued_q);
-  assign ack_agent_o = stash_q ? agent_id_t'(target_q) : agent_q;
+  assign ack_open_o = in_flow && ack_needed && !ack_done_q && !timed_out_q && response_queued_q;
+  assign ack_agent_o = agent_q;
 
   assign wdat_owed_o = wdat_owed_q;
   assign ack_owed_o = ack_owed_q;
@@ -574,7 +550,7 @@ module smn_tracker_entry
     record_o.valid = 1'b1;
     record_o.kind = protocol_q ? EvProtocol : EvTimeout;
     record_o.line_addr = line_q;
-    record_o.agent = (stash_q && offer_write_sent_q) ? agent_id_t'(target_q) : agent_q;
+    record_o.agent = stash_timed_out_i ? agent_id_t'(target_q) : agent_q;
     record_o.opcode = opcode_q;
   end
 
@@ -832,10 +808,8 @@ module smn_tracker_entry
 
   // Progress
   logic start;
-  logic offer_phase;
 
   assign start = take_decision;
-  assign offer_phase = offer_sent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -865,11 +839,6 @@ module smn_tracker_entry
       timer_q <= '0;
       invalidated_q <= 1'b0;
       retire_sent_q <= 1'b0;
-      offer_sent_q <= 1'b0;
-      offer_done_q <= 1'b0;
-      accepted_q <= 1'b0;
-      offer_write_sent_q <= 1'b0;
-      offer_write_done_q <= 1'b0;
       wb_requested_q <= 1'b0;
       wb_taken_q <= 1'b0;
       wb_done_q <= 1'b0;
@@ -917,11 +886,6 @@ module smn_tracker_entry
       timer_q <= '0;
       invalidated_q <= 1'b0;
       retire_sent_q <= 1'b0;
-      offer_sent_q <= 1'b0;
-      offer_done_q <= 1'b0;
-      accepted_q <= 1'b0;
-      offer_write_sent_q <= 1'b0;
-      offer_write_done_q <= 1'b0;
       wb_requested_q <= 1'b0;
       wb_taken_q <= 1'b0;
       wb_done_q <= 1'b0;
@@ -930,37 +894,29 @@ module smn_tracker_entry
       victim_wb_id_q <= result_data_i.victim_wb ? result_data_i.victim_wb_id : '0;
     end else begin
       if (snoop_issued_i) begin
-        if (snoop_first) begin
-          snoop_sent_q <= 1'b1;
-        end else begin
-          offer_sent_q <= 1'b1;
-        end
+        snoop_sent_q <= 1'b1;
       end
-      if (snoop_done_i && !offer_phase) begin
+      if (snoop_done_i) begin
         snoop_done_q  <= 1'b1;
         snoop_dirty_q <= snoop_done_data_i.dirty;
       end
 
       // The stash target took the line: it becomes the only holder and
       // owner once the CompAck is in
-      if (snoop_done_i && offer_phase) begin
-        offer_done_q <= 1'b1;
-        accepted_q   <= snoop_done_data_i.kept[target_q];
-        if (snoop_done_data_i.kept[target_q]) begin
-          complete_needed_q <= 1'b1;
-          update_q <= '{
-              state: LlcDirty,
-              core_valid: core_vec_t'(1) << target_q,
-              owner_valid: 1'b1,
-              owner: target_q
-          };
-        end
+      if (stash_accept_i) begin
+        complete_needed_q <= 1'b1;
+        update_q <= '{
+            state: LlcDirty,
+            core_valid: core_vec_t'(1) << target_q,
+            owner_valid: 1'b1,
+            owner: target_q
+        };
       end
 
       // The final entry of a hit depends on the snoop answers: a core that
       // did not keep its copy loses its bit, and dirty data makes it Dirty.
       // A stash or atomic already wrote an entry with no holders.
-      if (snoop_done_i && !offer_phase && hit_snoop_q && !stash_q && !atomic_q) begin
+      if (snoop_done_i && hit_snoop_q && !stash_q && !atomic_q) begin
         complete_needed_q <= !clean_q && (snoop_done_data_i.dirty
             || |(snoop_mask_q & ~snoop_done_data_i.kept & update_q.core_valid));
         update_q.core_valid <= update_q.core_valid & ~(snoop_mask_q & ~snoop_done_data_i.kept);
@@ -998,21 +954,13 @@ module smn_tracker_entry
         update_q.state <= previous_state_q;
       end
       if (write_issued_i) begin
-        if (line_write) begin
-          write_sent_q <= 1'b1;
-        end else begin
-          offer_write_sent_q <= 1'b1;
-        end
+        write_sent_q <= 1'b1;
         if (write_respond) begin
           response_queued_q <= 1'b1;
         end
       end
       if (write_done_i) begin
-        if (offer_write_sent_q) begin
-          offer_write_done_q <= 1'b1;
-        end else begin
-          write_done_q <= 1'b1;
-        end
+        write_done_q <= 1'b1;
       end
       if (rsp_issued_i) begin
         if (dbid_request) begin
@@ -1169,13 +1117,9 @@ module smn_tracker_entry
   `SMN_ASSERT(WbIssuedWhenAsked, wb_request_issued_i |-> wb_request_o)
   `SMN_ASSERT(WbGrantedOnce, wb_granted_i |-> wb_requested_q && !wb_taken_q)
   `SMN_ASSERT(WbDoneExpected, wb_done_i |-> wb_taken_q && commit_sent_q && !wb_done_q)
-  `SMN_ASSERT(
-      SnoopDoneExpected,
-      snoop_done_i |-> in_flow && (offer_phase ? !offer_done_q : snoop_sent_q && !snoop_done_q))
+  `SMN_ASSERT(SnoopDoneExpected, snoop_done_i |-> in_flow && snoop_sent_q && !snoop_done_q)
   `SMN_ASSERT(MemDoneExpected, mem_done_i |-> in_flow && mem_sent_q && !mem_done_q)
-  `SMN_ASSERT(
-      WriteDoneExpected,
-      write_done_i |-> in_flow && (offer_write_sent_q ? !offer_write_done_q : write_sent_q && !write_done_q))
+  `SMN_ASSERT(WriteDoneExpected, write_done_i |-> in_flow && write_sent_q && !write_done_q)
   `SMN_ASSERT(ReadAcceptedOnce, read_accepted_i |-> read_sent_q && !read_accepted_q)
   `SMN_ASSERT(AckWhenOpen, ack_i |-> ack_open_o)
   `SMN_ASSERT(OperandWhenOpen, operand_write_i |-> wdat_open_o[0] && atomic_q)
@@ -1187,7 +1131,8 @@ module smn_tracker_entry
   `SMN_ASSERT(OneRecord, !(timed_out_q && protocol_q))
   `SMN_ASSERT(LateOnlyWhenOwed, wdat_late_i |-> wdat_owed_q[wdat_late_beat_i])
   `SMN_ASSERT(LateAckOnlyWhenOwed, ack_late_i |-> ack_owed_q)
-  `SMN_COVER(StashAccepted, offer_write_needed && offer_write_done_q)
+  `SMN_ASSERT(AcceptOnlyOffered, stash_accept_i |-> offer_valid_o)
+  `SMN_ASSERT(StashNeverAcked, !(stash_q && expect_ack_q))
   `SMN_COVER(CleanWriteFailed, wb_done_i && wb_error_i)
   `SMN_COVER(DrainAfterRelease, state_q == StDrain && !retire_request_o)
   `SMN_COVER(OwedAfterRetire, state_q == StOwed)

@@ -2,5 +2,6 @@ rtl/slice/smn_error_record.sv
 rtl/slice/smn_dir_decide.sv
 rtl/slice/smn_tracker_port.sv
 rtl/slice/smn_tracker_entry.sv
+rtl/slice/smn_stash.sv
 rtl/slice/smn_tracker.sv
 rtl/slice/smn_snoop_engine.sv
