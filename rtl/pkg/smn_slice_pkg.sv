@@ -296,4 +296,83 @@ package smn_slice_pkg;
     way_t       way;
   } stash_offer_t;
 
+  // ---------------------------------------------------------------------
+  // Tracker entry
+  // ---------------------------------------------------------------------
+
+  // Request a tracker keeps for its life
+  typedef struct packed {
+    logic         maint;
+    maint_req_t   maint_req;
+    logic         illegal;      // wrong core ID or a bad atomic, refused at lookup
+    opcode_e      opcode;
+    line_addr_t   line_addr;
+    agent_id_t    agent;
+    class_id_t    cls;
+    txn_id_t      txn_id;
+    atomic_op_e   atomic_op;
+    atomic_size_e atomic_size;
+    logic [5:0]   offset;
+    core_id_t     target;
+    set_t         set;
+    way_t         way;
+  } tracker_request_t;
+
+  // What the lookup pass decided for the flow
+  typedef struct packed {
+    logic        keep_way;
+    logic        hit;
+    logic        miss;
+    logic        fill;
+    logic        hit_snoop;
+    snp_kind_e   snoop_kind;
+    core_vec_t   snoop_mask;
+    logic        want_wdat;
+    logic        send_comp;
+    logic        expect_ack;
+    logic        stash;
+    logic        atomic;
+    logic        clean;
+    resp_err_e   err;
+    priv_state_e grant;
+    logic        victim_valid;
+    line_addr_t  victim_line;
+    core_vec_t   victim_holders;
+    logic        victim_dirty;
+    logic        victim_wb;
+  } tracker_decision_t;
+
+  // Progress of a flow: what has been sent and what has come back. Every
+  // flag is cleared when the flow starts.
+  typedef struct packed {
+    logic response_queued;
+    logic snoop_sent;
+    logic snoop_done;
+    logic snoop_dirty;
+    logic complete_needed;
+    logic mem_sent;
+    logic mem_done;
+    logic mem_error;
+    logic read_sent;
+    logic read_accepted;
+    logic write_sent;
+    logic write_done;
+    logic dbid_sent;
+    logic rsp_sent;
+    logic commit_sent;
+    logic complete_sent;
+    logic complete_done;
+    logic ack_done;
+    logic timed_out;
+    logic protocol;
+    logic recorded;
+    logic invalidated;
+    logic retire_sent;
+    logic wb_requested;
+    logic wb_taken;
+    logic wb_done;
+    logic wb_error;
+    logic settled;
+  } tracker_flags_t;
+
 endpackage

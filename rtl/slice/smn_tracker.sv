@@ -107,8 +107,6 @@ module smn_tracker
 );
 
   localparam int unsigned TrackerBits = (TRACKERS > 1) ? unsigned'($clog2(TRACKERS)) : 1;
-  localparam int unsigned RowW = TrackerBits + 1;
-  localparam int unsigned WriteSlots = 2;
 
   // ---------------------------------------------------------------------
   // Per-tracker signals
@@ -370,262 +368,114 @@ module smn_tracker
     assign stash_write_done[t] = write_done[t] && stash_write_open[t];
   end
 
-  // Padded views, so that a read by a tracker or agent index never passes the
-  // last entry
-  localparam int unsigned Slots = 1 << TrackerBits;
   localparam int unsigned AgentSlots = 1 << AgentW;
-
-  logic         [Slots-1:0]      ack_open_at;
-  logic         [Slots-1:0]      ack_owed_at;
-  agent_id_t    [Slots-1:0]      ack_agent_at;
-  logic         [Slots-1:0][1:0] wdat_open_at;
-  logic         [Slots-1:0][1:0] wdat_owed_at;
-  logic         [Slots-1:0]      wdat_operand_at;
-  agent_id_t    [Slots-1:0]      agent_at;
-  data_write_t  [Slots-1:0]      write_data_at;
-  error_event_t [Slots-1:0]      record_data_at;
-
-  for (genvar t = 0; t < Slots; t++) begin : g_view
-    if (t < TRACKERS) begin : g_live
-      assign ack_open_at[t] = ack_open[t];
-      assign ack_owed_at[t] = ack_owed[t];
-      assign ack_agent_at[t] = ack_agent[t];
-      assign wdat_open_at[t] = wdat_open[t];
-      assign wdat_owed_at[t] = wdat_owed[t];
-      assign wdat_operand_at[t] = wdat_operand[t];
-      assign agent_at[t] = agent[t];
-      assign write_data_at[t] = write_data[t];
-      assign record_data_at[t] = record_data[t];
-    end else begin : g_pad
-      assign ack_open_at[t] = 1'b0;
-      assign ack_owed_at[t] = 1'b0;
-      assign ack_agent_at[t] = '0;
-      assign wdat_open_at[t] = '0;
-      assign wdat_owed_at[t] = '0;
-      assign wdat_operand_at[t] = 1'b0;
-      assign agent_at[t] = '0;
-      assign write_data_at[t] = '0;
-      assign record_data_at[t] = '0;
-    end
-  end
 
   // ---------------------------------------------------------------------
   // Shared ports
   // ---------------------------------------------------------------------
 
-  // Completion passes go ahead of retries
-  logic [TRACKERS-1:0] pass_candidates;
-
-  assign pass_candidates = |(pass_request & pass_complete) ? (pass_request & pass_complete)
-      : pass_request;
-
-  smn_tracker_port #(
-      .T(pass_t),
-      .N(TRACKERS)
-  ) u_pass_port (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(pass_candidates),
-      .data_i   (pass_data),
-      .issued_o (pass_issued),
-      .valid_o  (pass_request_valid_o),
-      .data_o   (pass_request_o),
-      .ready_i  (pass_request_ready_i)
-  );
-
-  smn_tracker_port #(
-      .T(lock_release_t),
-      .N(TRACKERS)
-  ) u_release_port (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(release_request),
-      .data_i   (release_data),
-      .issued_o (release_issued),
-      .valid_o  (release_valid_o),
-      .data_o   (release_o),
-      .ready_i  (1'b1)
-  );
-
-  smn_tracker_port #(
-      .T(snoop_request_t),
-      .N(TRACKERS)
-  ) u_snoop_port (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(snoop_request),
-      .data_i   (snoop_data),
-      .issued_o (snoop_issued),
-      .valid_o  (snoop_request_valid_o),
-      .data_o   (snoop_request_o),
-      .ready_i  (snoop_request_ready_i)
-  );
-
-  smn_tracker_port #(
-      .T(mem_read_t),
-      .N(TRACKERS)
-  ) u_mem_port (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(mem_request),
-      .data_i   (mem_data),
-      .issued_o (mem_issued),
-      .valid_o  (mem_read_valid_o),
-      .data_o   (mem_read_o),
-      .ready_i  (mem_read_ready_i)
-  );
-
-  smn_tracker_port #(
-      .T(data_read_t),
-      .N(TRACKERS)
-  ) u_read_port (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(read_request),
-      .data_i   (read_data),
-      .issued_o (read_issued),
-      .valid_o  (data_read_valid_o),
-      .data_o   (data_read_o),
-      .ready_i  (data_read_ready_i)
-  );
-
-  logic [TRACKERS-1:0][WbIdW:0] commit_data;
-  logic [WbIdW:0] commit_out;
-
-  for (genvar t = 0; t < TRACKERS; t++) begin : g_commit
-    assign commit_data[t] = {commit_drop[t], commit_id[t]};
-  end
-
-  smn_tracker_port #(
-      .T(logic [WbIdW:0]),
-      .N(TRACKERS)
-  ) u_commit_port (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(commit_request),
-      .data_i   (commit_data),
-      .issued_o (commit_issued),
-      .valid_o  (wb_commit_valid_o),
-      .data_o   (commit_out),
-      .ready_i  (1'b1)
-  );
-
-  assign {wb_commit_drop_o, wb_commit_id_o} = commit_out;
-
-  // A tracker retires toward its agent's allowance once its final RSP has
-  // left, which may be after its locks are released. A maintenance tracker
-  // reports the end of its step to the flush engine instead.
-  typedef struct packed {
-    logic        maint;
-    logic        error;
-    agent_id_t   agent;
-    tracker_id_t tracker;
-  } retire_t;
-
-  retire_t [TRACKERS-1:0] retire_data;
-  retire_t                retire_out;
-  logic                   retire_any;
-
-  for (genvar t = 0; t < TRACKERS; t++) begin : g_retire
-    assign retire_data[t] = '{
-            maint: retire_maint[t],
-            error: retire_error[t],
-            agent: agent[t],
-            tracker: tracker_id_t'(unsigned'(t))
-        };
-  end
-
-  smn_tracker_port #(
-      .T(retire_t),
-      .N(TRACKERS)
-  ) u_retire_port (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(retire_request),
-      .data_i   (retire_data),
-      .issued_o (retire_issued),
-      .valid_o  (retire_any),
-      .data_o   (retire_out),
-      .ready_i  (1'b1)
-  );
-
-  assign retire_valid_o = retire_any && !retire_out.maint;
-  assign retire_agent_o = retire_out.agent;
-  assign retire_tracker_o = retire_out.tracker;
-  assign maint_done_o = '{valid: retire_any && retire_out.maint, err: retire_out.error};
-
-  smn_tracker_port #(
-      .T(wb_request_t),
-      .N(TRACKERS)
-  ) u_wb_port (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(wb_request),
-      .data_i   (wb_data),
-      .issued_o (wb_issued),
-      .valid_o  (wb_request_valid_o),
-      .data_o   (wb_request_o),
-      .ready_i  (wb_request_ready_i)
+  smn_tracker_ports #(
+      .TRACKERS(TRACKERS)
+  ) u_ports (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .pass_request_i       (pass_request),
+      .pass_complete_i      (pass_complete),
+      .pass_i               (pass_data),
+      .pass_issued_o        (pass_issued),
+      .pass_request_valid_o (pass_request_valid_o),
+      .pass_request_o       (pass_request_o),
+      .pass_request_ready_i (pass_request_ready_i),
+      .release_request_i    (release_request),
+      .release_i            (release_data),
+      .release_issued_o     (release_issued),
+      .release_valid_o      (release_valid_o),
+      .release_o            (release_o),
+      .snoop_request_i      (snoop_request),
+      .snoop_i              (snoop_data),
+      .snoop_issued_o       (snoop_issued),
+      .snoop_request_valid_o(snoop_request_valid_o),
+      .snoop_request_o      (snoop_request_o),
+      .snoop_request_ready_i(snoop_request_ready_i),
+      .mem_request_i        (mem_request),
+      .mem_i                (mem_data),
+      .mem_issued_o         (mem_issued),
+      .mem_read_valid_o     (mem_read_valid_o),
+      .mem_read_o           (mem_read_o),
+      .mem_read_ready_i     (mem_read_ready_i),
+      .read_request_i       (read_request),
+      .read_i               (read_data),
+      .read_issued_o        (read_issued),
+      .data_read_valid_o    (data_read_valid_o),
+      .data_read_o          (data_read_o),
+      .data_read_ready_i    (data_read_ready_i),
+      .commit_request_i     (commit_request),
+      .commit_id_i          (commit_id),
+      .commit_drop_i        (commit_drop),
+      .commit_issued_o      (commit_issued),
+      .wb_commit_valid_o    (wb_commit_valid_o),
+      .wb_commit_id_o       (wb_commit_id_o),
+      .wb_commit_drop_o     (wb_commit_drop_o),
+      .retire_request_i     (retire_request),
+      .retire_maint_i       (retire_maint),
+      .retire_error_i       (retire_error),
+      .agent_i              (agent),
+      .retire_issued_o      (retire_issued),
+      .retire_valid_o       (retire_valid_o),
+      .retire_agent_o       (retire_agent_o),
+      .retire_tracker_o     (retire_tracker_o),
+      .maint_done_o         (maint_done_o),
+      .wb_request_i         (wb_request),
+      .wb_i                 (wb_data),
+      .wb_issued_o          (wb_issued),
+      .wb_request_valid_o   (wb_request_valid_o),
+      .wb_request_o         (wb_request_o),
+      .wb_request_ready_i   (wb_request_ready_i)
   );
 
   // ---------------------------------------------------------------------
   // CompAck and write data from the agents
   // ---------------------------------------------------------------------
 
-  tracker_id_t ack_tracker;
-  logic        ack_in_range;
-  logic        ack_expected;
-  logic        srsp_mine;
-  logic        unexpected_srsp;
+  logic wdat_request;
+  logic wdat_take;
+  logic operand_take;
 
-  // A CompAck with a state or data_follows set is taken, and logged as well
-  logic        ack_from_agent;
-  logic        ack_malformed;
-  logic        ack_is_late;
+  smn_tracker_answers #(
+      .TRACKERS(TRACKERS)
+  ) u_answers (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .agent_i                  (agent),
+      .ack_open_i               (ack_open),
+      .ack_agent_i              (ack_agent),
+      .ack_owed_i               (ack_owed),
+      .wdat_open_i              (wdat_open),
+      .wdat_owed_i              (wdat_owed),
+      .wdat_operand_i           (wdat_operand),
+      .srsp_valid_i             (srsp_valid_i),
+      .srsp_i                   (srsp_i),
+      .stash_ack_expected_i     (stash_ack_expected),
+      .ack_o                    (ack),
+      .ack_late_o               (ack_late),
+      .wdat_valid_i             (wdat_valid_i),
+      .wdat_i                   (wdat_i),
+      .wdat_request_o           (wdat_request),
+      .wdat_take_o              (wdat_take),
+      .wdat_operand_o           (operand_take),
+      .operand_o                (operand_hit),
+      .wdat_late_o              (wdat_late),
+      .linebuf_pending_i        (linebuf_we_q),
+      .linebuf_pending_tracker_i(linebuf_tracker_q),
+      .linebuf_pending_beat_i   (linebuf_beat_q),
+      .record_request_i         (record_request),
+      .record_i                 (record_data),
+      .record_issued_o          (record_issued),
+      .error_event_o            (error_event_o)
+  );
 
-  assign srsp_mine = srsp_valid_i && (srsp_i.srsp.kind == SrspCompAck);
-  assign ack_tracker = srsp_i.srsp.handle.tracker;
-  assign ack_in_range = (32'(ack_tracker) < TRACKERS);
-  assign ack_from_agent = ack_in_range && !srsp_i.srsp.handle.snoop
-      && (ack_agent_at[TrackerBits'(ack_tracker)] == agent_id_t'(srsp_i.core));
-  assign ack_expected = ack_from_agent && ack_open_at[TrackerBits'(ack_tracker)];
-  assign ack_is_late = ack_from_agent && ack_owed_at[TrackerBits'(ack_tracker)];
-  assign ack_malformed = (srsp_i.srsp.state != PrivI) || srsp_i.srsp.data_follows;
-  assign unexpected_srsp = srsp_mine && (!(ack_expected || stash_ack_expected) || ack_malformed);
-
-  for (genvar t = 0; t < TRACKERS; t++) begin : g_ack
-    assign ack[t] = srsp_mine && ack_expected && (ack_tracker == tracker_id_t'(unsigned'(t)));
-    assign ack_late[t] = srsp_mine && !ack_expected && ack_is_late
-        && (ack_tracker == tracker_id_t'(unsigned'(t)));
-  end
-
-  tracker_id_t wdat_tracker;
-  logic        wdat_mine;
-  logic        wdat_from_agent;
-  logic        wdat_expected;
-  logic        wdat_is_late;
-  logic        unexpected_wdat;
-
-  assign wdat_mine = wdat_valid_i && !wdat_i.wdat.handle.snoop;
-  assign wdat_tracker = wdat_i.wdat.handle.tracker;
-  assign wdat_from_agent = (32'(wdat_tracker) < TRACKERS)
-      && (agent_at[TrackerBits'(wdat_tracker)] == wdat_i.agent);
-  // A beat still on its way into the line buffer is not open again. An
-  // operand never goes there.
-  logic wdat_in_flight;
-
-  assign wdat_in_flight = linebuf_we_q && (linebuf_tracker_q == wdat_tracker)
-      && (linebuf_beat_q == wdat_i.wdat.beat) && !wdat_operand_at[TrackerBits'(wdat_tracker)];
-  assign wdat_expected = wdat_from_agent && !wdat_in_flight
-      && wdat_open_at[TrackerBits'(wdat_tracker)][wdat_i.wdat.beat];
-  assign wdat_is_late = wdat_from_agent
-      && wdat_owed_at[TrackerBits'(wdat_tracker)][wdat_i.wdat.beat];
-  assign unexpected_wdat = wdat_mine && !wdat_expected;
-
-  for (genvar t = 0; t < TRACKERS; t++) begin : g_late
-    assign wdat_late[t] = unexpected_wdat && wdat_is_late
-        && (wdat_tracker == tracker_id_t'(unsigned'(t)));
-  end
+  assign wdat_take_o = wdat_take;
+  assign wdat_operand_o = operand_take;
 
   // ---------------------------------------------------------------------
   // Line buffer
@@ -634,18 +484,10 @@ module smn_tracker
   // Request write data and snoop data share the slice's WDAT input, so they
   // never meet; the array and AXI R wait behind them in that order
   logic take_wdat;
-  logic take_operand;
 
-  assign take_wdat = wdat_mine && wdat_expected && !wdat_operand_at[TrackerBits'(wdat_tracker)];
-  assign take_operand = wdat_mine && wdat_expected && wdat_operand_at[TrackerBits'(wdat_tracker)];
-  assign wdat_take_o = wdat_mine && wdat_expected;
-  assign wdat_operand_o = take_operand;
-
-  for (genvar t = 0; t < TRACKERS; t++) begin : g_operand
-    assign operand_hit[t] = take_operand && (wdat_tracker == tracker_id_t'(unsigned'(t)));
-  end
+  assign take_wdat = wdat_take && !operand_take;
   assign linebuf_write_ready_o[0] = 1'b1;
-  assign linebuf_write_ready_o[1] = !wdat_mine && !linebuf_write_valid_i[0];
+  assign linebuf_write_ready_o[1] = !wdat_request && !linebuf_write_valid_i[0];
   assign linebuf_write_ready_o[2] = linebuf_write_ready_o[1] && !linebuf_write_valid_i[1];
 
   always_comb begin
@@ -655,7 +497,7 @@ module smn_tracker
     linebuf_error = 1'b0;
     linebuf_wdata = '0;
     if (take_wdat) begin
-      linebuf_tracker = wdat_tracker;
+      linebuf_tracker = wdat_i.wdat.handle.tracker;
       linebuf_beat = wdat_i.wdat.beat;
       linebuf_wdata = wdat_i.wdat.data;
     end else if (linebuf_write_valid_i[0]) begin
@@ -698,110 +540,22 @@ module smn_tracker
     end
   end
 
-  logic             linebuf_re;
-  logic  [RowW-1:0] linebuf_raddr;
-  beat_t            linebuf_rdata;
-
-  smn_ram_1r1w #(
-      .WIDTH(BeatW),
-      .DEPTH(TRACKERS * 2)
+  smn_tracker_linebuf #(
+      .TRACKERS(TRACKERS)
   ) u_linebuf (
-      .clk_i  (clk_i),
-      .we_i   (linebuf_we_q),
-      .waddr_i({linebuf_tracker_q[TrackerBits-1:0], linebuf_beat_q}),
-      .wdata_i(linebuf_wdata_q),
-      .re_i   (linebuf_re),
-      .raddr_i(linebuf_raddr),
-      .rdata_o(linebuf_rdata)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .we_i              (linebuf_we_q),
+      .tracker_i         (linebuf_tracker_q),
+      .beat_i            (linebuf_beat_q),
+      .wdata_i           (linebuf_wdata_q),
+      .write_request_i   (write_request),
+      .write_i           (write_data),
+      .write_issued_o    (write_issued),
+      .data_write_valid_o(data_write_valid_o),
+      .data_write_o      (data_write_o),
+      .data_write_ready_i(data_write_ready_i)
   );
-
-  // ---------------------------------------------------------------------
-  // Line buffer reads into data writes
-  // ---------------------------------------------------------------------
-
-  // A line is read as beat 0, then beat 1, and pushed with both; a new line
-  // starts only while the output queue has a slot for it
-  logic                          write_slot;
-  logic                          write_start;
-  logic        [   TRACKERS-1:0] write_grant;
-  logic        [TrackerBits-1:0] write_index;
-  logic                          write_any;
-  logic                          stage1_valid_q;
-  logic        [TrackerBits-1:0] stage1_tracker_q;
-  data_write_t                   stage1_info_q;
-  logic                          stage2_valid_q;
-  data_write_t                   stage2_info_q;
-  beat_t                         stage2_beat0_q;
-  logic                          queue_full;
-  logic                          queue_empty;
-  logic        [            1:0] queue_count;
-  data_write_t                   queue_in;
-  logic                          queue_pop;
-
-  assign write_slot = !stage1_valid_q && (32'(queue_count) + 32'(stage2_valid_q) < WriteSlots);
-
-  smn_rr_arb #(
-      .N(TRACKERS)
-  ) u_write_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (write_request),
-      .advance_i    (write_slot),
-      .grant_o      (write_grant),
-      .grant_index_o(write_index),
-      .valid_o      (write_any)
-  );
-
-  assign write_start = write_slot && write_any;
-  assign write_issued = write_slot ? write_grant : '0;
-
-  assign linebuf_re = write_start || stage1_valid_q;
-  assign linebuf_raddr = stage1_valid_q ? {stage1_tracker_q, 1'b1} : {write_index, 1'b0};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage1_valid_q <= 1'b0;
-      stage2_valid_q <= 1'b0;
-    end else begin
-      stage1_valid_q <= write_start;
-      stage2_valid_q <= stage1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (write_start) begin
-      stage1_tracker_q <= write_index;
-      stage1_info_q <= write_data_at[write_index];
-    end
-    if (stage1_valid_q) begin
-      stage2_info_q  <= stage1_info_q;
-      stage2_beat0_q <= linebuf_rdata;
-    end
-  end
-
-  always_comb begin
-    queue_in = stage2_info_q;
-    queue_in.data = {linebuf_rdata, stage2_beat0_q};
-  end
-
-  assign queue_pop = data_write_valid_o && data_write_ready_i;
-
-  smn_fifo #(
-      .T    (data_write_t),
-      .DEPTH(WriteSlots)
-  ) u_write_queue (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (stage2_valid_q),
-      .data_i (queue_in),
-      .full_o (queue_full),
-      .pop_i  (queue_pop),
-      .data_o (data_write_o),
-      .empty_o(queue_empty),
-      .count_o(queue_count)
-  );
-
-  assign data_write_valid_o = !queue_empty;
 
   // The array sees a read only when it takes it, and a fill is issued only
   // after that, so a victim's read is ahead of the fill in their bank
@@ -904,60 +658,9 @@ module smn_tracker
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_o = rsp_q;
 
-  // ---------------------------------------------------------------------
-  // Error records
-  // ---------------------------------------------------------------------
-
-  // Unexpected answers are logged in the cycle they arrive. Tracker records
-  // (timeouts and illegal requests) wait for a free cycle.
-  error_event_t srsp_record;
-  error_event_t wdat_record;
-  error_event_t record_picked;
-  logic [TRACKERS-1:0] record_grant;
-  logic [TrackerBits-1:0] record_index;
-  logic record_any;
-  logic record_take;
-
-  always_comb begin
-    srsp_record = '0;
-    srsp_record.valid = unexpected_srsp;
-    srsp_record.kind = EvProtocol;
-    srsp_record.agent = agent_id_t'(srsp_i.core);
-    wdat_record = '0;
-    wdat_record.valid = unexpected_wdat;
-    wdat_record.kind = EvProtocol;
-    wdat_record.agent = wdat_i.agent;
-  end
-
-  smn_rr_arb #(
-      .N(TRACKERS)
-  ) u_record_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (record_request),
-      .advance_i    (record_take),
-      .grant_o      (record_grant),
-      .grant_index_o(record_index),
-      .valid_o      (record_any)
-  );
-
-  assign record_issued = record_take ? record_grant : '0;
-  assign record_picked = record_data_at[record_index];
-
-  smn_error_record u_error_record (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .first_i      (srsp_record),
-      .second_i     (wdat_record),
-      .other_valid_i(record_any),
-      .other_i      (record_picked),
-      .other_ready_o(record_take),
-      .event_o      (error_event_o)
-  );
-
   // Only clean operations ask for a notice
   logic unused_inputs;
-  assign unused_inputs = ^{wb_done_i, queue_full, cfg_i};
+  assign unused_inputs = ^{wb_done_i, cfg_i};
 
   // ---------------------------------------------------------------------
   // Checks
@@ -976,7 +679,7 @@ module smn_tracker
               linebuf_write_valid_i[1] |-> 32'(linebuf_write_i[1].tracker) < TRACKERS)
   `SMN_ASSERT(LinebufInRange2,
               linebuf_write_valid_i[2] |-> 32'(linebuf_write_i[2].tracker) < TRACKERS)
-  `SMN_ASSERT(SnoopDataNotWithWdat, !(wdat_mine && linebuf_write_valid_i[0]))
+  `SMN_ASSERT(SnoopDataNotWithWdat, !(wdat_request && linebuf_write_valid_i[0]))
   `SMN_ASSERT(
       ArrayBeatHeld,
       linebuf_write_valid_i[1] && !linebuf_write_ready_o[1] |=> linebuf_write_valid_i[1] && $stable
@@ -986,22 +689,14 @@ module smn_tracker
       linebuf_write_valid_i[2] && !linebuf_write_ready_o[2] |=> linebuf_write_valid_i[2] && $stable
       (linebuf_write_i[2]))
   `SMN_ASSERT(RspGrantPending, rsp_grant_i.valid |-> |rsp_pick)
-  `SMN_ASSERT(WriteQueueNoOverflow, stage2_valid_q |-> !queue_full || queue_pop)
   `SMN_ASSERT(WakeKnown, !$isunknown(wake_i))
   `SMN_ASSERT_KNOWN(AllocValidKnown, alloc_valid_i)
   `SMN_ASSERT_KNOWN(ResultValidKnown, result_i.valid)
   `SMN_ASSERT_VALID_KNOWN(AllocKnown, alloc_valid_i, alloc_i)
   `SMN_ASSERT_VALID_KNOWN(ResultKnown, result_i.valid, result_i.kind)
-  `SMN_ASSERT_VALID_KNOWN(WriteOutKnown, data_write_valid_o, data_write_o.tracker)
   `SMN_ASSERT_VALID_KNOWN(RspOutKnown, rsp_valid_o, rsp_o)
-  `SMN_ASSERT(WriteHeld, data_write_valid_o && !data_write_ready_i |=> data_write_valid_o && $stable
-                         (data_write_o))
-  `SMN_ASSERT(ReleaseOnePerTracker, $onehot0(release_issued))
-  `SMN_ASSERT(RecordOnePerCycle, $onehot0(record_issued))
-  `SMN_ASSERT(RetireOnePerTracker, $onehot0(retire_issued))
   `SMN_ASSERT(SnoopAskedOnce, (entry_snoop_request & stash_snoop_request) == '0)
   `SMN_ASSERT(WriteAskedOnce, (entry_write_request & stash_write_request) == '0)
-  `SMN_ASSERT(AckOneTaker, !(ack_expected && stash_ack_expected))
   `SMN_ASSERT(WbDoneHasTracker,
               wb_done_valid_i && wb_done_i.notify |-> 32'(wb_done_i.tracker) < TRACKERS)
 

@@ -1,11 +1,11 @@
 // One transaction tracker
 //
 // A tracker holds one request from allocation to the release of its line
-// locks. After its lookup pass it keeps a set of facts (what was decided, what
-// has been sent, what has come back) and derives from them each cycle which
-// message, array access or pass it may ask for next. It releases once every
-// message has been sent and answered, every array write is done and no snoop
-// is outstanding.
+// locks. After its lookup pass it keeps the decision and a set of progress
+// flags (what has been sent, what has come back), and the sequence block
+// derives from them each cycle which message, array access or pass it may
+// ask for next. It releases once every message has been sent and answered,
+// every array write is done and no snoop is outstanding.
 
 `include "smn_assert.svh"
 
@@ -134,7 +134,6 @@ module smn_tracker_entry
 );
 
   localparam tracker_id_t Self = tracker_id_t'(INDEX);
-  localparam handle_t OwnHandle = '{snoop: 1'b0, tracker: Self};
 
   typedef enum logic [2:0] {
     StIdle,
@@ -147,241 +146,123 @@ module smn_tracker_entry
     StOwed
   } state_e;
 
-  state_e state_q, state_d;
+  state_e                   state_q;
+  state_e                   state_d;
+  logic                     woken_q;
 
-  // Request
-  logic                maint_q;
-  maint_req_t          maint_req_q;
-  logic                illegal_q;
-  opcode_e             opcode_q;
-  line_addr_t          line_q;
-  agent_id_t           agent_q;
-  class_id_t           cls_q;
-  txn_id_t             txn_id_q;
-  atomic_op_e          atomic_op_q;
-  atomic_size_e        atomic_size_q;
-  logic         [ 5:0] offset_q;
-  core_id_t            target_q;
-  set_t                set_q;
-  way_t                way_q;
-  logic                woken_q;
+  tracker_request_t         request;
+  tracker_decision_t        decision;
+  tracker_flags_t           flags_q;
+  way_update_t              update_q;
+  llc_state_e               previous_state_q;
+  logic              [15:0] timer_q;
+  wb_id_t                   victim_wb_id_q;
+  logic              [ 1:0] beats_q;
+  logic                     operand_q;
+  logic                     linebuf_error_q;
+  logic              [ 1:0] wdat_owed_q;
+  logic                     ack_owed_q;
 
-  // Decision of the lookup pass
-  logic                keep_way_q;
-  logic                hit_q;
-  logic                miss_q;
-  logic                fill_q;
-  logic                hit_snoop_q;
-  snp_kind_e           snoop_kind_q;
-  core_vec_t           snoop_mask_q;
-  logic                want_wdat_q;
-  logic                send_comp_q;
-  logic                expect_ack_q;
-  logic                stash_q;
-  logic                atomic_q;
-  logic                clean_q;
-  resp_err_e           err_q;
-  priv_state_e         grant_q;
-
-  // Victim
-  logic                victim_valid_q;
-  line_addr_t          victim_line_q;
-  core_vec_t           victim_holders_q;
-  logic                victim_dirty_q;
-  logic                victim_wb_q;
-  wb_id_t              victim_wb_id_q;
-
-  // Progress
-  logic                response_queued_q;
-  logic                snoop_sent_q;
-  logic                snoop_done_q;
-  logic                snoop_dirty_q;
-  logic                complete_needed_q;
-  llc_state_e          previous_state_q;
-  way_update_t         update_q;
-  logic                mem_sent_q;
-  logic                mem_done_q;
-  logic                mem_error_q;
-  logic         [ 1:0] beats_q;
-  logic                operand_q;
-  logic                linebuf_error_q;
-  logic                read_sent_q;
-  logic                read_accepted_q;
-  logic                write_sent_q;
-  logic                write_done_q;
-  logic                dbid_sent_q;
-  logic                rsp_sent_q;
-  logic                commit_sent_q;
-  logic                complete_sent_q;
-  logic                complete_done_q;
-  logic                ack_done_q;
-  logic                timed_out_q;
-  logic                protocol_q;
-  logic                recorded_q;
-  logic         [15:0] timer_q;
-  logic                invalidated_q;
-  logic                retire_sent_q;
-
-  // Memory write of a clean operation
-  logic                wb_requested_q;
-  logic                wb_taken_q;
-  logic                wb_done_q;
-  logic                wb_error_q;
-  logic                settled_q;
-
-  // Debts after a timeout
-  logic         [ 1:0] wdat_owed_q;
-  logic                ack_owed_q;
-
-  // ---------------------------------------------------------------------
-  // What the facts allow
-  // ---------------------------------------------------------------------
-
-  logic                in_flow;
-  logic                victim_snoop;
-  logic                need_snoop;
-  logic                snoops_settled;
-  logic                victim_llc_dirty;
-  logic                victim_read_needed;
-  logic                victim_settled;
-  logic                fill_ready;
-  logic                line_complete;
-  logic                hit_data;
-  logic                hit_read_needed;
-  logic                atomic_read_needed;
-  logic                clean_write;
-  logic                clean_read_needed;
-  logic                read_needed;
-  logic                write_needed;
-  logic                write_ready;
-  logic                write_to_array;
-  logic                write_respond;
-  logic                comp_needed;
-  logic                comp_ready;
-  logic                rsp_queued;
-  logic                commit_needed;
-  logic                commit_ready;
-  logic                complete_needed;
-  logic                wdat_complete;
-  logic                ack_needed;
-  logic                record_needed;
-  logic                done;
+  logic                     in_flow;
+  logic                     lookup_result;
+  logic                     complete_result;
+  logic                     take_decision;
+  logic                     result_error;
+  logic                     refused;
+  dir_entry_t               maint_entry;
 
   assign in_flow = (state_q == StFlow);
-
-  assign victim_snoop = fill_q && victim_valid_q && |victim_holders_q;
-  assign need_snoop = hit_snoop_q || victim_snoop;
-  assign snoops_settled = !need_snoop || snoop_done_q;
-  assign victim_llc_dirty = fill_q && victim_valid_q && victim_dirty_q;
-
-  // Dirty snoop data of the victim wins over the array copy
-  assign victim_read_needed = victim_llc_dirty
-      && (!victim_snoop || (snoop_done_q && !snoop_dirty_q));
-  assign victim_settled = !victim_llc_dirty || read_accepted_q || (snoop_done_q && snoop_dirty_q);
-
-  assign line_complete = (beats_q == 2'b11);
-  assign fill_ready = mem_done_q && (mem_error_q || line_complete);
-
-  // A read hit whose owner was snooped gets the array copy when no newer
-  // data came; an atomic hit reads the array into its line buffer the same way
-  assign hit_data = hit_snoop_q && !send_comp_q && !want_wdat_q && !clean_q;
-  assign hit_read_needed = hit_data && snoop_done_q && !snoop_dirty_q;
-  assign atomic_read_needed = atomic_q && hit_q && snoops_settled && !snoop_dirty_q;
-
-  // A clean operation writes memory when the line was Dirty or the owner
-  // sent data. The array gets the owner's data first, and the writeback
-  // entry is then filled from the array.
-  assign clean_write = clean_q && snoops_settled && (previous_state_q == LlcDirty || snoop_dirty_q);
-  assign clean_read_needed = clean_write && wb_taken_q && (!snoop_dirty_q || write_done_q);
-
-  assign read_needed = victim_read_needed || hit_read_needed || atomic_read_needed
-      || clean_read_needed;
-
-  // The fill waits for the victim's array copy to be read first
-  always_comb begin
-    write_needed = 1'b0;
-    write_ready  = 1'b0;
-    if (atomic_q) begin
-      write_needed = 1'b1;
-      write_ready  = (operand_q || timed_out_q)
-          && (miss_q ? (fill_ready && victim_settled) : (snoops_settled && line_complete));
-    end else if (miss_q) begin
-      write_needed = 1'b1;
-      write_ready  = fill_ready && victim_settled;
-    end else if (stash_q) begin
-      write_needed = line_complete && !timed_out_q;
-      write_ready  = snoops_settled && victim_settled;
-    end else if (hit_snoop_q) begin
-      write_needed = snoop_done_q && snoop_dirty_q;
-      write_ready  = 1'b1;
-    end else if (want_wdat_q) begin
-      write_needed = line_complete && !timed_out_q;
-      write_ready  = 1'b1;
-    end
-  end
-
-  // An atomic with nothing worth keeping writes nothing: its line failed, or
-  // the operand timed out on a line no newer than the array
-  always_comb begin
-    write_to_array = !(miss_q && mem_error_q);
-    if (atomic_q) begin
-      write_to_array = !(linebuf_error_q || (miss_q && mem_error_q))
-          && !(timed_out_q && !miss_q && !snoop_dirty_q);
-    end
-  end
-  assign write_respond = miss_q || hit_data || atomic_q;
-
-  // RSP: DBIDResp first when write data is wanted, then a Comp. A WriteStash
-  // gets its Comp once the line is in the array, a clean operation after its
-  // memory write.
-  assign comp_needed   = send_comp_q || stash_q;
-
-  always_comb begin
-    comp_ready = !hit_snoop_q || snoop_done_q;
-    if (stash_q) begin
-      comp_ready = dbid_sent_q && (write_done_q || timed_out_q);
-    end else if (clean_q) begin
-      comp_ready = settled_q;
-    end
-  end
-
-  assign rsp_queued = (!want_wdat_q || dbid_sent_q) && (!comp_needed || rsp_sent_q
-      || rsp_request_o);
-
-  // The stash offer follows the Comp, and only a line the I/O agent wrote
-  // is offered
-  assign offer_valid_o = in_flow && stash_q && !timed_out_q && rsp_sent_q && write_done_q
-      && snoops_settled;
-  assign offer_o = '{target: target_q, line_addr: line_q, set: set_q, way: way_q};
-
-  assign commit_needed = victim_wb_q || wb_taken_q;
-  assign commit_ready = (!victim_snoop || snoop_done_q)
-      && (!(victim_read_needed || wb_taken_q) || read_accepted_q);
-
-  assign complete_needed = complete_needed_q;
-
-  assign wdat_complete = !want_wdat_q || timed_out_q || (atomic_q ? operand_q : line_complete);
-
-  assign ack_needed = expect_ack_q;
-
-  assign record_needed = timed_out_q || protocol_q || stash_timed_out_i;
-
-  assign done = in_flow
-      && (!need_snoop || snoop_done_q)
-      && (!miss_q || mem_done_q)
-      && (!read_needed || read_accepted_q)
-      && (!write_needed || (write_sent_q && write_done_q))
-      && wdat_complete
-      && rsp_queued
-      && (!commit_needed || commit_sent_q)
-      && (!clean_q || settled_q)
-      && (!stash_q || timed_out_q || stash_finished_i)
-      && (!complete_needed || complete_done_q)
-      && (!ack_needed || ack_done_q || timed_out_q)
-      && (!record_needed || recorded_q);
+  assign lookup_result = result_i && (result_data_i.kind != PassComplete);
+  assign complete_result = result_i && (result_data_i.kind == PassComplete);
 
   // ---------------------------------------------------------------------
-  // Requests to the shared ports
+  // Request and decision
+  // ---------------------------------------------------------------------
+
+  smn_tracker_decision u_decision (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_i        (alloc_i),
+      .alloc_data_i   (alloc_data_i),
+      .in_lookup_i    (state_q == StLookup),
+      .lookup_result_i(lookup_result),
+      .result_data_i  (result_data_i),
+      .request_o      (request),
+      .decision_o     (decision),
+      .take_decision_o(take_decision),
+      .result_error_o (result_error),
+      .refused_o      (refused),
+      .maint_entry_o  (maint_entry)
+  );
+
+  // ---------------------------------------------------------------------
+  // Next steps
+  // ---------------------------------------------------------------------
+
+  logic snoops_settled;
+  logic clean_write;
+  logic victim_read_needed;
+  logic write_respond;
+  logic dbid_request;
+  logic comp_needed;
+  logic waiting;
+  logic done;
+
+  smn_tracker_sequence #(
+      .SLICE_INDEX(SLICE_INDEX),
+      .INDEX      (INDEX)
+  ) u_sequence (
+      .request_i           (request),
+      .decision_i          (decision),
+      .flags_i             (flags_q),
+      .previous_state_i    (previous_state_q),
+      .victim_wb_id_i      (victim_wb_id_q),
+      .beats_i             (beats_q),
+      .operand_i           (operand_q),
+      .linebuf_error_i     (linebuf_error_q),
+      .in_flow_i           (in_flow),
+      .rsp_window_i        (state_q inside {StFlow, StRelease, StDrain}),
+      .stash_finished_i    (stash_finished_i),
+      .stash_timed_out_i   (stash_timed_out_i),
+      .snoops_settled_o    (snoops_settled),
+      .clean_write_o       (clean_write),
+      .victim_read_needed_o(victim_read_needed),
+      .write_respond_o     (write_respond),
+      .dbid_request_o      (dbid_request),
+      .comp_needed_o       (comp_needed),
+      .waiting_o           (waiting),
+      .done_o              (done),
+      .pass_complete_o     (pass_complete_o),
+      .snoop_request_o     (snoop_request_o),
+      .snoop_o             (snoop_o),
+      .mem_request_o       (mem_request_o),
+      .mem_o               (mem_o),
+      .read_request_o      (read_request_o),
+      .read_o              (read_o),
+      .write_request_o     (write_request_o),
+      .write_o             (write_o),
+      .wdat_open_o         (wdat_open_o),
+      .ack_open_o          (ack_open_o),
+      .rsp_request_o       (rsp_request_o),
+      .rsp_o               (rsp_o),
+      .commit_request_o    (commit_request_o),
+      .commit_id_o         (commit_id_o),
+      .commit_drop_o       (commit_drop_o),
+      .wb_request_o        (wb_request_o),
+      .wb_o                (wb_o),
+      .record_request_o    (record_request_o),
+      .record_o            (record_o),
+      .offer_valid_o       (offer_valid_o),
+      .offer_o             (offer_o)
+  );
+
+  assign wdat_operand_o = decision.atomic;
+  assign ack_agent_o = request.agent;
+  assign wdat_owed_o = wdat_owed_q;
+  assign ack_owed_o = ack_owed_q;
+
+  // ---------------------------------------------------------------------
+  // Lifecycle
   // ---------------------------------------------------------------------
 
   logic owed;
@@ -389,188 +270,35 @@ module smn_tracker_entry
   assign owed = (wdat_owed_q != '0) || ack_owed_q || snoop_owed_i || stash_owed_i;
 
   assign free_o = (state_q == StIdle);
-  assign agent_o = agent_q;
+  assign agent_o = request.agent;
 
-  assign pass_complete_o = in_flow && complete_needed && !complete_sent_q;
   assign pass_request_o = (state_q == StRetry) || pass_complete_o;
 
   always_comb begin
     pass_o = '0;
-    pass_o.kind = pass_complete_o ? PassComplete : (maint_q ? PassMaint : PassLookup);
+    pass_o.kind = pass_complete_o ? PassComplete : (request.maint ? PassMaint : PassLookup);
     pass_o.tracker = Self;
-    pass_o.opcode = opcode_q;
-    pass_o.line_addr = maint_q ? maint_req_q.line_addr : line_q;
-    pass_o.set = set_q;
-    pass_o.agent = agent_q;
-    pass_o.cls = cls_q;
-    pass_o.txn_id = txn_id_q;
-    pass_o.illegal = illegal_q;
-    pass_o.maint_kind = maint_req_q.kind;
-    pass_o.way = maint_q ? maint_req_q.way : way_q;
+    pass_o.opcode = request.opcode;
+    pass_o.line_addr = request.maint ? request.maint_req.line_addr : request.line_addr;
+    pass_o.set = request.set;
+    pass_o.agent = request.agent;
+    pass_o.cls = request.cls;
+    pass_o.txn_id = request.txn_id;
+    pass_o.illegal = request.illegal;
+    pass_o.maint_kind = request.maint_req.kind;
+    pass_o.way = request.maint ? request.maint_req.way : request.way;
     pass_o.update = update_q;
   end
 
   assign release_request_o = (state_q == StRelease);
-  assign release_o = '{tracker: Self, keep_way: keep_way_q && !invalidated_q};
+  assign release_o = '{tracker: Self, keep_way: decision.keep_way && !flags_q.invalidated};
 
   // The final Comp may still wait on the agent's ready after the release. A
   // maintenance step counts against no agent and reports its end instead.
   assign retire_request_o = ((state_q == StRelease && release_issued_i) || state_q == StDrain)
-      && (!comp_needed || rsp_sent_q) && !retire_sent_q;
-  assign retire_maint_o = maint_q;
-  assign retire_error_o = wb_error_q;
-
-  // The hit's or the victim's snoops. A stash offer uses the same slot later,
-  // through the stash unit.
-  logic snoop_first;
-
-  assign snoop_first = need_snoop && !snoop_sent_q;
-  assign snoop_request_o = in_flow && snoop_first;
-
-  always_comb begin
-    snoop_o = '0;
-    snoop_o.tracker = Self;
-    snoop_o.opcode = opcode_q;
-    if (victim_snoop) begin
-      snoop_o.kind = SnpInvalidate;
-      snoop_o.line_addr = victim_line_q;
-      snoop_o.cores = victim_holders_q;
-      snoop_o.sink = victim_wb_q ? SinkWriteback : SinkDrop;
-      snoop_o.wb_id = victim_wb_id_q;
-    end else begin
-      snoop_o.kind = snoop_kind_q;
-      snoop_o.line_addr = line_q;
-      snoop_o.cores = snoop_mask_q;
-      snoop_o.sink = stash_q ? SinkDrop : SinkLineBuffer;
-      snoop_o.wb_id = '0;
-    end
-  end
-
-  assign mem_request_o = in_flow && miss_q && !mem_sent_q;
-  assign mem_o = '{tracker: Self, line_addr: line_q};
-
-  // Header of the data that goes to the requester
-  rdat_header_t header;
-
-  always_comb begin
-    header = '0;
-    header.agent = agent_q;
-    header.txn_id = txn_id_q;
-    header.handle = OwnHandle;
-    header.state = (miss_q && mem_error_q) ? PrivI : grant_q;
-  end
-
-  assign read_request_o = in_flow && read_needed && !read_sent_q;
-
-  always_comb begin
-    read_o = '0;
-    read_o.set = set_q;
-    read_o.way = way_q;
-    read_o.dest = DestResponse;
-    if (victim_read_needed || clean_read_needed) begin
-      read_o.dest = DestWriteback;
-    end else if (atomic_q) begin
-      read_o.dest = DestLineBuffer;
-    end
-    read_o.tracker = Self;
-    read_o.wb_id   = victim_wb_id_q;
-    read_o.header  = header;
-  end
-
-  logic line_write;
-
-  assign line_write = write_needed && write_ready && !write_sent_q;
-  assign write_request_o = in_flow && line_write;
-
-  always_comb begin
-    write_o = '0;
-    write_o.set = set_q;
-    write_o.way = way_q;
-    write_o.tracker = Self;
-    write_o.header = header;
-    write_o.write = write_to_array;
-    write_o.respond = write_respond;
-    write_o.error = linebuf_error_q || (miss_q && mem_error_q);
-    if (atomic_q) begin
-      write_o.atomic = '{
-          valid: 1'b1,
-          protocol_error: timed_out_q,
-          op: atomic_op_q,
-          size: atomic_size_q,
-          offset: offset_q
-      };
-    end
-  end
-
-  // Each beat is taken once; a repeated beat is unexpected. An atomic's
-  // operand is its only beat and does not go to the line buffer.
-  assign wdat_open_o = {2{in_flow && want_wdat_q && response_queued_q && !timed_out_q}}
-      & (atomic_q ? {1'b0, !operand_q} : ~beats_q);
-  assign wdat_operand_o = atomic_q;
-  assign ack_open_o = in_flow && ack_needed && !ack_done_q && !timed_out_q && response_queued_q;
-  assign ack_agent_o = agent_q;
-
-  assign wdat_owed_o = wdat_owed_q;
-  assign ack_owed_o = ack_owed_q;
-
-  logic dbid_request;
-
-  assign dbid_request = want_wdat_q && !dbid_sent_q;
-  assign rsp_request_o = (state_q inside {StFlow, StRelease, StDrain}) && (dbid_request
-      || (comp_needed && comp_ready && !rsp_sent_q && !(want_wdat_q && !dbid_sent_q)));
-
-  always_comb begin
-    rsp_o = '0;
-    rsp_o.agent = agent_q;
-    rsp_o.rsp.kind = dbid_request ? RspDbidResp : RspComp;
-    rsp_o.rsp.txn_id = txn_id_q;
-    rsp_o.rsp.slice = slice_id_t'(SLICE_INDEX);
-    rsp_o.rsp.handle = OwnHandle;
-    rsp_o.rsp.state = dbid_request ? PrivI : grant_q;
-    rsp_o.rsp.err = err_q;
-    if (!dbid_request && wb_error_q) begin
-      rsp_o.rsp.err = ErrWrite;
-    end else if (!dbid_request && stash_q && timed_out_q) begin
-      rsp_o.rsp.err = ErrProtocol;
-    end
-  end
-
-  assign commit_request_o = in_flow && commit_needed && commit_ready && !commit_sent_q;
-  assign commit_id_o = victim_wb_id_q;
-  assign commit_drop_o = !((victim_snoop && snoop_dirty_q) || victim_read_needed
-      || clean_read_needed);
-
-  assign wb_request_o = in_flow && clean_write && !wb_requested_q;
-  assign wb_o = '{tracker: Self, line_addr: line_q};
-
-  assign record_request_o = in_flow && record_needed && !recorded_q;
-
-  always_comb begin
-    record_o = '0;
-    record_o.valid = 1'b1;
-    record_o.kind = protocol_q ? EvProtocol : EvTimeout;
-    record_o.line_addr = line_q;
-    record_o.agent = stash_timed_out_i ? agent_id_t'(target_q) : agent_q;
-    record_o.opcode = opcode_q;
-  end
-
-  // ---------------------------------------------------------------------
-  // Flow state
-  // ---------------------------------------------------------------------
-
-  logic lookup_result;
-  logic complete_result;
-  logic waiting;
-  logic expired;
-
-  assign lookup_result = result_i && (result_data_i.kind != PassComplete);
-  assign complete_result = result_i && (result_data_i.kind == PassComplete);
-
-  // Timer of the agent waits, CompAck or WDAT, which never overlap
-  assign waiting = ack_open_o || |wdat_open_o;
-  // A lower timeout written during a wait ends it at once, so the compare is
-  // not an equality
-  assign expired = waiting && (timeout_i != '0) && (timer_q >= timeout_i);
+      && (!comp_needed || flags_q.rsp_sent) && !flags_q.retire_sent;
+  assign retire_maint_o = request.maint;
+  assign retire_error_o = flags_q.wb_error;
 
   always_comb begin
     state_d = state_q;
@@ -611,7 +339,7 @@ module smn_tracker_entry
         end
       end
       StDrain: begin
-        if (retire_sent_q || retire_issued_i) begin
+        if (flags_q.retire_sent || retire_issued_i) begin
           state_d = owed ? StOwed : StIdle;
         end
       end
@@ -638,228 +366,169 @@ module smn_tracker_entry
     end
   end
 
-  // Decision, loaded when the lookup pass is done
-  logic take_decision;
-  logic result_error;
-
-  assign take_decision = (state_q == StLookup) && lookup_result
-      && (result_data_i.outcome inside {OutcomeDone, OutcomeError});
-  assign result_error = (result_data_i.outcome == OutcomeError) || result_data_i.action.error;
-
-  // Illegal requests are answered with ErrProtocol and logged
-  logic       refused;
-
-  // A maintenance step is a CleanShared or CleanInvalid of the line it finds,
-  // decided here from the way's entry because there is no requester
-  dir_entry_t maint_entry;
-  logic       maint_flush;
-  logic       maint_shared;
-  logic       maint_hit;
-  logic       maint_snoop;
-  core_vec_t  maint_mask;
-
-  assign maint_entry = result_data_i.old_entry;
-  assign maint_flush = maint_q && (maint_req_q.kind == MaintFlushWay);
-  assign maint_shared = (maint_req_q.kind == MaintCleanShared);
-  assign maint_hit = maint_flush ? (maint_entry.state != LlcInvalid) : result_data_i.hit;
-  assign maint_snoop = maint_shared ? maint_entry.owner_valid : (maint_entry.core_valid != '0);
-  assign maint_mask = maint_shared ? (core_vec_t'(1) << maint_entry.owner) : maint_entry.core_valid;
-
-  assign refused = !maint_q && result_data_i.action.error
-      && (result_data_i.action.err == ErrProtocol);
-
-  // A core port must carry its own core ID, and an atomic must name a
-  // defined operation on an address aligned to its size. The pass does not
-  // hold these fields, so we check them here and mark every pass of the
-  // request, and the directory decision refuses a marked pass.
-  req_t alloc_req;
-  logic wrong_core;
-  logic bad_atomic;
-
-  assign alloc_req = alloc_data_i.request.req;
-  assign wrong_core = (alloc_data_i.request.agent < AgentW'(NumCores))
-      && (alloc_req.core_id != alloc_data_i.request.agent[CoreW-1:0]);
-  assign bad_atomic = (alloc_req.opcode == OpAtomic) && ((alloc_req.atomic_op > AtomicUmin)
-      || (alloc_req.addr[1:0] != 2'b00)
-      || (alloc_req.atomic_size == AtomicSize64 && alloc_req.addr[2]));
-
-  // Request, kept for the tracker's life
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      maint_q <= 1'b0;
-      maint_req_q <= '0;
-      illegal_q <= 1'b0;
-      opcode_q <= OpReadShared;
-      line_q <= '0;
-      agent_q <= '0;
-      cls_q <= '0;
-      txn_id_q <= '0;
-      atomic_op_q <= AtomicAdd;
-      atomic_size_q <= AtomicSize32;
-      offset_q <= '0;
-      target_q <= '0;
-      set_q <= '0;
-      way_q <= '0;
-    end else begin
-      if (alloc_i) begin
-        maint_q <= alloc_data_i.maint;
-        maint_req_q <= alloc_data_i.maint_req;
-        illegal_q <= !alloc_data_i.maint && (wrong_core || bad_atomic);
-        opcode_q <= alloc_req.opcode;
-        line_q <= alloc_req.addr[AddrW-1:LineOffsetW];
-        if (alloc_data_i.maint) begin
-          opcode_q <= (alloc_data_i.maint_req.kind == MaintCleanShared) ? OpCleanShared
-              : OpCleanInvalid;
-          line_q <= alloc_data_i.maint_req.line_addr;
-        end
-        agent_q <= alloc_data_i.request.agent;
-        cls_q <= alloc_req.cls;
-        txn_id_q <= alloc_req.txn_id;
-        atomic_op_q <= alloc_req.atomic_op;
-        atomic_size_q <= alloc_req.atomic_size;
-        offset_q <= alloc_req.addr[LineOffsetW-1:0];
-        target_q <= alloc_req.stash_target;
-      end
-      if (lookup_result) begin
-        set_q <= result_data_i.set;
-        way_q <= result_data_i.way;
-      end
-      // A flush of one way learns its line from the tag it finds there
-      if (take_decision && maint_flush) begin
-        line_q <= result_data_i.victim_line;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      keep_way_q <= 1'b0;
-      hit_q <= 1'b0;
-      miss_q <= 1'b0;
-      fill_q <= 1'b0;
-      hit_snoop_q <= 1'b0;
-      snoop_kind_q <= SnpInvalidate;
-      snoop_mask_q <= '0;
-      want_wdat_q <= 1'b0;
-      send_comp_q <= 1'b0;
-      expect_ack_q <= 1'b0;
-      stash_q <= 1'b0;
-      atomic_q <= 1'b0;
-      clean_q <= 1'b0;
-      err_q <= ErrNone;
-      grant_q <= PrivI;
-      victim_valid_q <= 1'b0;
-      victim_line_q <= '0;
-      victim_holders_q <= '0;
-      victim_dirty_q <= 1'b0;
-      victim_wb_q <= 1'b0;
-    end else if (take_decision) begin
-      keep_way_q <= (result_data_i.outcome == OutcomeDone)
-          && (result_data_i.hit || result_data_i.action.allocate);
-      hit_q <= 1'b0;
-      miss_q <= 1'b0;
-      fill_q <= 1'b0;
-      hit_snoop_q <= 1'b0;
-      snoop_kind_q <= result_data_i.action.snoop_kind;
-      snoop_mask_q <= '0;
-      want_wdat_q <= 1'b0;
-      send_comp_q <= 1'b1;
-      expect_ack_q <= 1'b0;
-      stash_q <= 1'b0;
-      atomic_q <= 1'b0;
-      clean_q <= 1'b0;
-      err_q <= result_data_i.action.error ? result_data_i.action.err : ErrTag;
-      grant_q <= PrivI;
-      victim_valid_q <= 1'b0;
-      victim_line_q <= result_data_i.victim_line;
-      victim_holders_q <= result_data_i.victim_entry.core_valid;
-      victim_dirty_q <= (result_data_i.victim_entry.state == LlcDirty);
-      victim_wb_q <= 1'b0;
-      if (result_data_i.kind == PassMaint) begin
-        send_comp_q <= 1'b0;
-        err_q <= ErrNone;
-        if (result_data_i.outcome == OutcomeDone && maint_hit) begin
-          hit_q <= 1'b1;
-          clean_q <= 1'b1;
-          hit_snoop_q <= maint_snoop;
-          snoop_kind_q <= maint_shared ? SnpShared : SnpInvalidate;
-          snoop_mask_q <= maint_mask;
-        end
-      end else if (!result_error) begin
-        hit_q <= result_data_i.hit;
-        miss_q <= !result_data_i.hit && result_data_i.action.read_memory;
-        fill_q <= result_data_i.action.allocate;
-        hit_snoop_q <= result_data_i.hit && result_data_i.action.snoop;
-        snoop_mask_q <= result_data_i.action.snoop_mask;
-        want_wdat_q <= result_data_i.action.want_wdat;
-        send_comp_q <= result_data_i.action.send_comp;
-        expect_ack_q <= result_data_i.action.expect_ack;
-        stash_q <= (opcode_q == OpWriteStash);
-        atomic_q <= (opcode_q == OpAtomic);
-        clean_q <= result_data_i.action.write_memory;
-        err_q <= ErrNone;
-        grant_q <= result_data_i.action.grant;
-        victim_valid_q <= result_data_i.action.allocate && result_data_i.victim_valid;
-        victim_wb_q <= result_data_i.action.allocate && result_data_i.victim_valid
-            && result_data_i.victim_wb;
-      end
-    end
-  end
-
+  // ---------------------------------------------------------------------
   // Progress
-  logic start;
+  // ---------------------------------------------------------------------
 
-  assign start = take_decision;
+  // A lower timeout written during a wait ends it at once, so the compare is
+  // not an equality
+  logic expired;
+
+  assign expired = waiting && (timeout_i != '0) && (timer_q >= timeout_i);
+
+  // Final directory entry
+  logic hit_answered;
+  logic fill_failed;
+  logic atomic_unchanged;
+  logic wdat_missing;
+  logic clean_settles;
+
+  // The final entry of a hit depends on the snoop answers. A stash or atomic
+  // already wrote an entry with no holders.
+  assign hit_answered = snoop_done_i && decision.hit_snoop && !decision.stash && !decision.atomic;
+
+  // A fill that memory failed is taken out of the directory
+  assign fill_failed = mem_done_i && mem_error_i && decision.fill;
+
+  // An atomic on an uncorrectable array copy changes no data, so the line
+  // keeps its old Clean or Dirty state, now with no holder
+  assign atomic_unchanged = write_issued_i && decision.atomic && !decision.miss && linebuf_error_q;
+
+  // Write data that never came: the line keeps its data and state, and only
+  // the writer's bit and ownership go. A stash's fill holds no data at all
+  // and is taken out again. An atomic writes its line unchanged.
+  assign wdat_missing = expired && decision.want_wdat && !decision.atomic;
+
+  // A clean operation settles after its memory write: Clean when memory took
+  // the data, still Dirty when the write failed, gone for CleanInvalid
+  // whatever happened
+  assign clean_settles = in_flow && decision.clean && !flags_q.settled && snoops_settled
+      && (!flags_q.snoop_dirty || flags_q.write_done)
+      && (!clean_write || flags_q.wb_done || wb_done_i);
+
+  // Flags start from the lookup's result: a hit whose data the tag pipe
+  // already read counts as answered, and a refused request still owes its
+  // record
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flags_q <= '0;
+    end else if (take_decision) begin
+      flags_q <= '{
+          response_queued: !result_error && result_data_i.hit && result_data_i.action.read_array,
+          protocol: refused,
+          default: 1'b0
+      };
+    end else begin
+      if (snoop_issued_i) begin
+        flags_q.snoop_sent <= 1'b1;
+      end
+      if (snoop_done_i) begin
+        flags_q.snoop_done  <= 1'b1;
+        flags_q.snoop_dirty <= snoop_done_data_i.dirty;
+      end
+      if (mem_issued_i) begin
+        flags_q.mem_sent <= 1'b1;
+      end
+      if (mem_done_i) begin
+        flags_q.mem_done  <= 1'b1;
+        flags_q.mem_error <= mem_error_i;
+      end
+      if (read_issued_i) begin
+        flags_q.read_sent <= 1'b1;
+        if (!victim_read_needed) begin
+          flags_q.response_queued <= 1'b1;
+        end
+      end
+      if (read_accepted_i) begin
+        flags_q.read_accepted <= 1'b1;
+      end
+      if (write_issued_i) begin
+        flags_q.write_sent <= 1'b1;
+        if (write_respond) begin
+          flags_q.response_queued <= 1'b1;
+        end
+      end
+      if (write_done_i) begin
+        flags_q.write_done <= 1'b1;
+      end
+      if (rsp_issued_i) begin
+        if (dbid_request) begin
+          flags_q.dbid_sent <= 1'b1;
+        end else begin
+          flags_q.rsp_sent <= 1'b1;
+        end
+      end
+      if (rsp_request_o) begin
+        flags_q.response_queued <= 1'b1;
+      end
+      if (commit_issued_i) begin
+        flags_q.commit_sent <= 1'b1;
+      end
+      if (pass_issued_i && pass_complete_o) begin
+        flags_q.complete_sent <= 1'b1;
+      end
+      if (complete_result) begin
+        if (result_data_i.outcome == OutcomeDone) begin
+          flags_q.complete_done <= 1'b1;
+        end else begin
+          flags_q.complete_sent <= 1'b0;
+        end
+      end
+      if (ack_i) begin
+        flags_q.ack_done <= 1'b1;
+      end
+      if (expired) begin
+        flags_q.timed_out <= 1'b1;
+      end
+      if (record_issued_i) begin
+        flags_q.recorded <= 1'b1;
+      end
+      if (retire_issued_i) begin
+        flags_q.retire_sent <= 1'b1;
+      end
+      if (wb_request_issued_i) begin
+        flags_q.wb_requested <= 1'b1;
+      end
+      if (wb_granted_i) begin
+        flags_q.wb_taken <= 1'b1;
+      end
+      if (wb_done_i) begin
+        flags_q.wb_done  <= 1'b1;
+        flags_q.wb_error <= wb_error_i;
+      end
+
+      // Steps that change the final directory entry ask for a completion pass
+      if (hit_answered) begin
+        flags_q.complete_needed <= !decision.clean && (snoop_done_data_i.dirty
+            || |(decision.snoop_mask & ~snoop_done_data_i.kept & update_q.core_valid));
+      end
+      if (stash_accept_i || fill_failed || atomic_unchanged || wdat_missing || clean_settles) begin
+        flags_q.complete_needed <= 1'b1;
+      end
+      if (clean_settles) begin
+        flags_q.settled <= 1'b1;
+      end
+      if (fill_failed || (wdat_missing && decision.fill)
+          || (clean_settles && request.opcode == OpCleanInvalid)) begin
+        flags_q.invalidated <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      response_queued_q <= 1'b0;
-      snoop_sent_q <= 1'b0;
-      snoop_done_q <= 1'b0;
-      snoop_dirty_q <= 1'b0;
-      complete_needed_q <= 1'b0;
       update_q <= '0;
       previous_state_q <= LlcInvalid;
-      mem_sent_q <= 1'b0;
-      mem_done_q <= 1'b0;
-      mem_error_q <= 1'b0;
-      read_sent_q <= 1'b0;
-      read_accepted_q <= 1'b0;
-      write_sent_q <= 1'b0;
-      write_done_q <= 1'b0;
-      dbid_sent_q <= 1'b0;
-      rsp_sent_q <= 1'b0;
-      commit_sent_q <= 1'b0;
-      complete_sent_q <= 1'b0;
-      complete_done_q <= 1'b0;
-      ack_done_q <= 1'b0;
-      timed_out_q <= 1'b0;
-      protocol_q <= 1'b0;
-      recorded_q <= 1'b0;
-      timer_q <= '0;
-      invalidated_q <= 1'b0;
-      retire_sent_q <= 1'b0;
-      wb_requested_q <= 1'b0;
-      wb_taken_q <= 1'b0;
-      wb_done_q <= 1'b0;
-      wb_error_q <= 1'b0;
-      settled_q <= 1'b0;
       victim_wb_id_q <= '0;
-    end else if (start) begin
-      // A hit whose data the tag pipe already read counts as answered
-      response_queued_q <= !result_error && result_data_i.hit && result_data_i.action.read_array;
-      snoop_sent_q <= 1'b0;
-      snoop_done_q <= 1'b0;
-      snoop_dirty_q <= 1'b0;
-      previous_state_q <= result_data_i.old_entry.state;
-      complete_needed_q <= 1'b0;
+      timer_q <= '0;
+    end else if (take_decision) begin
       update_q <= '{
           state: result_data_i.action.new_entry.state,
           core_valid: result_data_i.action.new_entry.core_valid,
           owner_valid: result_data_i.action.new_entry.owner_valid,
           owner: result_data_i.action.new_entry.owner
       };
-      if (maint_q) begin
+      if (request.maint) begin
         update_q <= '{
             state: maint_entry.state,
             core_valid: maint_entry.core_valid,
@@ -867,180 +536,55 @@ module smn_tracker_entry
             owner: maint_entry.owner
         };
       end
-      mem_sent_q <= 1'b0;
-      mem_done_q <= 1'b0;
-      mem_error_q <= 1'b0;
-      read_sent_q <= 1'b0;
-      read_accepted_q <= 1'b0;
-      write_sent_q <= 1'b0;
-      write_done_q <= 1'b0;
-      dbid_sent_q <= 1'b0;
-      rsp_sent_q <= 1'b0;
-      commit_sent_q <= 1'b0;
-      complete_sent_q <= 1'b0;
-      complete_done_q <= 1'b0;
-      ack_done_q <= 1'b0;
-      timed_out_q <= 1'b0;
-      protocol_q <= refused;
-      recorded_q <= 1'b0;
-      timer_q <= '0;
-      invalidated_q <= 1'b0;
-      retire_sent_q <= 1'b0;
-      wb_requested_q <= 1'b0;
-      wb_taken_q <= 1'b0;
-      wb_done_q <= 1'b0;
-      wb_error_q <= 1'b0;
-      settled_q <= 1'b0;
+      previous_state_q <= result_data_i.old_entry.state;
       victim_wb_id_q <= result_data_i.victim_wb ? result_data_i.victim_wb_id : '0;
+      timer_q <= '0;
     end else begin
-      if (snoop_issued_i) begin
-        snoop_sent_q <= 1'b1;
-      end
-      if (snoop_done_i) begin
-        snoop_done_q  <= 1'b1;
-        snoop_dirty_q <= snoop_done_data_i.dirty;
-      end
-
-      // The stash target took the line: it becomes the only holder and
+      // The stash target takes the line: it becomes the only holder and
       // owner once the CompAck is in
       if (stash_accept_i) begin
-        complete_needed_q <= 1'b1;
         update_q <= '{
             state: LlcDirty,
-            core_valid: core_vec_t'(1) << target_q,
+            core_valid: core_vec_t'(1) << request.target,
             owner_valid: 1'b1,
-            owner: target_q
+            owner: request.target
         };
       end
-
-      // The final entry of a hit depends on the snoop answers: a core that
-      // did not keep its copy loses its bit, and dirty data makes it Dirty.
-      // A stash or atomic already wrote an entry with no holders.
-      if (snoop_done_i && hit_snoop_q && !stash_q && !atomic_q) begin
-        complete_needed_q <= !clean_q && (snoop_done_data_i.dirty
-            || |(snoop_mask_q & ~snoop_done_data_i.kept & update_q.core_valid));
-        update_q.core_valid <= update_q.core_valid & ~(snoop_mask_q & ~snoop_done_data_i.kept);
+      if (hit_answered) begin
+        update_q.core_valid <= update_q.core_valid
+            & ~(decision.snoop_mask & ~snoop_done_data_i.kept);
         if (snoop_done_data_i.dirty) begin
           update_q.state <= LlcDirty;
         end
       end
-      if (mem_issued_i) begin
-        mem_sent_q <= 1'b1;
-      end
-      if (mem_done_i) begin
-        mem_done_q  <= 1'b1;
-        mem_error_q <= mem_error_i;
-      end
-
-      // A fill that memory failed is taken out of the directory
-      if (mem_done_i && mem_error_i && fill_q) begin
-        complete_needed_q <= 1'b1;
-        invalidated_q <= 1'b1;
+      if (fill_failed) begin
         update_q <= '{state: LlcInvalid, core_valid: '0, owner_valid: 1'b0, owner: '0};
       end
-      if (read_issued_i) begin
-        read_sent_q <= 1'b1;
-        if (!victim_read_needed) begin
-          response_queued_q <= 1'b1;
-        end
-      end
-      if (read_accepted_i) begin
-        read_accepted_q <= 1'b1;
-      end
-      // An atomic on an uncorrectable array copy changes no data, so the
-      // line keeps its old Clean or Dirty state, now with no holder
-      if (write_issued_i && line_write && atomic_q && !miss_q && linebuf_error_q) begin
-        complete_needed_q <= 1'b1;
+      if (atomic_unchanged) begin
         update_q.state <= previous_state_q;
       end
-      if (write_issued_i) begin
-        write_sent_q <= 1'b1;
-        if (write_respond) begin
-          response_queued_q <= 1'b1;
-        end
-      end
-      if (write_done_i) begin
-        write_done_q <= 1'b1;
-      end
-      if (rsp_issued_i) begin
-        if (dbid_request) begin
-          dbid_sent_q <= 1'b1;
-        end else begin
-          rsp_sent_q <= 1'b1;
-        end
-      end
-      if (rsp_request_o) begin
-        response_queued_q <= 1'b1;
-      end
-      if (commit_issued_i) begin
-        commit_sent_q <= 1'b1;
-      end
-      if (pass_issued_i && pass_complete_o) begin
-        complete_sent_q <= 1'b1;
-      end
-      if (complete_result) begin
-        if (result_data_i.outcome == OutcomeDone) begin
-          complete_done_q <= 1'b1;
-        end else begin
-          complete_sent_q <= 1'b0;
-        end
-      end
-      if (ack_i) begin
-        ack_done_q <= 1'b1;
-      end
-      if (expired) begin
-        timed_out_q <= 1'b1;
-      end
-
-      // Write data that never came: the line keeps its data and state, and
-      // only the writer's bit and ownership go. A stash's fill holds no data
-      // at all and is taken out again. An atomic writes its line unchanged.
-      if (expired && want_wdat_q && !atomic_q) begin
-        complete_needed_q <= 1'b1;
+      if (wdat_missing) begin
         update_q.state <= previous_state_q;
-        if (fill_q) begin
-          invalidated_q <= 1'b1;
+        if (decision.fill) begin
           update_q <= '{state: LlcInvalid, core_valid: '0, owner_valid: 1'b0, owner: '0};
         end
       end
-      if (record_issued_i) begin
-        recorded_q <= 1'b1;
-      end
-      if (retire_issued_i) begin
-        retire_sent_q <= 1'b1;
-      end
-      timer_q <= waiting ? timer_q + 16'd1 : '0;
-
-      // Memory write of a clean operation, then its final entry: Clean when
-      // memory took the data, still Dirty when the write failed, gone for
-      // CleanInvalid whatever happened
-      if (wb_request_issued_i) begin
-        wb_requested_q <= 1'b1;
-      end
-      if (wb_granted_i) begin
-        wb_taken_q <= 1'b1;
-        victim_wb_id_q <= wb_granted_id_i;
-      end
-      if (wb_done_i) begin
-        wb_done_q  <= 1'b1;
-        wb_error_q <= wb_error_i;
-      end
-      if (in_flow && clean_q && !settled_q && snoops_settled
-          && (!snoop_dirty_q || write_done_q) && (!clean_write || wb_done_q || wb_done_i)) begin
-        settled_q <= 1'b1;
-        complete_needed_q <= 1'b1;
+      if (clean_settles) begin
         update_q.owner_valid <= 1'b0;
         if (clean_write) begin
-          update_q.state <= (wb_done_i ? wb_error_i : wb_error_q) ? LlcDirty : LlcClean;
+          update_q.state <= (wb_done_i ? wb_error_i : flags_q.wb_error) ? LlcDirty : LlcClean;
         end else begin
           update_q.state <= previous_state_q;
         end
-        if (opcode_q == OpCleanInvalid) begin
-          invalidated_q <= 1'b1;
+        if (request.opcode == OpCleanInvalid) begin
           update_q.state <= LlcInvalid;
           update_q.core_valid <= '0;
         end
       end
+      if (wb_granted_i) begin
+        victim_wb_id_q <= wb_granted_id_i;
+      end
+      timer_q <= waiting ? timer_q + 16'd1 : '0;
     end
   end
 
@@ -1077,7 +621,7 @@ module smn_tracker_entry
         wdat_owed_q <= wdat_open_o & ~(linebuf_write_i ? 2'(1) << linebuf_beat_i : 2'b00);
       end else if (wdat_late_i) begin
         wdat_owed_q[wdat_late_beat_i] <= 1'b0;
-      end else if (linebuf_write_i && !atomic_q) begin
+      end else if (linebuf_write_i && !decision.atomic) begin
         // A beat taken just before the timeout lands just after it
         wdat_owed_q[linebuf_beat_i] <= 1'b0;
       end
@@ -1091,7 +635,7 @@ module smn_tracker_entry
 
   // Fields the flows of this tracker do not read
   logic unused_inputs;
-  assign unused_inputs = ^{alloc_data_i, result_data_i, snoop_done_data_i, maint_req_q, maint_entry};
+  assign unused_inputs = ^{alloc_data_i, result_data_i, snoop_done_data_i, maint_entry};
 
   // ---------------------------------------------------------------------
   // Checks
@@ -1100,7 +644,7 @@ module smn_tracker_entry
   `SMN_ASSERT(AllocWhenFree, alloc_i |-> state_q == StIdle)
   `SMN_ASSERT(LookupResultExpected, lookup_result |-> state_q == StLookup)
   `SMN_ASSERT(CompleteResultExpected,
-              complete_result |-> in_flow && complete_sent_q && !complete_done_q)
+              complete_result |-> in_flow && flags_q.complete_sent && !flags_q.complete_done)
   `SMN_ASSERT(CompleteNeverParks,
               complete_result |-> result_data_i.outcome inside {OutcomeDone, OutcomeReplay})
   `SMN_ASSERT(WakeWhenWaiting, wake_i |-> state_q inside {StLookup, StParked})
@@ -1115,24 +659,23 @@ module smn_tracker_entry
   `SMN_ASSERT(CommitIssuedWhenAsked, commit_issued_i |-> commit_request_o)
   `SMN_ASSERT(RecordIssuedWhenAsked, record_issued_i |-> record_request_o)
   `SMN_ASSERT(WbIssuedWhenAsked, wb_request_issued_i |-> wb_request_o)
-  `SMN_ASSERT(WbGrantedOnce, wb_granted_i |-> wb_requested_q && !wb_taken_q)
-  `SMN_ASSERT(WbDoneExpected, wb_done_i |-> wb_taken_q && commit_sent_q && !wb_done_q)
-  `SMN_ASSERT(SnoopDoneExpected, snoop_done_i |-> in_flow && snoop_sent_q && !snoop_done_q)
-  `SMN_ASSERT(MemDoneExpected, mem_done_i |-> in_flow && mem_sent_q && !mem_done_q)
-  `SMN_ASSERT(WriteDoneExpected, write_done_i |-> in_flow && write_sent_q && !write_done_q)
-  `SMN_ASSERT(ReadAcceptedOnce, read_accepted_i |-> read_sent_q && !read_accepted_q)
+  `SMN_ASSERT(WbGrantedOnce, wb_granted_i |-> flags_q.wb_requested && !flags_q.wb_taken)
+  `SMN_ASSERT(WbDoneExpected,
+              wb_done_i |-> flags_q.wb_taken && flags_q.commit_sent && !flags_q.wb_done)
+  `SMN_ASSERT(SnoopDoneExpected,
+              snoop_done_i |-> in_flow && flags_q.snoop_sent && !flags_q.snoop_done)
+  `SMN_ASSERT(MemDoneExpected, mem_done_i |-> in_flow && flags_q.mem_sent && !flags_q.mem_done)
+  `SMN_ASSERT(WriteDoneExpected,
+              write_done_i |-> in_flow && flags_q.write_sent && !flags_q.write_done)
+  `SMN_ASSERT(ReadAcceptedOnce, read_accepted_i |-> flags_q.read_sent && !flags_q.read_accepted)
   `SMN_ASSERT(AckWhenOpen, ack_i |-> ack_open_o)
-  `SMN_ASSERT(OperandWhenOpen, operand_write_i |-> wdat_open_o[0] && atomic_q)
+  `SMN_ASSERT(OperandWhenOpen, operand_write_i |-> wdat_open_o[0] && decision.atomic)
   `SMN_ASSERT(LinebufWriteInLife, linebuf_write_i |-> !(state_q inside {StIdle, StDrain, StOwed}))
-  `SMN_ASSERT(FillHasData, write_issued_i && miss_q && line_write |-> fill_ready && victim_settled)
-  `SMN_ASSERT(DecisionKnown, take_decision |-> !$isunknown(result_data_i.action))
-  `SMN_ASSERT(MarkedPassRefused, take_decision && illegal_q |-> refused)
-  `SMN_ASSERT(MarkedPassOnly, pass_request_o && illegal_q |-> !pass_complete_o)
-  `SMN_ASSERT(OneRecord, !(timed_out_q && protocol_q))
+  `SMN_ASSERT(MarkedPassOnly, pass_request_o && request.illegal |-> !pass_complete_o)
+  `SMN_ASSERT(OneRecord, !(flags_q.timed_out && flags_q.protocol))
   `SMN_ASSERT(LateOnlyWhenOwed, wdat_late_i |-> wdat_owed_q[wdat_late_beat_i])
   `SMN_ASSERT(LateAckOnlyWhenOwed, ack_late_i |-> ack_owed_q)
   `SMN_ASSERT(AcceptOnlyOffered, stash_accept_i |-> offer_valid_o)
-  `SMN_ASSERT(StashNeverAcked, !(stash_q && expect_ack_q))
   `SMN_COVER(CleanWriteFailed, wb_done_i && wb_error_i)
   `SMN_COVER(DrainAfterRelease, state_q == StDrain && !retire_request_o)
   `SMN_COVER(OwedAfterRetire, state_q == StOwed)
