@@ -179,11 +179,12 @@ module smn_stash
     end
 
     // A CompAck still owed after the timeout keeps the tracker out of use,
-    // so a late one is never taken for the answer of a later offer
+    // so a late one is never taken for the answer of a later offer. One that
+    // comes in the cycle the wait ends is taken and owes nothing.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ack_owed_q[t] <= 1'b0;
-      end else if (expired) begin
+      end else if (expired && !ack_here) begin
         ack_owed_q[t] <= 1'b1;
       end else if (late_here) begin
         ack_owed_q[t] <= 1'b0;
@@ -199,6 +200,10 @@ module smn_stash
     `SMN_ASSERT(OwedTargetHeld, ack_owed_q[t] |=> $stable(offer_i[t].target))
     `SMN_ASSERT(NewOfferNotOwed, $rose(offer_valid_i[t]) |-> !ack_owed_q[t])
   end
+
+  // Only the kept vector of an answer matters to an offer
+  logic unused_inputs;
+  assign unused_inputs = ^{snoop_done_data_i};
 
   // One slot at most per answer
   `SMN_ASSERT(AnswerOneSlot, $onehot0(snoop_done_i))

@@ -162,6 +162,10 @@ module smn_tracker_decision
     end
   end
 
+  // Fields of the allocation and the pass that other blocks read
+  logic unused_inputs;
+  assign unused_inputs = ^{alloc_data_i, result_data_i};
+
   `SMN_ASSERT(DecisionKnown, take_decision_o |-> !$isunknown(result_data_i.action))
   `SMN_ASSERT(MarkedPassRefused, take_decision_o && request_q.illegal |-> refused_o)
   `SMN_ASSERT(StashNeverAcked, !(decision_q.stash && decision_q.expect_ack))

@@ -625,7 +625,8 @@ module smn_tracker_entry
         // A beat taken just before the timeout lands just after it
         wdat_owed_q[linebuf_beat_i] <= 1'b0;
       end
-      if (expired && ack_open_o) begin
+      // A CompAck in the cycle the wait ends is taken and owes nothing
+      if (expired && ack_open_o && !ack_i) begin
         ack_owed_q <= 1'b1;
       end else if (ack_late_i) begin
         ack_owed_q <= 1'b0;

@@ -355,7 +355,10 @@ module smn_tracker_sequence
 
   // Fields this module does not read
   logic unused_fields;
-  assign unused_fields = ^{req.maint, req.maint_req, req.illegal, req.cls, dec.keep_way};
+  assign unused_fields = ^{
+      req.maint, req.maint_req, req.illegal, req.cls, dec.keep_way, flags.invalidated,
+      flags.retire_sent, flags.wb_done
+  };
 
   // ---------------------------------------------------------------------
   // Checks
