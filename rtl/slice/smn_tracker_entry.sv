@@ -286,7 +286,12 @@ module smn_tracker_entry
     pass_o.txn_id = request.txn_id;
     pass_o.illegal = request.illegal;
     pass_o.maint_kind = request.maint_req.kind;
-    pass_o.way = request.maint ? request.maint_req.way : request.way;
+    // Only the lookup of a maintenance step names its way up front. Its
+    // completion pass writes the way the lookup found, as for a request.
+    pass_o.way = request.way;
+    if (request.maint && !pass_complete_o) begin
+      pass_o.way = request.maint_req.way;
+    end
     pass_o.update = update_q;
   end
 
