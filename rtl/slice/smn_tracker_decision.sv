@@ -44,6 +44,7 @@ module smn_tracker_decision
   // A maintenance step is a CleanShared or CleanInvalid of the line it finds
   dir_entry_t maint_entry;
   logic       maint_flush;
+  logic       scrub_step;
   logic       maint_shared;
   logic       maint_hit;
   logic       maint_snoop;
@@ -51,8 +52,10 @@ module smn_tracker_decision
 
   assign maint_entry = result_data_i.old_entry;
   assign maint_flush = request_q.maint && (request_q.maint_req.kind == MaintFlushWay);
+  assign scrub_step = request_q.maint && (request_q.maint_req.kind == MaintScrub);
   assign maint_shared = (request_q.maint_req.kind == MaintCleanShared);
-  assign maint_hit = maint_flush ? (maint_entry.state != LlcInvalid) : result_data_i.hit;
+  assign maint_hit = !scrub_step && (maint_flush ? (maint_entry.state != LlcInvalid)
+      : result_data_i.hit);
   assign maint_snoop = maint_shared ? maint_entry.owner_valid : (maint_entry.core_valid != '0);
   assign maint_mask = maint_shared ? (core_vec_t'(1) << maint_entry.owner) : maint_entry.core_valid;
   assign maint_entry_o = maint_entry;

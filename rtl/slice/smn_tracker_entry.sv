@@ -195,6 +195,34 @@ module smn_tracker_entry
       .maint_entry_o  (maint_entry)
   );
 
+  // Scrub step
+  logic scrub_step;
+  logic scrub_read_q;
+  logic scrub_settled;
+
+  // A step that found its way valid and unlocked sends the line through the
+  // data controller, which corrects it, writes it back if needed and then
+  // reports a write completion for this tracker. Any other step ends at once.
+  // Its retirement goes out as a request's, which the arbiter counts for no
+  // agent because the tracker was taken for maintenance, so the flush engine
+  // never sees it.
+  assign scrub_step = request.maint && (request.maint_req.kind == MaintScrub);
+  assign scrub_settled = !scrub_read_q || flags_q.write_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_read_q <= 1'b0;
+    end else if (state_q == StLookup && result_i) begin
+      scrub_read_q <= scrub_step && (result_data_i.outcome == OutcomeDone) && result_data_i.hit;
+    end
+  end
+
+  `SMN_ASSERT(
+      ScrubNeverWaits,
+      state_q == StLookup && result_i && scrub_step |-> result_data_i.outcome == OutcomeDone)
+  `SMN_ASSERT(ScrubDoneAfterRead,
+              write_done_i && scrub_read_q |-> flags_q.read_sent && !flags_q.write_done)
+
   // ---------------------------------------------------------------------
   // Next steps
   // ---------------------------------------------------------------------
@@ -224,6 +252,7 @@ module smn_tracker_entry
       .rsp_window_i        (state_q inside {StFlow, StRelease, StDrain}),
       .stash_finished_i    (stash_finished_i),
       .stash_timed_out_i   (stash_timed_out_i),
+      .scrub_read_i        (scrub_read_q),
       .snoops_settled_o    (snoops_settled),
       .clean_write_o       (clean_write),
       .victim_read_needed_o(victim_read_needed),
@@ -302,7 +331,7 @@ module smn_tracker_entry
   // maintenance step counts against no agent and reports its end instead.
   assign retire_request_o = ((state_q == StRelease && release_issued_i) || state_q == StDrain)
       && (!comp_needed || flags_q.rsp_sent) && !flags_q.retire_sent;
-  assign retire_maint_o = request.maint;
+  assign retire_maint_o = request.maint && !scrub_step;
   assign retire_error_o = flags_q.wb_error;
 
   always_comb begin
@@ -334,7 +363,7 @@ module smn_tracker_entry
         end
       end
       StFlow: begin
-        if (done) begin
+        if (done && scrub_settled) begin
           state_d = StRelease;
         end
       end
@@ -671,8 +700,9 @@ module smn_tracker_entry
   `SMN_ASSERT(SnoopDoneExpected,
               snoop_done_i |-> in_flow && flags_q.snoop_sent && !flags_q.snoop_done)
   `SMN_ASSERT(MemDoneExpected, mem_done_i |-> in_flow && flags_q.mem_sent && !flags_q.mem_done)
-  `SMN_ASSERT(WriteDoneExpected,
-              write_done_i |-> in_flow && flags_q.write_sent && !flags_q.write_done)
+  `SMN_ASSERT(
+      WriteDoneExpected,
+      write_done_i |-> in_flow && (flags_q.write_sent || scrub_read_q) && !flags_q.write_done)
   `SMN_ASSERT(ReadAcceptedOnce, read_accepted_i |-> flags_q.read_sent && !flags_q.read_accepted)
   `SMN_ASSERT(AckWhenOpen, ack_i |-> ack_open_o)
   `SMN_ASSERT(OperandWhenOpen, operand_write_i |-> wdat_open_o[0] && decision.atomic)

@@ -31,6 +31,9 @@ module smn_tracker_sequence
     input logic stash_finished_i,
     input logic stash_timed_out_i,
 
+    // A scrub step reads its way through the data controller
+    input logic scrub_read_i,
+
     // Facts the progress flags are updated from
     output logic snoops_settled_o,
     output logic clean_write_o,
@@ -135,7 +138,7 @@ module smn_tracker_sequence
       && (!flags.snoop_dirty || flags.write_done);
 
   assign read_needed = victim_read_needed || hit_read_needed || atomic_read_needed
-      || clean_read_needed;
+      || clean_read_needed || scrub_read_i;
 
   // The fill waits for the victim's array copy to be read first
   always_comb begin
@@ -270,6 +273,8 @@ module smn_tracker_sequence
       read_o.dest = DestWriteback;
     end else if (dec.atomic) begin
       read_o.dest = DestLineBuffer;
+    end else if (scrub_read_i) begin
+      read_o.dest = DestScrub;
     end
     read_o.tracker = Self;
     read_o.wb_id   = victim_wb_id_i;
