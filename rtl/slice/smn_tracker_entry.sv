@@ -133,8 +133,6 @@ module smn_tracker_entry
     input  logic         record_issued_i
 );
 
-  localparam tracker_id_t Self = tracker_id_t'(INDEX);
-
   typedef enum logic [2:0] {
     StIdle,
     StLookup,
@@ -282,7 +280,10 @@ module smn_tracker_entry
       .record_request_o    (record_request_o),
       .record_o            (record_o),
       .offer_valid_o       (offer_valid_o),
-      .offer_o             (offer_o)
+      .offer_o             (offer_o),
+      .update_i            (update_q),
+      .pass_o              (pass_o),
+      .release_o           (release_o)
   );
 
   assign wdat_operand_o = decision.atomic;
@@ -303,29 +304,7 @@ module smn_tracker_entry
 
   assign pass_request_o = (state_q == StRetry) || pass_complete_o;
 
-  always_comb begin
-    pass_o = '0;
-    pass_o.kind = pass_complete_o ? PassComplete : (request.maint ? PassMaint : PassLookup);
-    pass_o.tracker = Self;
-    pass_o.opcode = request.opcode;
-    pass_o.line_addr = request.maint ? request.maint_req.line_addr : request.line_addr;
-    pass_o.set = request.set;
-    pass_o.agent = request.agent;
-    pass_o.cls = request.cls;
-    pass_o.txn_id = request.txn_id;
-    pass_o.illegal = request.illegal;
-    pass_o.maint_kind = request.maint_req.kind;
-    // Only the lookup of a maintenance step names its way up front. Its
-    // completion pass writes the way the lookup found, as for a request.
-    pass_o.way = request.way;
-    if (request.maint && !pass_complete_o) begin
-      pass_o.way = request.maint_req.way;
-    end
-    pass_o.update = update_q;
-  end
-
   assign release_request_o = (state_q == StRelease);
-  assign release_o = '{tracker: Self, keep_way: decision.keep_way && !flags_q.invalidated};
 
   // The final Comp may still wait on the agent's ready after the release. A
   // maintenance step counts against no agent and reports its end instead.

@@ -65,7 +65,12 @@ module smn_tracker_sequence
     output logic                 record_request_o,
     output error_event_t         record_o,
     output logic                 offer_valid_o,
-    output stash_offer_t         offer_o
+    output stash_offer_t         offer_o,
+
+    // Passes and the release of the line locks
+    input  way_update_t   update_i,
+    output pass_t         pass_o,
+    output lock_release_t release_o
 );
 
   localparam tracker_id_t Self = tracker_id_t'(INDEX);
@@ -226,6 +231,29 @@ module smn_tracker_sequence
 
   assign pass_complete_o = in_flow_i && flags.complete_needed && !flags.complete_sent;
 
+  always_comb begin
+    pass_o = '0;
+    pass_o.kind = pass_complete_o ? PassComplete : (req.maint ? PassMaint : PassLookup);
+    pass_o.tracker = Self;
+    pass_o.opcode = req.opcode;
+    pass_o.line_addr = req.maint ? req.maint_req.line_addr : req.line_addr;
+    pass_o.set = req.set;
+    pass_o.agent = req.agent;
+    pass_o.cls = req.cls;
+    pass_o.txn_id = req.txn_id;
+    pass_o.illegal = req.illegal;
+    pass_o.maint_kind = req.maint_req.kind;
+    // Only the lookup of a maintenance step names its way up front. Its
+    // completion pass writes the way the lookup found, as for a request.
+    pass_o.way = req.way;
+    if (req.maint && !pass_complete_o) begin
+      pass_o.way = req.maint_req.way;
+    end
+    pass_o.update = update_i;
+  end
+
+  assign release_o = '{tracker: Self, keep_way: dec.keep_way && !flags.invalidated};
+
   // The hit's or the victim's snoops. A stash offer uses the same slot later,
   // through the stash unit.
   assign snoop_request_o = in_flow_i && need_snoop && !flags.snoop_sent;
@@ -360,10 +388,7 @@ module smn_tracker_sequence
 
   // Fields this module does not read
   logic unused_fields;
-  assign unused_fields = ^{
-      req.maint, req.maint_req, req.illegal, req.cls, dec.keep_way, flags.invalidated,
-      flags.retire_sent, flags.wb_done
-  };
+  assign unused_fields = ^{flags.retire_sent, flags.wb_done};
 
   // ---------------------------------------------------------------------
   // Checks
