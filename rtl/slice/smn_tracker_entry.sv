@@ -630,13 +630,19 @@ module smn_tracker_entry
       wdat_owed_q <= '0;
       ack_owed_q  <= 1'b0;
     end else begin
+      // An operand taken in the cycle the wait ends owes nothing. A beat taken
+      // then lands in the next cycle, maybe beside the other beat coming late,
+      // so both clear their debt.
       if (expired && |wdat_open_o) begin
-        wdat_owed_q <= wdat_open_o & ~(linebuf_write_i ? 2'(1) << linebuf_beat_i : 2'b00);
-      end else if (wdat_late_i) begin
-        wdat_owed_q[wdat_late_beat_i] <= 1'b0;
-      end else if (linebuf_write_i && !decision.atomic) begin
-        // A beat taken just before the timeout lands just after it
-        wdat_owed_q[linebuf_beat_i] <= 1'b0;
+        wdat_owed_q <= wdat_open_o & ~(linebuf_write_i ? 2'(1) << linebuf_beat_i : 2'b00)
+            & ~{1'b0, operand_write_i};
+      end else begin
+        if (wdat_late_i) begin
+          wdat_owed_q[wdat_late_beat_i] <= 1'b0;
+        end
+        if (linebuf_write_i && !decision.atomic) begin
+          wdat_owed_q[linebuf_beat_i] <= 1'b0;
+        end
       end
       // A CompAck in the cycle the wait ends is taken and owes nothing
       if (expired && ack_open_o && !ack_i) begin
