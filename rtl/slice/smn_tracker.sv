@@ -2,10 +2,10 @@
 //
 // TRACKERS copies of smn_tracker_entry run the flows, and the stash unit
 // runs the stash offers for them. This module steers the inputs to them by
-// tracker index, picks round robin among their requests for each shared
-// port, holds the line buffers in one 1R1W RAM (two rows per tracker) and
+// tracker index, chooses which beat is written into the line buffers, and
 // keeps the slice's RSP queue as one pending message per tracker, offered to
-// the router per destination.
+// the router per destination. The shared ports, the answer matching and the
+// line buffer RAM are modules of their own.
 
 `include "smn_assert.svh"
 
