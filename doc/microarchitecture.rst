@@ -75,7 +75,10 @@ Units
    * - ``smn_tracker``
      - per slice
      - TRACKERS flows (``smn_tracker_entry``), one line buffer each, the RSP
-       queue.
+       queue (see `Trackers`_).
+   * - ``smn_stash``
+     - per slice
+     - The stash offers that follow a WriteStash, one per tracker.
    * - ``smn_snoop_engine``
      - per slice
      - Sends snoops by core-valid bits, collects answers, steers snoop data.
@@ -98,9 +101,9 @@ wrappers that map arrays above 4,096 bits to the platform's SRAM macros,
 FIFOs, round-robin arbiters, a one-hot multiplexer for any packed type, a
 lowest-one finder and the assertion macros. The RAM wrappers choose their
 macros through ``smn_pkg::ram_macro_pick``, which takes each wrapper's table
-of candidate macros, and keep a multi-row RAM's read row select one-hot. The atomics unit (``smn_atomic``) sits between the trackers'
-line writes and the data array. The stash offer is sequenced by the tracker
-and the snoop engine, and has no module of its own.
+of candidate macros, and keep a multi-row RAM's read row select one-hot. The
+atomics unit (``smn_atomic``) sits between the trackers' line writes and the
+data array.
 
 
 The slice pipeline
@@ -286,18 +289,99 @@ ahead, with a pending bit per destination that leaves the slice from a flop.
 The grant comes from a router register and selects a registered pick, and
 the message leaves in the next cycle.
 
+Trackers
+--------
+
+``smn_tracker`` holds the TRACKERS entries of a slice and the pieces they
+share, each a module of its own:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents
+   * - ``smn_tracker_entry``
+     - One tracker: its lifecycle (idle, lookup, parked, retry, flow,
+       release, drain, owed), the progress flags, the directory entry its
+       completion pass will write, the debts a timeout leaves, and the scrub
+       step.
+   * - ``smn_tracker_decision``
+     - The request taken at allocation, with the core ID and atomic checks,
+       and the lookup's decision. A maintenance step's snoops are decided
+       here from the entry the pass found.
+   * - ``smn_tracker_sequence``
+     - No state. From the request, the decision and the flags it derives
+       what the tracker may ask for in this cycle (pass, snoop, memory read,
+       array read or write, RSP, commit, writeback entry, record, stash
+       offer) and whether the flow is done.
+   * - ``smn_tracker_ports``
+     - One round-robin port per shared resource: passes (completion passes
+       first), lock releases, snoops, memory reads, array reads, writeback
+       commits, retirements and writeback entries.
+   * - ``smn_tracker_answers``
+     - Matches CompAck and WDAT to trackers by handle and agent, marks late
+       answers that a timed-out tracker still owes, and logs the rest
+       together with the trackers' own records.
+   * - ``smn_tracker_linebuf``
+     - The line buffer RAM (two rows per tracker) and the path that reads a
+       line out, beat 0 then beat 1, into the data array's write queue.
+   * - ``smn_stash``
+     - The stash offers, one per tracker.
+
+The RSP queue and the choice of which beat is written into the line buffers
+stay in ``smn_tracker``.
+
+The progress of a flow is one packed struct, ``tracker_flags_t``, with a bit
+for every step sent or answered: snoop sent and done, memory read sent and
+done, array read accepted, line write sent and done, DBIDResp and Comp sent,
+completion pass sent and done, CompAck in, timeout, record, writeback entry
+taken and written. It is cleared with one assignment when the lookup's
+decision is taken, each bit is set by the event it names, and the sequence
+block only reads it. For example, a ReadShared hit whose owner must be
+snooped asks for the snoop while ``snoop_sent`` is clear, then waits for
+``snoop_done``. If the owner sent no data, it asks for the array read while
+``read_sent`` is clear. The flow is done when the read is accepted, the
+CompAck is in and the completion pass, if one was needed, is done. A wait
+that times out in the cycle its answer arrives takes the answer and owes
+nothing.
+
 Stash, clean and atomic flows
 -----------------------------
 
 These run in ordinary trackers and are decided by the lookup. A WriteStash
 sends DBIDResp at once and takes the I/O beats into its line buffer. Holders
 are snooped with the drop sink. The line is written to the array once every
-answer is in, and then the Comp is queued. After the Comp leaves, the same
-snoop slot sends SnpStash to the target. Stash answers go to the snoop
-engine, and an accept comes back as the target's ``kept`` bit. The line then
-goes to the target as a respond-only data write (state E, ``stash`` set,
-transaction ID 0), a completion pass makes the target the owner, and the
-tracker waits for the CompAck.
+answer is in, and then the Comp is queued. Once the Comp has left, the
+tracker raises an offer to ``smn_stash`` and holds it (target, line, set and
+way) until the unit reports it finished. The unit then:
+
+1. Sends SnpStash to the target through the tracker's own snoop slot and its
+   place in the snoop port's round robin, so the SNP carries the tracker's
+   handle. The snoop engine times the answer like any snoop answer.
+2. On an accept (the target's bit in ``kept``), tells the tracker, which asks
+   for a completion pass that makes the target the only holder and owner,
+   and asks for a respond-only line write from the tracker's line buffer:
+   two RDAT beats to the target with state E, ``stash`` set and transaction
+   ID 0.
+3. Waits for the target's CompAck under RegTimeout, like any agent wait, from
+   the cycle after the line write was issued.
+
+A decline, or a stash answer that timed out in the snoop engine, finishes
+the offer at once, and the line stays Dirty with no holder. A CompAck
+timeout also finishes the offer. The tracker logs it with the target as the
+agent, and the CompAck stays owed, which keeps the tracker out of use until
+it arrives.
+
+The unit holds one offer per tracker, so all TRACKERS offers can be in flight
+at once and an offer never waits for a free slot. A shared pool would make a
+WriteStash wait behind other offers' agent waits, which the tracker
+retirement bound does not allow for. Each offer keeps seven flags, a 16-bit
+wait timer and an owed bit. SnpStash and the offer's line write use the same
+snoop slot and write request as the tracker's own steps. The tracker's own
+snoops and line write are finished before it raises the offer, so the two
+never ask at once, and ``smn_tracker`` routes each snoop answer and write
+completion to whichever side is waiting for it.
 
 CleanShared and CleanInvalid snoop as their tables say, and owner data is
 written into the array first. For the memory write the tracker takes a
