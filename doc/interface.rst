@@ -2040,8 +2040,10 @@ on, and wraps after the last set. It starts at set 0, way 0 after reset.
 Clearing ``ENABLE`` stops the walk after the step in progress, and setting it
 again continues with the next way.
 
-A step runs in one of the two maintenance trackers of its slice, which flush
-steps use as well. It does nothing when its way is invalid or locked. On a
+A step runs in a tracker like a request. At most two scrub steps of a slice
+are in trackers at once, and the two trackers that requests cannot take (see
+`Slice configuration`_) keep room for them and for flush steps. A step does
+nothing when its way is invalid or locked. On a
 valid way it locks the line like a hit and reads both beats through the ECC
 decoder:
 
@@ -2061,11 +2063,13 @@ Every way takes one step, invalid and locked ones included. Steps enter the
 tag pipeline at least ``INTERVAL + 1`` cycles apart. Steps of one set are also
 at least 5 cycles apart, because a step never enters a set that an earlier
 pass still holds in T1 to T4. A step waits for the pipeline like a retry pass, at most ``Q``
-cycles (see `Tracker retirement bound`_), and for a free maintenance
-tracker. The flush engine's steps and the walk's steps take turns when both
-are waiting. A step on an invalid or locked way gives its tracker back after
-its pass, and a step on a valid way keeps it until its read and rewrite are
-done, at most 40 cycles when no request uses the slice. A setting written to
+cycles (see `Tracker retirement bound`_). While two earlier steps are still
+in trackers it also waits for one of them to finish. The flush engine's
+steps and the walk's steps take turns when both are waiting. A step on an
+invalid or locked way gives its tracker back after its pass, and a step on a
+valid way keeps it until its read and rewrite are done. That takes at most 40
+cycles when no request uses the slice, and at most
+``M = 2 * (6 + Q) + 2 * D + P + 8`` cycles under any traffic. A setting written to
 RegScrubCtrl applies from ``ConfigDelay`` cycles after the write, like other
 configuration, and a walk enabled during initialization makes its first step
 once the slice has finished it.
@@ -2074,10 +2078,12 @@ When no request and no flush uses a slice that holds ``V`` valid ways, the
 walk therefore reaches every way within
 ``SETS * 16 * max(INTERVAL + 1, 5) + 40 * V + Q`` cycles of ``ENABLE`` being
 set. Under any request traffic, with no flush running, it reaches every way
-within ``SETS * 16 * (INTERVAL + 1 + 2 * Q)`` cycles. For example, with
-``INTERVAL`` 0 in the reduced build (256 sets, 48 trackers), an idle slice
-with 100 valid ways reaches its last way within 24,720 cycles, and with
-``INTERVAL`` 255 within 1,052,816 cycles.
+within ``SETS * 16 * (INTERVAL + 1 + Q + M)`` cycles. For example, with
+``INTERVAL`` 0 in the reduced build (256 sets, 48 trackers, D = 32), an idle
+slice with 100 valid ways reaches its last way within 24,720 cycles, and with
+``INTERVAL`` 255 within 1,052,816 cycles. Under traffic M is 852 cycles, and
+with ``INTERVAL`` 0 the walk reaches way 0 of set 2 (its 33rd step) within
+36,069 cycles.
 
 A request for a line that a scrub step holds waits for the step, as for any
 other lock, and then reads the rewritten line. A step that finds its way

@@ -466,6 +466,8 @@ async def test_flush_steps_do_not_count_for_agent_zero(dut):
 # Scrub
 
 SCRUB_Q = 5  # per tracker: Q is 5 * TRACKERS cycles
+PORT_WAIT = 6  # per tracker: P is 6 * TRACKERS cycles
+BANK_WAIT = 32  # D
 IDLE_STEP = 5  # steps of one set are at least 5 cycles apart
 VALID_STEP = 40  # longest tracker hold of a step on a valid way, idle slice
 # A step's count or log entry shows up after its data read, the two-cycle
@@ -478,7 +480,8 @@ def scrub_bound(env, interval, steps, valid=0, loaded=False):
     """Cycles within which the walk makes its steps-th step, from the Scrub section."""
     wait = SCRUB_Q * env.trackers
     if loaded:
-        return steps * (interval + 1 + 2 * wait)
+        hold = 2 * (6 + wait) + 2 * BANK_WAIT + PORT_WAIT * env.trackers + 8
+        return steps * (interval + 1 + wait + hold)
     return steps * max(interval + 1, IDLE_STEP) + VALID_STEP * valid + wait
 
 
