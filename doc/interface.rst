@@ -2059,8 +2059,10 @@ until a flush or an eviction writes it back. Scrub steps never change
 RegFlushStatus. Tag errors in the set are corrected by the step's pass like
 by any other pass.
 
-Every way takes one step, invalid and locked ones included. Steps enter the
-tag pipeline at least ``INTERVAL + 1`` cycles apart. Steps of one set are also
+Every way takes one step, invalid and locked ones included. The walk offers
+a step once ``INTERVAL + 1`` cycles have passed since the previous step
+entered the tag pipeline, with ``INTERVAL`` as it is then, so steps are at
+least ``INTERVAL + 1`` cycles apart. Steps of one set are also
 at least 5 cycles apart, because a step never enters a set that an earlier
 pass still holds in T1 to T4. A step waits for the pipeline like a retry pass, at most ``Q``
 cycles (see `Tracker retirement bound`_). While two earlier steps are still

@@ -14,6 +14,7 @@ START = 1
 FLUSH_WAY, FLUSH_CLEAN_SHARED, FLUSH_CLEAN_INVALID = 0, 1, 2
 BUSY, DONE, ERROR = 1, 2, 4
 SCRUB_ENABLE = 1
+RUN_TIMEOUT = 1200
 
 
 def way_value(slice_index, set_index, way):
@@ -696,40 +697,43 @@ async def test_scrub_corrects_single_bit_errors(dut):
 
 @cocotb.test()
 async def test_scrub_interval_and_enable(dut):
-    """Steps INTERVAL + 1 apart at 1999 and at 65535; clearing ENABLE stops the walk, setting it goes on."""
-    env = await setup(dut, max_cycles=400_000, hang_cycles=200_000)
+    """Steps INTERVAL + 1 apart at 65535 and 1999; clearing ENABLE stops the walk, setting it goes on."""
+    env = await setup(dut, max_cycles=300_000, hang_cycles=200_000)
     slice_index = 1
-    await plant(env, slice_index, 0, 8, bad={1, 4, 5, 6})
+    valid = 9
+    await plant(env, slice_index, 0, valid, bad={0, 1, 3, 6, 7})
     wait = SCRUB_Q * env.trackers
 
-    short = 1999
-    await scrub_on(env, short)
-    times, seen = await watch_count(env, 2, scrub_bound(env, short, 5, 8) + SEEN_MARGIN)
-    await scrub_off(env, short)
-    assert seen == 2, f"{seen} of ways 1 and 4 corrected at INTERVAL {short}"
-    first, second = times
-    env.report(f"cycles from ENABLE to way 1 at INTERVAL {short}", first)
-    env.report(f"cycles from way 1 to way 4 at INTERVAL {short}", second - first)
-    assert short + 1 - POLL_SLACK <= first <= scrub_bound(env, short, 2, 8) + SEEN_MARGIN, first
-    spacing = second - first
-    assert 3 * (short + 1) - POLL_SLACK <= spacing <= 3 * (short + 1) + wait + SEEN_MARGIN, spacing
-
-    # way 5 is due one interval after way 4, but the walk is stopped
-    _, seen = await watch_count(env, 3, 2 * (short + 1) + wait + SEEN_MARGIN)
-    assert seen == 2, "a step was made with ENABLE clear"
-
-    # set again, the walk goes on at way 5; way 6 follows a whole long interval later
+    # the longest interval the field holds, between ways 0 and 1
     long = 0xFFFF
     await scrub_on(env, long)
-    times, seen = await watch_count(env, 4, 2 * (long + 1) + wait + SEEN_MARGIN)
+    times, seen = await watch_count(env, 2, scrub_bound(env, long, 2, valid) + SEEN_MARGIN)
     await scrub_off(env, long)
-    assert seen >= 3, "the walk did not go on at way 5 after ENABLE was set again"
-    env.report(f"cycles from ENABLE again to way 5 at INTERVAL {long}", times[0])
-    assert times[0] <= (long + 1) + wait + SEEN_MARGIN, f"way 5 after {times[0]} cycles"
-    assert seen == 4, f"way 6 not corrected at INTERVAL {long}"
+    assert seen == 2, f"{seen} of ways 0 and 1 corrected at INTERVAL {long}"
     spacing = times[1] - times[0]
-    env.report(f"cycles from way 5 to way 6 at INTERVAL {long}", spacing)
+    env.report(f"cycles from way 0 to way 1 at INTERVAL {long}", spacing)
     assert long + 1 - POLL_SLACK <= spacing <= long + 1 + wait + SEEN_MARGIN, spacing
+
+    # a short interval, between ways 3 and 6
+    short = 1999
+    await scrub_on(env, short)
+    times, seen = await watch_count(env, 4, scrub_bound(env, short, 5, valid) + SEEN_MARGIN)
+    await scrub_off(env, short)
+    assert seen == 4, f"{seen - 2} of ways 3 and 6 corrected at INTERVAL {short}"
+    spacing = times[1] - times[0]
+    env.report(f"cycles from way 3 to way 6 at INTERVAL {short}", spacing)
+    assert 3 * (short + 1) - POLL_SLACK <= spacing <= 3 * (short + 1) + wait + SEEN_MARGIN, spacing
+
+    # way 7 is due one interval after way 6, but the walk is stopped
+    _, seen = await watch_count(env, 5, 2 * (short + 1) + wait + SEEN_MARGIN)
+    assert seen == 4, "a step was made with ENABLE clear"
+
+    # set again, the walk goes on at way 7 rather than at way 0
+    await scrub_on(env, short)
+    times, seen = await watch_count(env, 5, short + 1 + wait + SEEN_MARGIN)
+    await scrub_off(env, short)
+    assert seen == 5, f"way 7 not corrected within {short + 1 + wait + SEEN_MARGIN} cycles of ENABLE"
+    env.report(f"cycles from ENABLE again to way 7 at INTERVAL {short}", times[0])
 
 
 @cocotb.test()
