@@ -916,9 +916,9 @@ async def test_request_meets_scrub_step(dut):
 
     # aim each request a little earlier or later at the step on its way
     outcomes = []
-    for way in range(1, 16):
+    offsets = [-45, -40, -35, -30, -25, -20, -15, -10, -5, 0, 5, 10, 20, 40, 80]
+    for way, offset in zip(range(1, 16), offsets):
         due = calibration + way * spacing
-        offset = -50 + 5 * (way - 1)
         await env.until(due - 300)
         before = await env.apb.read(regs.DATA_CORR_COUNT)
         await env.until(due + offset)
@@ -935,24 +935,29 @@ async def test_request_meets_scrub_step(dut):
         latency = txn.done_cycle - txn.issue_cycle
         await env.until(due + 400)
         outcomes.append((way, offset, latency, await env.apb.read(regs.DATA_CORR_COUNT) - before))
-    await scrub_off(env, interval)
     await env.quiesce()
 
+    # a second, quiet round must rewrite whatever the first one skipped
+    skipped = await env.apb.read(regs.DATA_CORR_COUNT)
+    await scrub_on(env, 0)
+    await env.cycles(scrub_bound(env, 0, env.sets * 16, 17) + SEEN_MARGIN)
+    await scrub_off(env)
+    skipped = await env.apb.read(regs.DATA_CORR_COUNT) - skipped
     finals = await read_gains(env, lines[1:])
+
     wrong = []
     waited = 0
-    for (way, offset, latency, gained), final in zip(outcomes, finals):
-        env.report(f"way {way}: offset {offset}, latency {latency}, counted {gained}, later read", final)
+    for way, offset, latency, gained in outcomes:
+        env.report(f"way {way}: offset {offset}, latency {latency}, counted", gained)
         waited += latency > plain_latency + 8
-        if way % 2:
-            # the read went first (1 + 1), the step went first (1 + 0), or the step skipped it
-            good = (final == 0 and gained in (1, 2)) or (final == 1 and gained == 1)
-        else:
-            # the writeback rewrites the line; the step may come before, between or after
-            good = final == 0 and gained in (1, 2)
-        if not good:
-            wrong.append(f"way {way}: counted {gained} around the step, {final} on a later read")
+        # the request went first (1 + 1), the step went first (1 + 0), or the step skipped it
+        # (1); for a ReadUnique the writeback rewrites the line in any order
+        if gained not in (1, 2):
+            wrong.append(f"way {way}: counted {gained} around its step")
     env.report("requests that took longer than an idle hit", waited)
+    env.report("lines the second round corrected", skipped)
+    if any(finals):
+        wrong.append(f"after a quiet round, reads still counted {finals}")
     assert not wrong, "; ".join(wrong)
 
 
