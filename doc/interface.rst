@@ -2098,9 +2098,6 @@ locked skips it until the next round. A way that is locked each time the
 walk reaches it is therefore never scrubbed, and a line in constant use is
 only checked by the reads that use it.
 
-The current RTL does not scrub. RegScrubCtrl holds its value but no step is
-made.
-
 Error log and injection
 -----------------------
 
