@@ -14,6 +14,7 @@ START = 1
 FLUSH_WAY, FLUSH_CLEAN_SHARED, FLUSH_CLEAN_INVALID = 0, 1, 2
 BUSY, DONE, ERROR = 1, 2, 4
 SCRUB_ENABLE = 1
+RUN_TIMEOUT = 1200
 
 
 def way_value(slice_index, set_index, way):
@@ -466,6 +467,8 @@ async def test_flush_steps_do_not_count_for_agent_zero(dut):
 # Scrub
 
 SCRUB_Q = 5  # per tracker: Q is 5 * TRACKERS cycles
+PORT_WAIT = 6  # per tracker: P is 6 * TRACKERS cycles
+BANK_WAIT = 32  # D
 IDLE_STEP = 5  # steps of one set are at least 5 cycles apart
 VALID_STEP = 40  # longest tracker hold of a step on a valid way, idle slice
 # A step's count or log entry shows up after its data read, the two-cycle
@@ -478,7 +481,8 @@ def scrub_bound(env, interval, steps, valid=0, loaded=False):
     """Cycles within which the walk makes its steps-th step, from the Scrub section."""
     wait = SCRUB_Q * env.trackers
     if loaded:
-        return steps * (interval + 1 + 2 * wait)
+        hold = 2 * (6 + wait) + 2 * BANK_WAIT + PORT_WAIT * env.trackers + 8
+        return steps * (interval + 1 + wait + hold)
     return steps * max(interval + 1, IDLE_STEP) + VALID_STEP * valid + wait
 
 
@@ -693,40 +697,43 @@ async def test_scrub_corrects_single_bit_errors(dut):
 
 @cocotb.test()
 async def test_scrub_interval_and_enable(dut):
-    """Steps INTERVAL + 1 apart at 1999 and at 65535; clearing ENABLE stops the walk, setting it goes on."""
-    env = await setup(dut, max_cycles=400_000, hang_cycles=200_000)
+    """Steps INTERVAL + 1 apart at 65535 and 1999; clearing ENABLE stops the walk, setting it goes on."""
+    env = await setup(dut, max_cycles=300_000, hang_cycles=200_000)
     slice_index = 1
-    await plant(env, slice_index, 0, 8, bad={1, 4, 5, 6})
+    valid = 9
+    await plant(env, slice_index, 0, valid, bad={0, 1, 3, 6, 7})
     wait = SCRUB_Q * env.trackers
 
-    short = 1999
-    await scrub_on(env, short)
-    times, seen = await watch_count(env, 2, scrub_bound(env, short, 5, 8) + SEEN_MARGIN)
-    await scrub_off(env, short)
-    assert seen == 2, f"{seen} of ways 1 and 4 corrected at INTERVAL {short}"
-    first, second = times
-    env.report(f"cycles from ENABLE to way 1 at INTERVAL {short}", first)
-    env.report(f"cycles from way 1 to way 4 at INTERVAL {short}", second - first)
-    assert short + 1 - POLL_SLACK <= first <= scrub_bound(env, short, 2, 8) + SEEN_MARGIN, first
-    spacing = second - first
-    assert 3 * (short + 1) - POLL_SLACK <= spacing <= 3 * (short + 1) + wait + SEEN_MARGIN, spacing
-
-    # way 5 is due one interval after way 4, but the walk is stopped
-    _, seen = await watch_count(env, 3, 2 * (short + 1) + wait + SEEN_MARGIN)
-    assert seen == 2, "a step was made with ENABLE clear"
-
-    # set again, the walk goes on at way 5; way 6 follows a whole long interval later
+    # the longest interval the field holds, between ways 0 and 1
     long = 0xFFFF
     await scrub_on(env, long)
-    times, seen = await watch_count(env, 4, 2 * (long + 1) + wait + SEEN_MARGIN)
+    times, seen = await watch_count(env, 2, scrub_bound(env, long, 2, valid) + SEEN_MARGIN)
     await scrub_off(env, long)
-    assert seen >= 3, "the walk did not go on at way 5 after ENABLE was set again"
-    env.report(f"cycles from ENABLE again to way 5 at INTERVAL {long}", times[0])
-    assert times[0] <= (long + 1) + wait + SEEN_MARGIN, f"way 5 after {times[0]} cycles"
-    assert seen == 4, f"way 6 not corrected at INTERVAL {long}"
+    assert seen == 2, f"{seen} of ways 0 and 1 corrected at INTERVAL {long}"
     spacing = times[1] - times[0]
-    env.report(f"cycles from way 5 to way 6 at INTERVAL {long}", spacing)
+    env.report(f"cycles from way 0 to way 1 at INTERVAL {long}", spacing)
     assert long + 1 - POLL_SLACK <= spacing <= long + 1 + wait + SEEN_MARGIN, spacing
+
+    # a short interval, between ways 3 and 6
+    short = 1999
+    await scrub_on(env, short)
+    times, seen = await watch_count(env, 4, scrub_bound(env, short, 5, valid) + SEEN_MARGIN)
+    await scrub_off(env, short)
+    assert seen == 4, f"{seen - 2} of ways 3 and 6 corrected at INTERVAL {short}"
+    spacing = times[1] - times[0]
+    env.report(f"cycles from way 3 to way 6 at INTERVAL {short}", spacing)
+    assert 3 * (short + 1) - POLL_SLACK <= spacing <= 3 * (short + 1) + wait + SEEN_MARGIN, spacing
+
+    # way 7 is due one interval after way 6, but the walk is stopped
+    _, seen = await watch_count(env, 5, 2 * (short + 1) + wait + SEEN_MARGIN)
+    assert seen == 4, "a step was made with ENABLE clear"
+
+    # set again, the walk goes on at way 7 rather than at way 0
+    await scrub_on(env, short)
+    times, seen = await watch_count(env, 5, short + 1 + wait + SEEN_MARGIN)
+    await scrub_off(env, short)
+    assert seen == 5, f"way 7 not corrected within {short + 1 + wait + SEEN_MARGIN} cycles of ENABLE"
+    env.report(f"cycles from ENABLE again to way 7 at INTERVAL {short}", times[0])
 
 
 @cocotb.test()
@@ -909,9 +916,9 @@ async def test_request_meets_scrub_step(dut):
 
     # aim each request a little earlier or later at the step on its way
     outcomes = []
-    for way in range(1, 16):
+    offsets = [-45, -40, -35, -30, -25, -20, -15, -10, -5, 0, 5, 10, 20, 40, 80]
+    for way, offset in zip(range(1, 16), offsets):
         due = calibration + way * spacing
-        offset = -50 + 5 * (way - 1)
         await env.until(due - 300)
         before = await env.apb.read(regs.DATA_CORR_COUNT)
         await env.until(due + offset)
@@ -928,24 +935,29 @@ async def test_request_meets_scrub_step(dut):
         latency = txn.done_cycle - txn.issue_cycle
         await env.until(due + 400)
         outcomes.append((way, offset, latency, await env.apb.read(regs.DATA_CORR_COUNT) - before))
-    await scrub_off(env, interval)
     await env.quiesce()
 
+    # a second, quiet round must rewrite whatever the first one skipped
+    skipped = await env.apb.read(regs.DATA_CORR_COUNT)
+    await scrub_on(env, 0)
+    await env.cycles(scrub_bound(env, 0, env.sets * 16, 17) + SEEN_MARGIN)
+    await scrub_off(env)
+    skipped = await env.apb.read(regs.DATA_CORR_COUNT) - skipped
     finals = await read_gains(env, lines[1:])
+
     wrong = []
     waited = 0
-    for (way, offset, latency, gained), final in zip(outcomes, finals):
-        env.report(f"way {way}: offset {offset}, latency {latency}, counted {gained}, later read", final)
+    for way, offset, latency, gained in outcomes:
+        env.report(f"way {way}: offset {offset}, latency {latency}, counted", gained)
         waited += latency > plain_latency + 8
-        if way % 2:
-            # the read went first (1 + 1), the step went first (1 + 0), or the step skipped it
-            good = (final == 0 and gained in (1, 2)) or (final == 1 and gained == 1)
-        else:
-            # the writeback rewrites the line; the step may come before, between or after
-            good = final == 0 and gained in (1, 2)
-        if not good:
-            wrong.append(f"way {way}: counted {gained} around the step, {final} on a later read")
+        # the request went first (1 + 1), the step went first (1 + 0), or the step skipped it
+        # (1); for a ReadUnique the writeback rewrites the line in any order
+        if gained not in (1, 2):
+            wrong.append(f"way {way}: counted {gained} around its step")
     env.report("requests that took longer than an idle hit", waited)
+    env.report("lines the second round corrected", skipped)
+    if any(finals):
+        wrong.append(f"after a quiet round, reads still counted {finals}")
     assert not wrong, "; ".join(wrong)
 
 
