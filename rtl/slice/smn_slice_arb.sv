@@ -89,6 +89,8 @@ module smn_slice_arb
   // far less than the Q cycles a pass may wait.
   localparam int unsigned ScrubPatience = 64;
   localparam int unsigned ScrubWaitW = unsigned'($clog2(ScrubPatience + 1));
+  localparam int unsigned ScrubTrackers = ReservedTrackers;
+  localparam int unsigned ScrubCountW = unsigned'($clog2(ScrubTrackers + 1));
   localparam int unsigned CountLeaves = 64;
 
   typedef logic [TRACKERS-1:0] tracker_vec_t;
@@ -171,18 +173,19 @@ module smn_slice_arb
   // Trackers
   // ---------------------------------------------------------------------
 
-  logic                 alloc_valid_q;
-  tracker_alloc_t       alloc_q;
-  tracker_vec_t         alloc_mask_q;
-  tracker_vec_t         free_now;
-  tracker_vec_t         free_onehot;
-  tracker_id_t          free_index;
-  logic                 free_any;
-  logic           [2:0] free_count_d;
-  logic           [2:0] free_count_q;
-  logic           [2:0] free_count;
-  logic                 free_for_request;
-  logic                 free_for_maint;
+  logic                             alloc_valid_q;
+  tracker_alloc_t                   alloc_q;
+  tracker_vec_t                     alloc_mask_q;
+  tracker_vec_t                     free_now;
+  tracker_vec_t                     free_onehot;
+  tracker_id_t                      free_index;
+  logic                             free_any;
+  logic           [            2:0] free_count_d;
+  logic           [            2:0] free_count_q;
+  logic           [            2:0] free_count;
+  logic           [ScrubCountW-1:0] scrub_count_q;
+  logic                             free_for_request;
+  logic                             free_for_maint;
 
   // The tracker taken last cycle still shows as free for one more cycle
   assign free_now = tracker_free_i & ~alloc_mask_q;
@@ -215,7 +218,10 @@ module smn_slice_arb
   // The count is a cycle old, so the tracker taken since then comes off; a
   // tracker retired meanwhile is seen a cycle late, which is only cautious
   assign free_count = free_count_q - {2'b00, alloc_valid_q};
-  assign free_for_request = free_count > 3'(ReservedTrackers);
+
+  // A scrub step in a tracker takes one of the trackers kept for maintenance,
+  // so requests may then go one tracker lower
+  assign free_for_request = free_count > 3'(ReservedTrackers) - 3'(scrub_count_q);
   assign free_for_maint = free_count != '0;
 
   // ---------------------------------------------------------------------
@@ -621,12 +627,8 @@ module smn_slice_arb
   // so without a cap a walk over valid ways at INTERVAL 0 would pile up
   // steps in trackers until none were left for requests. Scrub trackers
   // retire through the ordinary retirement input.
-  localparam int unsigned ScrubTrackers = ReservedTrackers;
-  localparam int unsigned ScrubCountW = unsigned'($clog2(ScrubTrackers + 1));
-
-  tracker_vec_t                   scrub_busy_q;
-  logic         [ScrubCountW-1:0] scrub_count_q;
-  logic                           scrub_retire;
+  tracker_vec_t scrub_busy_q;
+  logic         scrub_retire;
 
   assign scrub_retire = |(scrub_busy_q & retire_tracker);
   assign scrub_room   = 32'(scrub_count_q) < ScrubTrackers;

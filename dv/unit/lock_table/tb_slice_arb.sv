@@ -319,7 +319,8 @@ module tb_slice_arb #(
   // Outputs of one cycle, checked against the requests the testbench made
   task automatic check_outputs(logic pr_was_valid, pass_t pr_was, logic pr_was_taken,
                                logic maint_was_taken, maint_req_t maint_was, logic scrub_was_taken,
-                               maint_req_t scrub_was, int free_before, int limit_was);
+                               maint_req_t scrub_was, int free_before, int scrub_before,
+                               int limit_was);
     int found;
     int unsigned set;
     if (scrub_was_taken && !(pass_valid && pass.kind == PassMaint && alloc_valid &&
@@ -396,8 +397,12 @@ module tb_slice_arb #(
 
     issued_new++;
     if (alloc.maint || pass.kind != PassLookup) fail("request pass wrong kind");
-    if (free_before <= 2)
-      fail($sformatf("request took one of the last trackers (%0d free)", free_before));
+    // Scrub steps in trackers use up the maintenance reserve first
+    if (free_before + scrub_before <= 2) begin
+      fail($sformatf(
+           "request took one of the last trackers (%0d free, %0d scrub)", free_before, scrub_before
+           ));
+    end
     found = -1;
     for (int i = 0; i < waiting.size(); i++) begin
       if (waiting[i].agent == alloc.request.agent && waiting[i].req.txn_id == alloc.request.req.txn_id) begin
@@ -490,6 +495,7 @@ module tb_slice_arb #(
     maint_req_t maint_was;
     maint_req_t scrub_was;
     int         free_before;
+    int         scrub_before;
     int         limit_was;
     int         t;
 
@@ -609,7 +615,8 @@ module tb_slice_arb #(
       maint_taken_at.push_back(maint_since);
     end
     free_before = free_count();
-    limit_was   = int'(cfg.agent_tracker_limit);
+    scrub_before = scrub_trackers();
+    limit_was = int'(cfg.agent_tracker_limit);
     if (req_valid && req_ready) begin
       waiting.push_back(req);
       waiting_since.push_back(cycle_count);
@@ -626,7 +633,7 @@ module tb_slice_arb #(
     if (maint_was_taken) maint_valid = 0;
     if (scrub_was_taken) scrub_valid = 0;
     check_outputs(pr_was_valid, pr_was, pr_was_taken, maint_was_taken, maint_was, scrub_was_taken,
-                  scrub_was, free_before, limit_was);
+                  scrub_was, free_before, scrub_before, limit_was);
     check_allowance(limit_was);
     if (alloc_valid && pass_valid && !tr_busy[alloc.tracker]) begin
       tr_busy[alloc.tracker] = 1;
@@ -1123,7 +1130,25 @@ module tb_slice_arb #(
     run(10);
     if (issued_scrub == 0) fail("scrub step not taken once a tracker was free");
     scrub_gap = -1;
-    run(20);
+    for (int guard = 0; guard < 200 && scrub_trackers() != 0; guard++) cycle();
+    run(4);
+
+    // Two scrub steps in trackers use up the maintenance reserve, so a
+    // request may then take one of the last two free trackers
+    issued_scrub = 0;
+    issued_new   = 0;
+    hold_trackers(4);
+    hold_forever = 1;
+    scrub_gap = 0;
+    run(10);
+    scrub_gap = -1;
+    hold_forever = 0;
+    if (issued_scrub != 2) fail($sformatf("%0d scrub steps with four trackers free", issued_scrub));
+    send(make_req(3, addr_in_set(40, 7), 0));
+    run(6);
+    if (issued_new != 1) fail("request held back by a reserve the scrub steps already use");
+    release_trackers();
+    run(40);
     end_test("scrub");
   endtask
 
