@@ -13,15 +13,16 @@ BUILDS        := FULL REDUCED
 include tools/flow.mk
 include syn/synth.mk
 
-.PHONY: all ci lint elab test coverage model mutants synth clean
+.PHONY: all ci lint elab test coverage formal model mutants synth clean
 
 all: lint elab test
 
-# What CI runs: lint, the elaboration check and the tests side by side, then
-# the mutants of the units whose own tests pass. Each lint build is one long
-# single-threaded run, so the tests fill the other cores meanwhile.
+# What CI runs: lint, the elaboration check, the formal proofs and the tests
+# side by side, then the mutants of the units whose own tests pass. Each lint
+# build is one long single-threaded run, so the tests fill the other cores
+# meanwhile.
 ci:
-	$(MAKE) -j8 lint elab test
+	$(MAKE) -j8 lint elab formal test
 	$(MAKE) mutants
 
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
@@ -45,6 +46,10 @@ test:
 
 coverage:
 	python3 dv/coverage/run_coverage.py --build $(BUILD) $(if $(JOBS),-j $(JOBS))
+
+# SymbiYosys proofs of small units; every task must pass
+formal:
+	formal/run.sh $(BUILD)
 
 mutants:
 	python3 dv/mutants/run.py $(MUTANTS)

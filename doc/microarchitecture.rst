@@ -75,7 +75,10 @@ Units
    * - ``smn_tracker``
      - per slice
      - TRACKERS flows (``smn_tracker_entry``), one line buffer each, the RSP
-       queue.
+       queue (see `Trackers`_).
+   * - ``smn_stash``
+     - per slice
+     - The stash offers that follow a WriteStash, one per tracker.
    * - ``smn_snoop_engine``
      - per slice
      - Sends snoops by core-valid bits, collects answers, steers snoop data.
@@ -98,9 +101,9 @@ wrappers that map arrays above 4,096 bits to the platform's SRAM macros,
 FIFOs, round-robin arbiters, a one-hot multiplexer for any packed type, a
 lowest-one finder and the assertion macros. The RAM wrappers choose their
 macros through ``smn_pkg::ram_macro_pick``, which takes each wrapper's table
-of candidate macros, and keep a multi-row RAM's read row select one-hot. The atomics unit (``smn_atomic``) sits between the trackers'
-line writes and the data array. The stash offer is sequenced by the tracker
-and the snoop engine, and has no module of its own.
+of candidate macros, and keep a multi-row RAM's read row select one-hot. The
+atomics unit (``smn_atomic``) sits between the trackers' line writes and the
+data array.
 
 
 The slice pipeline
@@ -281,7 +284,67 @@ data are matched by handle and core, and the slot reports done when every
 snooped core has answered and any announced data has arrived, or on timeout.
 
 The RSP queue is one pending message per tracker, offered to the router per
-destination.
+destination. Each destination's pick and its message are registered a cycle
+ahead, with a pending bit per destination that leaves the slice from a flop.
+The grant comes from a router register and selects a registered pick, and
+the message leaves in the next cycle.
+
+Trackers
+--------
+
+``smn_tracker`` holds the TRACKERS entries of a slice and the pieces they
+share, each a module of its own:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents
+   * - ``smn_tracker_entry``
+     - One tracker: its lifecycle (idle, lookup, parked, retry, flow,
+       release, drain, owed), the progress flags, the directory entry its
+       completion pass will write, the debts a timeout leaves, and the scrub
+       step.
+   * - ``smn_tracker_decision``
+     - The request taken at allocation, with the core ID and atomic checks,
+       and the lookup's decision. A maintenance step's snoops are decided
+       here from the entry the pass found.
+   * - ``smn_tracker_sequence``
+     - No state. From the request, the decision and the flags it derives
+       what the tracker may ask for in this cycle (pass, snoop, memory read,
+       array read or write, RSP, commit, writeback entry, record, stash
+       offer) and whether the flow is done.
+   * - ``smn_tracker_ports``
+     - One round-robin port per shared resource: passes (completion passes
+       first), lock releases, snoops, memory reads, array reads, writeback
+       commits, retirements and writeback entries.
+   * - ``smn_tracker_answers``
+     - Matches CompAck and WDAT to trackers by handle and agent, marks late
+       answers that a timed-out tracker still owes, and logs the rest
+       together with the trackers' own records.
+   * - ``smn_tracker_linebuf``
+     - The line buffer RAM (two rows per tracker) and the path that reads a
+       line out, beat 0 then beat 1, into the data array's write queue.
+   * - ``smn_stash``
+     - The stash offers, one per tracker.
+
+The RSP queue and the choice of which beat is written into the line buffers
+stay in ``smn_tracker``.
+
+The progress of a flow is one packed struct, ``tracker_flags_t``, with a bit
+for every step sent or answered: snoop sent and done, memory read sent and
+done, array read accepted, line write sent and done, DBIDResp and Comp sent,
+completion pass sent and done, CompAck in, timeout, record, writeback entry
+taken and written. It is cleared with one assignment when the lookup's
+decision is taken, each bit is set by the event it names, and the sequence
+block only reads it. For example, a ReadShared hit whose owner must be
+snooped asks for the snoop while ``snoop_sent`` is clear, then waits for
+``snoop_done``. If the owner sent no data, it asks for the array read while
+``read_sent`` is clear. The flow is done when the read is accepted, the
+CompAck is in and the completion pass, if one was needed, is done. A wait
+that times out in the cycle its answer arrives takes the answer and owes
+nothing.
 
 Stash, clean and atomic flows
 -----------------------------
@@ -289,12 +352,36 @@ Stash, clean and atomic flows
 These run in ordinary trackers and are decided by the lookup. A WriteStash
 sends DBIDResp at once and takes the I/O beats into its line buffer. Holders
 are snooped with the drop sink. The line is written to the array once every
-answer is in, and then the Comp is queued. After the Comp leaves, the same
-snoop slot sends SnpStash to the target. Stash answers go to the snoop
-engine, and an accept comes back as the target's ``kept`` bit. The line then
-goes to the target as a respond-only data write (state E, ``stash`` set,
-transaction ID 0), a completion pass makes the target the owner, and the
-tracker waits for the CompAck.
+answer is in, and then the Comp is queued. Once the Comp has left, the
+tracker raises an offer to ``smn_stash`` and holds it (target, line, set and
+way) until the unit reports it finished. The unit then:
+
+1. Sends SnpStash to the target through the tracker's own snoop slot and its
+   place in the snoop port's round robin, so the SNP carries the tracker's
+   handle. The snoop engine times the answer like any snoop answer.
+2. On an accept (the target's bit in ``kept``), tells the tracker, which asks
+   for a completion pass that makes the target the only holder and owner,
+   and asks for a respond-only line write from the tracker's line buffer:
+   two RDAT beats to the target with state E, ``stash`` set and transaction
+   ID 0.
+3. Waits for the target's CompAck under RegTimeout, like any agent wait, from
+   the cycle after the line write was issued.
+
+A decline, or a stash answer that timed out in the snoop engine, finishes
+the offer at once, and the line stays Dirty with no holder. A CompAck
+timeout also finishes the offer. The tracker logs it with the target as the
+agent, and the CompAck stays owed, which keeps the tracker out of use until
+it arrives.
+
+The unit holds one offer per tracker, so all TRACKERS offers can be in flight
+at once and an offer never waits for a free slot. A shared pool would make a
+WriteStash wait behind other offers' agent waits, which the tracker
+retirement bound does not allow for. Each offer keeps seven flags, a 16-bit
+wait timer and an owed bit. SnpStash and the offer's line write use the same
+snoop slot and write request as the tracker's own steps. The tracker's own
+snoops and line write are finished before it raises the offer, so the two
+never ask at once, and ``smn_tracker`` routes each snoop answer and write
+completion to whichever side is waiting for it.
 
 CleanShared and CleanInvalid snoop as their tables say, and owner data is
 written into the array first. For the memory write the tracker takes a
@@ -350,6 +437,15 @@ when its target reached 8 still comes in.
 Read beats are decoded in the sink stage. Correctable errors are corrected on
 the way out and counted once per beat, whichever sink the beat goes to.
 Uncorrectable beats carry their error flag.
+
+Error injection flips check bits of word 0 of beat 0, one bit for a one-bit
+injection and two for a two-bit one, and never data bits. A tracker write
+that also answers the request takes its response from the data bits of its
+write queue entry, so the answer stays clean, while every later read through
+the decoder corrects or flags the beat. The data arm is one flag and one kind
+bit per slice, set by the monitor's arm pulse and cleared by the next
+accepted write that stores a line. A scrub rewrite blocks tracker writes in
+its cycle, so it never takes the arm.
 
 Every bank registers the RAM request, address and write data before the
 macros, because one address drives all 64 macros of a bank, and the RAM's
@@ -450,7 +546,10 @@ granted requests into a four-entry input FIFO that it drains into its input
 buffer at one a cycle. One plane with a single-pass allocator cannot carry
 0.9 requests a cycle from every port under uniform traffic, which two planes
 can. A request takes four cycles from the port to the slice: buffer write,
-port offer, slice grant and crossbar traversal.
+port offer, slice grant and crossbar traversal. The slice side of each slice
+FIFO is a head register with a three-entry two-lane FIFO behind it, so
+``slice_req_o`` comes straight from flops while the depth (four) and the
+latency stay as they were.
 
 A port offers a slice again while an earlier offer to it is in flight only
 when a second request for that slice waits behind the first and the
@@ -466,9 +565,11 @@ that count is below the allowance, and the port's offers use the same
 compare a cycle earlier. An agent at its limit therefore keeps its requests
 in its own port buffer and never fills a slice FIFO that other agents need.
 
-The allocation arbiters (``smn_router_rr_arb``) find both round-robin picks
-with a prefix OR and take the next mask from the same prefix, so the grant
-and the mask need no carry chain.
+Every round-robin arbiter of the design, in the router and in the slices,
+is ``smn_rr_arb``. It finds both picks with a prefix OR and takes the next
+mask from the same prefix, so the grant and the mask need no carry chain. The
+request ports pick their two slices and move their priority mask the same
+way.
 
 WDAT and SRSP
 -------------
@@ -491,8 +592,10 @@ for every slice with a whole line queued for an agent whose five-beat output
 FIFO has room for two beats. In the first cycle of a frame the allocator
 samples the matrix, pads it to 17 by 17 and rotates its columns so that the
 diagonal with top priority comes first. It then visits the 17 wrapped
-diagonals in order, half in each cycle, and a cell wins when its slice and
-its agent are both still free. The result is a maximal matching, so no
+diagonals in order, eleven in the first cycle and six in the second, and a
+cell wins when its slice and its agent are both still free. Whether an
+agent's FIFO has room for a whole line is registered a cycle ahead, because
+the first stage needs all of its cycle. The result is a maximal matching, so no
 slice and agent that could be paired are left idle in a frame, and the top
 diagonal moves on by one every frame. Frames never overlap, so no slice or
 agent is granted while it still streams. The granted slice sends beat 0 in
@@ -506,11 +609,23 @@ RSP and SNP
 -----------
 
 RSP and SNP carry single-beat messages and allocate in two stages. In the
-first, every destination with room in its three-entry output FIFO picks one
+first, every destination with room in its four-entry output FIFO picks one
 slice, round robin among those pending for it. In the second, every slice
 accepts one of the destinations that picked it, checked against its pending
-bits of that cycle, and the grant goes to the slice without a flop so that
-the slice sends the message in the next cycle.
+bits of that cycle.
+
+The grant is registered. The slice sees it one cycle after the decision and
+sends the message in the cycle after that, so a message reaches its
+destination FIFO two cycles after the decision. The slice drives its pending
+bits from flops, so no path crosses between the blocks twice in a cycle. In
+the cycle the grant is on its way, the slice's pending bit still shows the
+message just granted, so the router leaves that slice and destination out of
+both stages for one cycle. One slice can therefore send to one destination
+every other cycle, while every destination can still take a message a cycle
+from different slices, which the fourth FIFO entry covers. A snoop whose
+slot gives up after its pending bit was sampled can leave a grant with
+nothing to send. The slice then sends nothing, and the router sees no
+message in the expected cycle and returns the FIFO place.
 
 Credits
 -------
