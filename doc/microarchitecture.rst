@@ -173,7 +173,9 @@ buffer (see `Router`_).
 An agent's requests in the buffer and in trackers thus never exceed its
 limit, and a buffered request waits only for its bank and set, for an older
 request for its line, or for a free tracker. A new request needs more than
-two free trackers, because two are kept for maintenance.
+two free trackers, because two are kept for maintenance. A scrub step in a
+tracker uses up one of those two, so with one scrub step in a tracker a
+request needs more than one free tracker, and with two it needs one.
 
 A buffered request was admitted within its agent's limit, so the arbiter
 picks it without looking at the limit again. When software lowers the limit
@@ -712,6 +714,72 @@ slice's maintenance port until the slice takes it, and the next line's slice
 is computed from the address hash while the current step waits. The engine
 counts steps taken less steps reported done, and BUSY clears the cycle after
 the walk has ended and that number is zero.
+
+Scrub walk
+----------
+
+Each slice has its own scrub walk (``smn_scrub_walk``), driven by the
+``ENABLE`` and ``INTERVAL`` fields of RegScrubCtrl. The walk holds the next
+set and way and offers it to the arbiter as a scrub step once
+``INTERVAL + 1`` cycles have passed since the previous step entered the
+pipeline. It moves on only when the arbiter takes the step, so no step is
+lost, and its count starts full, so the first step is offered as soon as
+``ENABLE`` is set. Clearing ``ENABLE`` withdraws an offered step but keeps the
+place, and the walk goes on from there when it is set again.
+
+The arbiter takes a scrub step straight into the pipeline as a second
+maintenance source, without the register that flush steps go through. A
+scrub step needs a free tracker, its set and bank free like every pass, and
+fewer than two scrub steps already in trackers. The arbiter counts scrub
+trackers itself, from the pick to the retirement, and a scrub tracker counts
+against the two trackers kept for maintenance. The cap of two is needed
+because the data array scrubs one line at a time, about one every six
+cycles. Without it, a walk over valid ways at ``INTERVAL`` 0 piled up steps in
+trackers (holds grew to 133 cycles over 64 valid ways) until none would have
+been left for requests.
+
+Flush steps and scrub steps take turns when both can go, so neither starves
+the other. Maintenance normally goes after new requests. A flush step moves
+ahead of them after waiting 8 cycles, and a scrub step after 64. With 8, the
+scrub at ``INTERVAL`` 0 took one pass in nine from full-rate hits and brought
+the hit throughput down to 0.431 lines per cycle per slice. With 64 it takes
+at most one pass in 65 (``test_maintenance.test_scrub_beside_full_rate_traffic``).
+
+Consecutive steps of one set are passes into the same set, so the set rule
+keeps them at least 5 cycles apart, even in an idle slice. At ``INTERVAL`` 0
+an idle slice of invalid ways therefore takes 76 cycles a set (15 gaps of 5
+and one of 1 into the next set). A valid way keeps its tracker for about 18
+cycles in an idle slice, so with two scrub trackers a run of valid ways goes
+at about 9 cycles a way.
+
+In the tag pipe a scrub step names its way like a flush of one way, and the
+way mask from the lock lookup decides what happens:
+
+=============================== =============================================
+Way found                       Result at T5
+=============================== =============================================
+Invalid, or tag uncorrectable   Done, no hit. The tracker retires at once
+Locked                          Done, no hit. The step is skipped, not queued
+Valid and unlocked              Done, hit, with the line in the way as the
+                                result's line. The lock table locks the line
+                                and the way for the tracker
+=============================== =============================================
+
+A scrub pass changes no RRPV and writes its row back as read, with tag errors
+corrected and counted like on any other pass. It ignores line locks, because
+a cached line that is locked always has its way locked as well.
+
+After a hit the tracker sends one array read with destination ``DestScrub``
+through the shared tracker read port. The data array controller decodes both
+beats, counts corrections, logs an uncorrectable beat (kind 4, with set, way
+and beat), rewrites the line when a beat was corrected and none was
+uncorrectable, and then reports a write completion for the tracker. The
+tracker releases its locks keeping the way, so a request that waited for the
+line gets the way with it. The step sends no message and makes no completion
+pass. It retires through the ordinary retirement port rather than the
+maintenance port, so the flush engine counts only its own steps, and the
+arbiter counts the retirement for no agent because it took the tracker for
+maintenance.
 
 
 Budgets
