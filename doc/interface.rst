@@ -2048,7 +2048,8 @@ again continues with the next way.
 A step runs in a tracker like a request. At most two scrub steps of a slice
 are in trackers at once, and the two trackers that requests cannot take (see
 `Slice configuration`_) keep room for them and for flush steps. A step does
-nothing when its way is invalid or locked. On a
+nothing when its way is invalid, locked or has an uncorrectable tag (the
+step's pass logs the tag again, as every pass that reads the set does). On a
 valid way it locks the line like a hit and reads both beats through the ECC
 decoder:
 
@@ -2069,11 +2070,13 @@ a step once ``INTERVAL + 1`` cycles have passed since the previous step
 entered the tag pipeline, with ``INTERVAL`` as it is then, so steps are at
 least ``INTERVAL + 1`` cycles apart. Steps of one set are also
 at least 5 cycles apart, because a step never enters a set that an earlier
-pass still holds in T1 to T4. A step waits for the pipeline like a retry pass, at most ``Q``
-cycles (see `Tracker retirement bound`_). While two earlier steps are still
+pass still holds in T1 to T4. New requests may go ahead of a waiting step
+for 64 cycles, and after that it waits for the pipeline like a retry pass,
+so it enters within ``64 + Q + 4`` cycles (see `Tracker retirement bound`_).
+While two earlier steps are still
 in trackers it also waits for one of them to finish. The flush engine's
 steps and the walk's steps take turns when both are waiting. A step on an
-invalid or locked way gives its tracker back after its pass, and a step on a
+invalid, locked or uncorrectable way gives its tracker back after its pass, and a step on a
 valid way keeps it until its read and rewrite are done. That takes at most 40
 cycles when no request uses the slice, and at most
 ``M = 2 * (6 + Q) + 2 * D + P + 8`` cycles under any traffic. A setting written to
@@ -2085,7 +2088,9 @@ When no request and no flush uses a slice that holds ``V`` valid ways, the
 walk therefore reaches every way within
 ``SETS * 16 * max(INTERVAL + 1, 5) + 40 * V + Q`` cycles of ``ENABLE`` being
 set. Under any request traffic, with no flush running, it reaches every way
-within ``SETS * 16 * (INTERVAL + 1 + Q + M)`` cycles. For example, with
+within ``SETS * 16 * (INTERVAL + 1 + Q + M)`` cycles. This holds for 13 or
+more trackers, because a scrub step makes one pass where M counts two, so
+its wait and its hold together stay within ``Q + M``. For example, with
 ``INTERVAL`` 0 in the reduced build (256 sets, 48 trackers, D = 32), an idle
 slice with 100 valid ways reaches its last way within 24,720 cycles, and with
 ``INTERVAL`` 255 within 1,052,816 cycles. Under traffic M is 852 cycles, and
