@@ -206,3 +206,88 @@ and run on the design.
      - ``test_robust.test_agent_at_limit_leaves_hits_flowing`` and
        ``test_limit_lowered_under_load``, and the arbiter's own tests
        ``limit_keeps_buffer_free`` and ``lowered_limit``.
+
+Third review
+------------
+
+The registered RSP and SNP grants, the scrub walk's connection and the stash
+unit were reviewed from the specification and the microarchitecture alone.
+Nothing was run for this review, and none of the cases has a test yet. The
+two specification faults (T5, T6) are fixed in the text. The other four are
+open and stand in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 11 27 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - The I/O agent sends five WriteStash to one slice and holds RSP ready
+       low. Four Comps fill its RSP output FIFO, the fifth is never granted,
+       so its stash offer never starts, and its tracker keeps the line. A
+       core's ReadShared of that line waits for as long as the agent holds
+       ready low, a wait that neither a timeout nor the bounds H and R cover.
+       With eight such WriteStash offered to one core, they hold that core's
+       eight response lines in the slice, and the core's requests to the
+       slice are no longer admitted.
+     - Hang
+     - Open. Proposed: raise the offer when the Comp is queued, release the
+       line when the offer finishes, and retire once the Comp is granted.
+     - None yet
+   * - T2
+     - Core 3 holds X in S and is the stash target of a WriteStash of X. Its
+       SnpInvalidate under handle k times out while core 3 holds SNP ready
+       low, and SnpStash is then sent under the same handle k. The late
+       SrspSnoop under k is taken as the stash answer, the real accept is
+       dropped, and core 3 waits for stash data that never comes.
+     - Hang
+     - Open. Proposed: treat the offer as declined without a SnpStash when
+       the target still owes the tracker an answer.
+     - None yet
+   * - T3
+     - SnpStash waits in the target's SNP FIFO past RegTimeout, the offer
+       counts as declined, and the target then accepts. The accept is
+       dropped as late, and under rule 8 the core sends no request for the
+       line until stash data arrives, which is never.
+     - Hang
+     - Open (already listed as a weakness). Proposed: answer a late accept
+       with RDAT state I and ErrProtocol, or start the wait at the SNP
+       handshake.
+     - None yet
+   * - T4
+     - The stash CompAck wait starts when the line write is issued, not when
+       the RDAT is queued as the specification counts waits. With RegTimeout
+       16 and a bank queue wait of up to 32 cycles, the wait times out
+       before the data is sent, the line is released, and a later request
+       can snoop the target before its stash data arrives (rule 5).
+     - Protocol
+     - Open. Proposed: start the wait when the stash beats enter the
+       response queue.
+     - None yet
+   * - T5
+     - Full-rate hits keep new requests ahead of a waiting scrub step for 64
+       cycles, after which it waits like a retry pass, so it can wait
+       ``64 + Q + 4`` cycles where the specification said ``Q``.
+     - Specification
+     - Fixed in the text. The reach bound holds, because a scrub step makes
+       one pass where M counts two.
+     - ``test_maintenance.test_scrub_beside_full_rate_traffic`` (reach
+       within the bound under traffic)
+   * - T6
+     - A scrub step on a valid way with an uncorrectable tag does nothing,
+       which the Scrub section did not say.
+     - Specification
+     - Fixed in the text.
+     - None yet
+
+Held under the cases tried: the tracker retirement bound with scrub steps,
+the scrub reach bounds, four RSP and SNP FIFO entries against the
+four-cycle round trip of a place, the RSP and SNP rate against the hit and
+miss targets, a snoop slot that gives up around its grant, the tracker
+reserve with scrub steps, hit throughput beside scrub at ``INTERVAL`` 0, a
+scrub pass that ignores line locks, scrub beside set pinning, and reset in
+the middle of a scrub, a stash offer or a grant.
