@@ -212,9 +212,9 @@ Third review
 
 The registered RSP and SNP grants, the scrub walk's connection and the stash
 unit were reviewed from the specification and the microarchitecture alone.
-Nothing was run for this review, and none of the cases has a test yet. The
-two specification faults (T5, T6) are fixed in the text. The other four are
-open and stand in the README's known issues.
+Nothing was run for the review itself. The two specification faults (T5,
+T6) are fixed in the text. The other four are open and stand in the README's
+known issues, and T1 to T3 were then written as tests.
 
 .. list-table::
    :header-rows: 1
@@ -237,7 +237,7 @@ open and stand in the README's known issues.
      - Hang
      - Open. Proposed: raise the offer when the Comp is queued, release the
        line when the offer finishes, and retire once the Comp is granted.
-     - None yet
+     - ``test_stash_review.test_stash_comp_held_by_io_ready`` (fails, listed)
    * - T2
      - Core 3 holds X in S and is the stash target of a WriteStash of X. Its
        SnpInvalidate under handle k times out while core 3 holds SNP ready
@@ -247,7 +247,7 @@ open and stand in the README's known issues.
      - Hang
      - Open. Proposed: treat the offer as declined without a SnpStash when
        the target still owes the tracker an answer.
-     - None yet
+     - ``test_stash_review.test_stash_after_timed_out_snoop`` (fails, listed)
    * - T3
      - SnpStash waits in the target's SNP FIFO past RegTimeout, the offer
        counts as declined, and the target then accepts. The accept is
@@ -257,7 +257,7 @@ open and stand in the README's known issues.
      - Open (already listed as a weakness). Proposed: answer a late accept
        with RDAT state I and ErrProtocol, or start the wait at the SNP
        handshake.
-     - None yet
+     - ``test_stash_review.test_stash_accept_after_answer_timeout`` (passes, checks the outcome as specified)
    * - T4
      - The stash CompAck wait starts when the line write is issued, not when
        the RDAT is queued as the specification counts waits. With RegTimeout
