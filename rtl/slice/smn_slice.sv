@@ -160,6 +160,7 @@ module smn_slice
   wb_alloc_t wb_entry;
   logic wb_unlock_valid;
   logic [TRACKERS-1:0] snoop_owed;
+  core_vec_t [TRACKERS-1:0] snoop_owed_cores;
   logic wdat_take, wdat_operand;
 
   assign wb_request_ready = wb_free && !wb_alloc_valid;
@@ -331,6 +332,7 @@ module smn_slice
       .srsp_valid_i             (srsp_to_tracker),
       .srsp_i                   (srsp_i),
       .snoop_owed_i             (snoop_owed),
+      .snoop_owed_cores_i       (snoop_owed_cores),
       .rsp_pending_o            (rsp_pending_o),
       .rsp_grant_i              (rsp_grant_i),
       .rsp_valid_o              (rsp_valid_o),
@@ -372,6 +374,7 @@ module smn_slice
       .wb_data_valid_o      (wb_data_valid[1]),
       .wb_data_o            (wb_data[1]),
       .owed_o               (snoop_owed),
+      .owed_cores_o         (snoop_owed_cores),
       .error_event_o        (unit_events[2])
   );
 

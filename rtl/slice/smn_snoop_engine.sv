@@ -45,8 +45,10 @@ module smn_snoop_engine
     output logic           wb_data_valid_o,
     output wb_data_t       wb_data_o,
 
-    // Slots whose timed-out answers have not all arrived yet
-    output logic [TRACKERS-1:0] owed_o,
+    // Slots whose timed-out answers have not all arrived yet, and the cores
+    // that still owe each slot an answer or data
+    output logic      [TRACKERS-1:0] owed_o,
+    output core_vec_t [TRACKERS-1:0] owed_cores_o,
 
     output error_event_t error_event_o
 );
@@ -583,6 +585,8 @@ module smn_snoop_engine
     end
 
     assign owed_o[t] = (owed_answer_q[t] != '0) || (owed_beats_q[t] != '0);
+    assign owed_cores_o[t] = owed_answer_q[t]
+        | ((owed_beats_q[t] != '0) ? core_vec_t'(1) << owed_core_q[t] : '0);
   end
 
   // Snoops to send: set by a request, cleared when sent or when the slot

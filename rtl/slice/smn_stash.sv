@@ -34,6 +34,7 @@ module smn_stash
     output logic           [TRACKERS-1:0] snoop_open_o,
     input  logic           [TRACKERS-1:0] snoop_done_i,
     input  snoop_done_t                   snoop_done_data_i,
+    input  core_vec_t      [TRACKERS-1:0] snoop_owed_i,
 
     // Line buffer out to the target
     output logic        [TRACKERS-1:0] write_request_o,
@@ -65,6 +66,7 @@ module smn_stash
   logic         [   TRACKERS-1:0][15:0] timer_q;
   logic         [   TRACKERS-1:0]       ack_owed_q;
   logic         [   TRACKERS-1:0]       ack_open;
+  logic         [   TRACKERS-1:0]       skipped;
 
   // CompAck match, by handle and the slot's target
   logic                                 ack_valid;
@@ -101,13 +103,20 @@ module smn_stash
     logic         ack_here;
     logic         late_here;
     logic         expired;
+    logic         target_owed;
 
     assign flags = flags_q[t];
     assign ack_here = ack_expected_o && (ack_slot == TrackerBits'(unsigned'(t)));
     assign late_here = ack_late && (ack_slot == TrackerBits'(unsigned'(t)));
 
+    // A target that still owes this slot an answer from a timed-out snoop
+    // gets no SnpStash, because its late answer would carry the same handle.
+    // The offer counts as declined instead.
+    assign target_owed = snoop_owed_i[t][offer_i[t].target];
+
     // Requests
-    assign snoop_request_o[t] = offer_valid_i[t] && !flags.sent;
+    assign skipped[t] = offer_valid_i[t] && !flags.sent && !flags.answered && target_owed;
+    assign snoop_request_o[t] = offer_valid_i[t] && !flags.sent && !flags.answered && !target_owed;
     assign snoop_open_o[t] = flags.sent && !flags.answered;
     assign accept_o[t] = snoop_done_i[t] && snoop_done_data_i.kept[offer_i[t].target];
     assign write_request_o[t] = offer_valid_i[t] && flags.accepted && !flags.data_sent;
@@ -162,6 +171,9 @@ module smn_stash
           flags_q[t].answered <= 1'b1;
           flags_q[t].accepted <= accept_o[t];
         end
+        if (skipped[t]) begin
+          flags_q[t].answered <= 1'b1;
+        end
         if (write_issued_i[t]) begin
           flags_q[t].data_sent <= 1'b1;
         end
@@ -212,5 +224,6 @@ module smn_stash
   `SMN_COVER(StashAccepted, |(accept_o))
   `SMN_COVER(StashAckTimedOut, |(timed_out_o))
   `SMN_COVER(StashAckLate, ack_late)
+  `SMN_COVER(StashTargetOwed, |(skipped))
 
 endmodule

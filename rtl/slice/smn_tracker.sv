@@ -81,8 +81,9 @@ module smn_tracker
     input  logic        srsp_valid_i,
     input  slice_srsp_t srsp_i,
 
-    // Snoop slots that still wait for answers after a timeout
-    input logic [TRACKERS-1:0] snoop_owed_i,
+    // Snoop slots that still wait for answers after a timeout, and from whom
+    input logic      [TRACKERS-1:0] snoop_owed_i,
+    input core_vec_t [TRACKERS-1:0] snoop_owed_cores_i,
 
     // RSP toward the router
     output agent_vec_t rsp_pending_o,
@@ -347,6 +348,7 @@ module smn_tracker
       .snoop_open_o     (stash_snoop_open),
       .snoop_done_i     (stash_snoop_done),
       .snoop_done_data_i(snoop_done_i),
+      .snoop_owed_i     (snoop_owed_cores_i),
       .write_request_o  (stash_write_request),
       .write_o          (stash_write_data),
       .write_issued_i   (write_issued & stash_write_request),

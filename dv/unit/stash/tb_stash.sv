@@ -1,5 +1,6 @@
-// Stash unit alone: random offers on every slot, accepted, declined, and
-// CompAcks that come on time, late, from the wrong core or never
+// Stash unit alone: random offers on every slot, accepted, declined, skipped
+// for a target that still owes the slot an answer, and CompAcks that come on
+// time, late, from the wrong core or never
 
 module tb_stash;
   import smn_pkg::*;
@@ -30,6 +31,7 @@ module tb_stash;
   logic           [     TRACKERS-1:0]   snoop_open;
   logic           [     TRACKERS-1:0]   snoop_done;
   snoop_done_t                          snoop_done_data;
+  core_vec_t      [     TRACKERS-1:0]   snoop_owed;
   logic           [     TRACKERS-1:0]   write_request;
   data_write_t    [     TRACKERS-1:0]   write;
   logic           [     TRACKERS-1:0]   write_issued;
@@ -57,6 +59,7 @@ module tb_stash;
       .snoop_open_o     (snoop_open),
       .snoop_done_i     (snoop_done),
       .snoop_done_data_i(snoop_done_data),
+      .snoop_owed_i     (snoop_owed),
       .write_request_o  (write_request),
       .write_o          (write),
       .write_issued_i   (write_issued),
@@ -111,6 +114,8 @@ module tb_stash;
   int unsigned started;
   int unsigned accepts;
   int unsigned declines;
+  int unsigned skips;
+  int unsigned others_owed;
   int unsigned acks_on_time;
   int unsigned timeouts_seen;
   int unsigned late_acks;
@@ -216,9 +221,32 @@ module tb_stash;
         open_cycles[t] = 0;
         ack_delay[t] = ($urandom_range(3) == 0) ? -1 : $urandom_range(TIMEOUT > 4 ? TIMEOUT - 4 : 0);
         state[t] = SlotAsk;
+
+        // The slot's own snoops are over, but a timed-out one may still be
+        // owed an answer, by the target or by other cores
+        snoop_owed[t] = '0;
+        case ($urandom_range(5))
+          0: begin
+            snoop_owed[t] = core_vec_t'({$urandom, $urandom});
+            snoop_owed[t][offer[t].target] = 1'b1;
+            accepted[t] = 1'b0;
+            state[t] = SlotWait;
+            skips++;
+          end
+          1: begin
+            snoop_owed[t] = core_vec_t'({$urandom, $urandom});
+            snoop_owed[t][offer[t].target] = 1'b0;
+            if (snoop_owed[t] != '0) others_owed++;
+          end
+          default: ;
+        endcase
       end else if (state[t] == SlotHold && cycle >= due[t]) begin
         offer_valid[t] = 1'b0;
         state[t] = SlotIdle;
+      end else if (state[t] == SlotIdle) begin
+        snoop_owed[t] = core_vec_t'({$urandom, $urandom});
+      end else if ($urandom_range(7) == 0) begin
+        snoop_owed[t][$urandom_range(NumCores - 1)] = 1'b0;
       end
     end
     #1;
@@ -374,6 +402,50 @@ module tb_stash;
     cycle <= cycle + 1;
   end
 
+  // Core 3 still owes slot 0 the answer to a timed-out snoop when slot 0
+  // offers it a stash. No SnpStash may go out, even after the answer comes,
+  // and the offer finishes as a decline. With only core 5 owing, the SnpStash
+  // goes out as usual.
+  task automatic directed_owed_target();
+    @(negedge clk);
+    offer[0] = '{target: core_id_t'(3), line_addr: line_addr_t'(64'h1234), set: '0, way: '0};
+    snoop_owed[0] = core_vec_t'(1) << 3;
+    offer_valid[0] = 1'b1;
+    #1;
+    if (snoop_request[0]) fail("directed: SnpStash asked of a target that owes an answer");
+    @(negedge clk);
+    if (!finished[0] || accept[0] || snoop_open[0] || snoop_request[0]) begin
+      fail($sformatf("directed: offer to an owing target not declined at once (finished %0b)",
+                     finished[0]));
+    end
+    snoop_owed[0] = '0;
+    repeat (3) begin
+      @(negedge clk);
+      #1;
+      if (snoop_request[0] || !finished[0]) fail("directed: offer resumed after the late answer");
+    end
+    offer_valid[0] = 1'b0;
+    @(negedge clk);
+
+    offer[0].target = core_id_t'(3);
+    snoop_owed[0] = core_vec_t'(1) << 5;
+    offer_valid[0] = 1'b1;
+    #1;
+    if (!snoop_request[0] || finished[0]) fail("directed: SnpStash held back for another core's debt");
+    snoop_issued[0] = 1'b1;
+    @(negedge clk);
+    snoop_issued[0] = 1'b0;
+    snoop_done[0] = 1'b1;
+    snoop_done_data = '0;
+    @(negedge clk);
+    snoop_done[0] = 1'b0;
+    if (!finished[0]) fail("directed: declined offer not finished");
+    @(negedge clk);
+    offer_valid[0] = 1'b0;
+    snoop_owed[0] = '0;
+    repeat (2) @(negedge clk);
+  endtask
+
   // ---------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------
@@ -385,6 +457,8 @@ module tb_stash;
     started = 0;
     accepts = 0;
     declines = 0;
+    skips = 0;
+    others_owed = 0;
     acks_on_time = 0;
     timeouts_seen = 0;
     late_acks = 0;
@@ -395,6 +469,7 @@ module tb_stash;
     snoop_issued = '0;
     snoop_done = '0;
     snoop_done_data = '0;
+    snoop_owed = '0;
     write_issued = '0;
     write_done = '0;
     srsp_valid = 1'b0;
@@ -410,6 +485,8 @@ module tb_stash;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
+    directed_owed_target();
+
     busy = 1'b1;
     while (busy && cycle < MaxCycles) begin
       step();
@@ -422,14 +499,15 @@ module tb_stash;
       fail("offers still running at the end");
     end
     if (accepts == 0 || declines == 0 || acks_on_time == 0 || timeouts_seen == 0 || late_acks == 0
-        || stray_acks == 0) begin
-      fail($sformatf("a case never happened: %0d accepts, %0d declines, %0d CompAcks, %0d timeouts, %0d late, %0d stray",
-                     accepts, declines, acks_on_time, timeouts_seen, late_acks, stray_acks));
+        || stray_acks == 0 || skips == 0 || others_owed == 0) begin
+      fail($sformatf("a case never happened: %0d accepts, %0d declines, %0d CompAcks, %0d timeouts, %0d late, %0d stray, %0d skipped, %0d with others owed",
+                     accepts, declines, acks_on_time, timeouts_seen, late_acks, stray_acks, skips,
+                     others_owed));
     end
 
     if (errors == 0) begin
-      $display("PASS tb_stash: %0d offers, %0d accepted, %0d declined, %0d timed out, %0d late CompAcks, TRACKERS=%0d",
-               started, accepts, declines, timeouts_seen, late_acks, TRACKERS);
+      $display("PASS tb_stash: %0d offers, %0d accepted, %0d declined, %0d skipped, %0d timed out, %0d late CompAcks, TRACKERS=%0d",
+               started, accepts, declines, skips, timeouts_seen, late_acks, TRACKERS);
     end else begin
       $display("FAIL tb_stash: %0d errors", errors);
     end

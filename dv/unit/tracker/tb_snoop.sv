@@ -66,6 +66,7 @@ module tb_snoop;
     .wb_data_valid_o      (wb_data_valid),
     .wb_data_o            (wb_data),
     .owed_o               (),
+    .owed_cores_o         (),
     .error_event_o        (error_event)
   );
 

@@ -89,6 +89,7 @@ module tb_tracker;
   error_event_t tracker_error;
   error_event_t snoop_error;
   logic [TRACKERS-1:0] snoop_owed;
+  core_vec_t [TRACKERS-1:0] snoop_owed_cores;
 
   assign linebuf_valid[0] = snoop_linebuf_valid;
   assign linebuf[0] = snoop_linebuf;
@@ -145,6 +146,7 @@ module tb_tracker;
     .srsp_valid_i             (srsp_valid),
     .srsp_i                   (srsp),
     .snoop_owed_i             (snoop_owed),
+    .snoop_owed_cores_i       (snoop_owed_cores),
     .rsp_pending_o            (rsp_pending),
     .rsp_grant_i              (rsp_grant),
     .rsp_valid_o              (rsp_valid),
@@ -186,6 +188,7 @@ module tb_tracker;
     .wb_data_valid_o      (wb_data_valid),
     .wb_data_o            (wb_data),
     .owed_o               (snoop_owed),
+    .owed_cores_o         (snoop_owed_cores),
     .error_event_o        (snoop_error)
   );
 
