@@ -370,10 +370,13 @@ way) until the unit reports it finished. The unit then:
    the cycle after the line write was issued.
 
 A decline, or a stash answer that timed out in the snoop engine, finishes
-the offer at once, and the line stays Dirty with no holder. A CompAck
-timeout also finishes the offer. The tracker logs it with the target as the
-agent, and the CompAck stays owed, which keeps the tracker out of use until
-it arrives.
+the offer at once, and the line stays Dirty with no holder. An offer whose
+target still owes the tracker's snoop slot an answer or data finishes the
+same way without a SnpStash. The snoop engine reports these debts per slot
+and core (``owed_cores_o``), and the unit reads the target's bit before it
+asks for the snoop. A CompAck timeout also finishes the offer. The tracker
+logs it with the target as the agent, and the CompAck stays owed, which
+keeps the tracker out of use until it arrives.
 
 The unit holds one offer per tracker, so all TRACKERS offers can be in flight
 at once and an offer never waits for a free slot. A shared pool would make a
