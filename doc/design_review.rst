@@ -213,8 +213,8 @@ Third review
 The registered RSP and SNP grants, the scrub walk's connection and the stash
 unit were reviewed from the specification and the microarchitecture alone.
 Nothing was run for the review itself. The two specification faults (T5,
-T6) are fixed in the text. The other four are open and stand in the README's
-known issues, and T1 to T3 were then written as tests.
+T6) are fixed in the text and T2 in the design. T1, T3 and T4 are open and
+stand in the README's known issues, and T1 to T3 were written as tests.
 
 .. list-table::
    :header-rows: 1
@@ -245,9 +245,10 @@ known issues, and T1 to T3 were then written as tests.
        SrspSnoop under k is taken as the stash answer, the real accept is
        dropped, and core 3 waits for stash data that never comes.
      - Hang
-     - Open. Proposed: treat the offer as declined without a SnpStash when
-       the target still owes the tracker an answer.
-     - ``test_stash_review.test_stash_after_timed_out_snoop`` (fails, listed)
+     - Fixed: an offer whose target still owes the tracker's snoop slot an
+       answer sends no SnpStash and counts as declined (WriteStash).
+     - ``test_stash_review.test_stash_after_timed_out_snoop``; the stash
+       unit testbench's owed-target case.
    * - T3
      - SnpStash waits in the target's SNP FIFO past RegTimeout, the offer
        counts as declined, and the target then accepts. The accept is
