@@ -14,6 +14,7 @@
 module smn_lock_table
   import smn_pkg::*;
   import smn_slice_pkg::*;
+  import smn_lock_pkg::*;
 #(
     parameter int unsigned SETS = 2048,
     parameter int unsigned TRACKERS = 48
@@ -53,25 +54,6 @@ module smn_lock_table
   typedef logic [TRACKERS-1:0] tracker_vec_t;
   typedef logic [WbEntries-1:0] wb_vec_t;
 
-  // Successor of a line lock; in_b tells which slot of a tracker successor
-  // holds the line, so that a way lock handed down lands in the right place
-  typedef struct packed {
-    logic    valid;
-    holder_t holder;
-    logic    in_b;
-  } link_t;
-
-  typedef struct packed {
-    logic valid;
-    way_t way;
-  } way_lock_t;
-
-  // Next miss in the queue of the way a tracker holds or waits for
-  typedef struct packed {
-    logic        valid;
-    tracker_id_t id;
-  } way_link_t;
-
   // A way handed to the head of its queue, with the line in it when that
   // line stays cached, so the head holds the line ahead of its other waiters
   typedef struct packed {
@@ -110,38 +92,6 @@ module smn_lock_table
   wb_vec_t wb_valid_q, wb_valid_d;
   line_addr_t [WbEntries-1:0] wb_line_q, wb_line_d;
   link_t [WbEntries-1:0] wb_next_q, wb_next_d;
-
-  tracker_vec_t a_linked, b_linked, way_linked;
-  wb_vec_t wb_linked;
-
-  always_comb begin
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      a_linked[t]   = a_next_q[t].valid;
-      b_linked[t]   = b_next_q[t].valid;
-      way_linked[t] = way_next_q[t].valid;
-    end
-    for (int unsigned w = 0; w < WbEntries; w++) begin
-      wb_linked[w] = wb_next_q[w].valid;
-    end
-  end
-
-  function automatic tracker_id_t encode_tracker(tracker_vec_t onehot);
-    tracker_id_t index;
-    index = '0;
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      index |= tracker_id_t'(t) & {TrackerIdW{onehot[t]}};
-    end
-    return index;
-  endfunction
-
-  function automatic wb_id_t encode_wb(wb_vec_t onehot);
-    wb_id_t index;
-    index = '0;
-    for (int unsigned w = 0; w < WbEntries; w++) begin
-      index |= wb_id_t'(w) & {WbIdW{onehot[w]}};
-    end
-    return index;
-  endfunction
 
   // A tracker's locks as one word, read through the one-hot of the leaving
   // tracker and of the tracker in T5. A tracker or entry number past the
@@ -255,56 +205,28 @@ module smn_lock_table
   // T2 lookup, answer registered into T3
   // ---------------------------------------------------------------------
 
-  tracker_vec_t query_own;
-  tracker_vec_t query_match_a, query_match_b, query_tail;
-  wb_vec_t query_match_wb, query_tail_wb;
-  logic query_self;
-  lock_answer_t answer_d, answer_q;
-
-  assign query_own = tracker_vec_t'(1) << query_i.tracker;
-
-  always_comb begin
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      query_match_a[t] = a_valid_q[t] && (a_line_q[t] == query_i.line_addr);
-      query_match_b[t] = b_valid_q[t] && (b_line_q[t] == query_i.line_addr);
-    end
-    for (int unsigned w = 0; w < WbEntries; w++) begin
-      query_match_wb[w] = wb_valid_q[w] && (wb_line_q[w] == query_i.line_addr);
-    end
-  end
-
-  // A tracker that already holds its own line in slot A heads that line's
-  // queue (it was woken, or it parked on another line), so the trackers
-  // queued behind it must not make it park again
-  assign query_self = |(query_match_a & query_own);
-  assign query_tail = ((query_match_a & ~a_linked) | (query_match_b & ~b_linked)) & ~query_own;
-  assign query_tail_wb = query_match_wb & ~wb_linked;
-
-  always_comb begin
-    answer_d = '0;
-    answer_d.line_locked = !query_self && (|((query_match_a | query_match_b) & ~query_own) ||
-                                           |query_match_wb);
-    if (answer_d.line_locked) begin
-      answer_d.tail.wb = |query_tail_wb;
-      answer_d.tail.id = encode_tracker(query_tail) | encode_wb(query_tail_wb);
-    end
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      if (!query_own[t] && set_q[t] == query_i.set[SetW-1:0]) begin
-        answer_d.way_locked |= way_mask_t'(way_a_q[t].valid) << way_a_q[t].way;
-        answer_d.way_locked |= way_mask_t'(way_b_q[t].valid) << way_b_q[t].way;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      answer_q <= '0;
-    end else if (query_valid_i) begin
-      answer_q <= answer_d;
-    end
-  end
-
-  assign answer_o = answer_q;
+  smn_lock_lookup #(
+      .SETS    (SETS),
+      .TRACKERS(TRACKERS)
+  ) u_lookup (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .query_valid_i(query_valid_i),
+      .query_i      (query_i),
+      .answer_o     (answer_o),
+      .a_valid_i    (a_valid_q),
+      .a_line_i     (a_line_q),
+      .a_next_i     (a_next_q),
+      .b_valid_i    (b_valid_q),
+      .b_line_i     (b_line_q),
+      .b_next_i     (b_next_q),
+      .wb_valid_i   (wb_valid_q),
+      .wb_line_i    (wb_line_q),
+      .wb_next_i    (wb_next_q),
+      .set_i        (set_q),
+      .way_a_i      (way_a_q),
+      .way_b_i      (way_b_q)
+  );
 
   // ---------------------------------------------------------------------
   // T5 park check
@@ -315,78 +237,50 @@ module smn_lock_table
   logic         result_park;
   logic         result_park_way;
   tracker_vec_t result_own;
-  tracker_vec_t park_match_a, park_match_b;
-  wb_vec_t park_match_wb;
-  tracker_vec_t park_tail_a, park_tail_b;
-  wb_vec_t      park_tail_wb;
-  tracker_vec_t named_tracker;
-  wb_vec_t      named_wb;
   tracker_vec_t link_a, link_b;
-  wb_vec_t link_wb;
-  logic    link;
+  wb_vec_t      link_wb;
+  tracker_vec_t way_tail;
+  logic         link;
 
   assign result_tracker = result_i.tracker;
-  assign result_pass = result_i.valid &&
-                       (result_i.kind == PassLookup || result_i.kind == PassMaint);
-  assign result_park = result_pass &&
-                       (result_i.outcome == OutcomePark || result_i.outcome == OutcomeParkWay);
-  assign result_park_way = result_i.outcome == OutcomeParkWay;
   assign result_own = result_i.valid ? tracker_vec_t'(1) << result_tracker : '0;
 
-  always_comb begin
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      park_match_a[t] = a_valid_q[t] && (a_line_q[t] == result_i.park_line);
-      park_match_b[t] = b_valid_q[t] && (b_line_q[t] == result_i.park_line);
-    end
-    for (int unsigned w = 0; w < WbEntries; w++) begin
-      park_match_wb[w] = wb_valid_q[w] && (wb_line_q[w] == result_i.park_line);
-    end
-  end
-
-  // The tail as the table stands now; a holder whose release is being
-  // applied this cycle no longer counts
-  assign park_tail_a = park_match_a & ~a_linked & ~result_own & ~leaving_tracker;
-  assign park_tail_b = park_match_b & ~b_linked & ~result_own & ~leaving_tracker;
-  assign park_tail_wb = park_match_wb & ~wb_linked & ~leaving_wb;
-
-  // OutcomePark names its holder from T2, OutcomeParkWay takes whatever tail
-  // the victim's line has now
-  assign named_tracker = result_i.park_holder.wb ? '0 :
-                         tracker_vec_t'(1) << result_i.park_holder.id;
-  assign named_wb = result_i.park_holder.wb ? wb_vec_t'(1) << result_i.park_holder.id : '0;
-
-  always_comb begin
-    if (result_park_way) begin
-      link_a  = park_tail_a;
-      link_b  = park_tail_b;
-      link_wb = park_tail_wb;
-    end else begin
-      link_a  = park_tail_a & named_tracker;
-      link_b  = park_tail_b & named_tracker;
-      link_wb = park_tail_wb & named_wb;
-    end
-  end
-
-  // A miss waiting for a way links behind the last waiter of that way, or
-  // behind the tracker holding it when nobody waits
-  tracker_vec_t way_holder, way_waiter, way_open, way_tail;
-
-  always_comb begin
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      logic same_set;
-      same_set = set_q[t] == result_i.set[SetW-1:0];
-      way_holder[t] = same_set &&
-          ((way_a_q[t].valid && way_a_q[t].way == result_i.way) ||
-           (way_b_q[t].valid && way_b_q[t].way == result_i.way));
-      way_waiter[t] = wait_q[t] && same_set && wait_way_q[t] == result_i.way;
-    end
-  end
-
-  assign way_open = ~way_linked & ~result_own & ~leaving_tracker;
-  assign way_tail = |(way_waiter & way_open) ? way_waiter & way_open : way_holder & way_open;
-
-  assign link = result_park && (result_park_way ? |way_tail : (|link_a || |link_b || |link_wb));
-  assign replay_o = result_park && !link;
+  smn_lock_park #(
+      .SETS    (SETS),
+      .TRACKERS(TRACKERS)
+  ) u_park (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .result_i          (result_i),
+      .release_valid_i   (release_q),
+      .release_tracker_i (release_data_q.tracker),
+      .wb_release_valid_i(wb_release_q),
+      .wb_release_id_i   (wb_release_id_q),
+      .a_valid_i         (a_valid_q),
+      .a_line_i          (a_line_q),
+      .a_next_i          (a_next_q),
+      .b_valid_i         (b_valid_q),
+      .b_line_i          (b_line_q),
+      .b_next_i          (b_next_q),
+      .wb_valid_i        (wb_valid_q),
+      .wb_line_i         (wb_line_q),
+      .wb_next_i         (wb_next_q),
+      .set_i             (set_q),
+      .way_a_i           (way_a_q),
+      .way_b_i           (way_b_q),
+      .wait_i            (wait_q),
+      .wait_way_i        (wait_way_q),
+      .way_next_i        (way_next_q),
+      .result_pass_o     (result_pass),
+      .result_park_o     (result_park),
+      .result_park_way_o (result_park_way),
+      .link_a_o          (link_a),
+      .link_b_o          (link_b),
+      .link_wb_o         (link_wb),
+      .way_tail_o        (way_tail),
+      .link_o            (link),
+      .replay_o          (replay_o)
+  );
 
   // ---------------------------------------------------------------------
   // T5 installs
@@ -756,12 +650,6 @@ module smn_lock_table
   // Assertions
   // ---------------------------------------------------------------------
 
-  `SMN_ASSERT_KNOWN(QueryValidKnown, query_valid_i)
-  `SMN_ASSERT_VALID_KNOWN(QueryKnown, query_valid_i, query_i)
-  `SMN_ASSERT_KNOWN(ResultValidKnown, result_i.valid)
-  `SMN_ASSERT_VALID_KNOWN(ResultKnown, result_i.valid, {result_i.kind, result_i.tracker,
-                                                        result_i.outcome})
-  `SMN_ASSERT_VALID_KNOWN(ParkKnown, result_park, {result_i.park_holder, result_i.park_line})
   `SMN_ASSERT_KNOWN(ReleaseValidKnown, release_valid_i)
   `SMN_ASSERT_VALID_KNOWN(ReleaseKnown, release_valid_i, release_i)
   `SMN_ASSERT_KNOWN(WbLockValidKnown, wb_lock_valid_i)
@@ -770,8 +658,6 @@ module smn_lock_table
   `SMN_ASSERT_VALID_KNOWN(WbReleaseKnown, wb_release_valid_i, wb_release_id_i)
   `SMN_ASSERT_KNOWN(WakeKnown, wake_o)
 
-  `SMN_ASSERT(QueryTrackerInRange, query_valid_i |-> 32'(query_i.tracker) < TRACKERS)
-  `SMN_ASSERT(ResultTrackerInRange, result_pass |-> 32'(result_tracker) < TRACKERS)
   `SMN_ASSERT(ReleaseTrackerInRange, release_valid_i |-> 32'(release_i.tracker) < TRACKERS)
   `SMN_ASSERT(WbLockInRange, wb_lock_valid_i |-> 32'(wb_lock_id_i) < WbEntries)
   `SMN_ASSERT(WbReleaseInRange, wb_release_valid_i |-> 32'(wb_release_id_i) < WbEntries)
@@ -780,10 +666,6 @@ module smn_lock_table
   `SMN_ASSERT(ParkedTrackerHasNoPass, result_pass |-> !parked_q[result_tracker])
   `SMN_ASSERT(ParkOnlyWithoutLineLock,
               result_park && !result_park_way |-> !a_valid_q[result_tracker])
-  `SMN_ASSERT(WaiterHoldsNoLineB, (wait_q & b_valid_q) == '0)
-  `SMN_ASSERT(WaiterIsParked, (wait_q & ~parked_q) == '0)
-  `SMN_ASSERT(OneWayHolder, result_park && result_park_way |-> $onehot0(way_holder))
-  `SMN_ASSERT(OneWayTail, result_park && result_park_way |-> $onehot0(way_tail))
   `SMN_ASSERT(QueueOnlyBehindWay,
               result_pass && own_way_next.valid |-> own_way_b.valid || own_way_a.valid)
   `SMN_ASSERT(
@@ -800,17 +682,11 @@ module smn_lock_table
               wb_lock_valid_i |-> !wb_valid_q[wb_lock_id_i] || leaving_wb[wb_lock_id_i])
   `SMN_ASSERT(WbReleaseOfLockedEntry, wb_release_q |-> wb_valid_q[wb_release_id_q])
   `SMN_ASSERT(ReleaseOfActiveTracker, release_q |-> !parked_q[release_data_q.tracker])
-  `SMN_ASSERT(OneQueryTail, query_valid_i |-> $onehot0({query_tail, query_tail_wb}))
-  `SMN_ASSERT(OneParkTail, result_park |-> $onehot0({park_tail_a | park_tail_b, park_tail_wb}))
   `SMN_ASSERT(WakeOnlyParked, (wake_d & ~parked_q) == '0)
   `SMN_ASSERT(
       NoLookupAfterEviction,
       result_pass |-> !(b_next_q[result_tracker].valid && b_next_q[result_tracker].holder.wb))
 
-  `SMN_COVER(CoverPark, link && !result_park_way)
-  `SMN_COVER(CoverParkWay, link && result_park_way)
-  `SMN_COVER(CoverReplay, replay_o)
-  `SMN_COVER(CoverReplayOnLeaving, result_park && |(park_match_a & leaving_tracker))
   `SMN_COVER(CoverWbSplice, wb_release_q && (|wb_pred_a || |wb_pred_b))
   `SMN_COVER(CoverMoveB, moves_b && handover[3].link.valid)
   `SMN_COVER(CoverKeepB, keeps_b)
@@ -818,141 +694,38 @@ module smn_lock_table
   `SMN_COVER(CoverHandedWayKept, release_q && !release_data_q.keep_way && keep_way)
   `SMN_COVER(CoverWayQueueOnRelease, release_pass.valid && release_pass.line_valid)
   `SMN_COVER(CoverWayQueueAtT5, result_pass_on.valid)
-  `SMN_COVER(CoverWayQueueBehindWaiter, link && result_park_way && |(way_waiter & way_open))
 
+  // Whole-table invariants
 `ifndef SYNTHESIS
-  // Chain invariants, checked on the whole table every cycle: every link
-  // points at a live holder of the same line, no holder has two
-  // predecessors, every locked line has exactly one head and one chain
-  // through all its holders, a tracker behind another is parked, and a parked
-  // tracker has a predecessor
-  localparam int unsigned Entries = 2 * TRACKERS + WbEntries;
-
-  logic chains_ok;
-  logic parked_ok;
-  logic queues_ok;
-
-  function automatic int unsigned link_index(holder_t holder, logic in_b);
-    if (holder.wb) begin
-      return 2 * TRACKERS + 32'(holder.id);
-    end
-    return in_b ? TRACKERS + 32'(holder.id) : 32'(holder.id);
-  endfunction
-
-  always_comb begin
-    logic        [Entries-1:0] entry_valid;
-    line_addr_t  [Entries-1:0] entry_line;
-    link_t       [Entries-1:0] entry_next;
-    int unsigned               preds       [Entries];
-    int unsigned               members;
-    int unsigned               walked;
-    int unsigned               reached;
-    int unsigned               held;
-    int unsigned               at;
-
-    chains_ok = 1'b1;
-    parked_ok = 1'b1;
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      entry_valid[t] = a_valid_q[t];
-      entry_line[t] = a_line_q[t];
-      entry_next[t] = a_next_q[t];
-      entry_valid[TRACKERS+t] = b_valid_q[t];
-      entry_line[TRACKERS+t] = b_line_q[t];
-      entry_next[TRACKERS+t] = b_next_q[t];
-    end
-    for (int unsigned w = 0; w < WbEntries; w++) begin
-      entry_valid[2*TRACKERS+w] = wb_valid_q[w];
-      entry_line[2*TRACKERS+w]  = wb_line_q[w];
-      entry_next[2*TRACKERS+w]  = wb_next_q[w];
-    end
-    reached = 0;
-    held = 0;
-    members = 0;
-    walked = 0;
-    at = 0;
-    for (int unsigned e = 0; e < Entries; e++) begin
-      preds[e] = 0;
-    end
-
-    for (int unsigned e = 0; e < Entries; e++) begin
-      if (entry_valid[e] && entry_next[e].valid) begin
-        at = link_index(entry_next[e].holder, entry_next[e].in_b);
-        if (at >= Entries || !entry_valid[at] || entry_line[at] != entry_line[e]) begin
-          chains_ok = 1'b0;
-        end else begin
-          preds[at]++;
-        end
-      end else if (!entry_valid[e] && entry_next[e].valid) begin
-        chains_ok = 1'b0;
-      end
-    end
-
-    for (int unsigned e = 0; e < Entries; e++) begin
-      if (preds[e] > 1) begin
-        chains_ok = 1'b0;
-      end
-      if (entry_valid[e] && preds[e] == 0) begin
-        members = 0;
-        for (int unsigned f = 0; f < Entries; f++) begin
-          if (entry_valid[f] && entry_line[f] == entry_line[e]) begin
-            members++;
-          end
-        end
-        walked = 1;
-        at = e;
-        while (entry_next[at].valid && walked <= members) begin
-          at = link_index(entry_next[at].holder, entry_next[at].in_b);
-          walked++;
-        end
-        if (walked != members) begin
-          chains_ok = 1'b0;
-        end
-        reached += walked;
-      end
-      if (entry_valid[e]) begin
-        held++;
-      end
-    end
-
-    // A loop of holders with no head would be reached by no walk
-    if (reached != held) begin
-      chains_ok = 1'b0;
-    end
-
-    // Way queues: every waiter has exactly one predecessor, a holder of its
-    // way or an earlier waiter of it
-    queues_ok = 1'b1;
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      int unsigned way_preds;
-      way_preds = 0;
-      for (int unsigned u = 0; u < TRACKERS; u++) begin
-        if (way_next_q[u].valid && 32'(way_next_q[u].id) == t) begin
-          way_preds++;
-          if (32'(way_next_q[u].id) >= TRACKERS || set_q[u] != set_q[t] ||
-              !(wait_q[u] && wait_way_q[u] == wait_way_q[t] ||
-                way_a_q[u].valid && way_a_q[u].way == wait_way_q[t] ||
-                way_b_q[u].valid && way_b_q[u].way == wait_way_q[t])) begin
-            queues_ok = 1'b0;
-          end
-        end
-      end
-      if (way_preds != 32'(wait_q[t])) begin
-        queues_ok = 1'b0;
-      end
-      if ((preds[t] != 0 || preds[TRACKERS+t] != 0 || wait_q[t]) != parked_q[t]) begin
-        parked_ok = 1'b0;
-      end
-    end
-  end
+  smn_lock_chain_check #(
+      .SETS    (SETS),
+      .TRACKERS(TRACKERS)
+  ) u_chain_check (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .a_valid_i (a_valid_q),
+      .a_line_i  (a_line_q),
+      .a_next_i  (a_next_q),
+      .b_valid_i (b_valid_q),
+      .b_line_i  (b_line_q),
+      .b_next_i  (b_next_q),
+      .wb_valid_i(wb_valid_q),
+      .wb_line_i (wb_line_q),
+      .wb_next_i (wb_next_q),
+      .set_i     (set_q),
+      .way_a_i   (way_a_q),
+      .way_b_i   (way_b_q),
+      .wait_i    (wait_q),
+      .wait_way_i(wait_way_q),
+      .way_next_i(way_next_q),
+      .parked_i  (parked_q)
+  );
 
   logic wb_lock_of_victim;
   assign wb_lock_of_victim = result_i.victim_wb_id == wb_lock_id_i &&
                              result_i.victim_line == wb_lock_line_i;
 
   `SMN_ASSERT(WbLockOfVictim, wb_lock_valid_i |-> wb_lock_of_victim)
-  `SMN_ASSERT(ChainsConsistent, chains_ok)
-  `SMN_ASSERT(ParkedExactlyWhenQueued, parked_ok)
-  `SMN_ASSERT(WayQueuesConsistent, queues_ok)
 `endif
 
 endmodule
