@@ -59,7 +59,6 @@ module smn_tag_pipe
   localparam int unsigned SetBits = unsigned'($clog2(SETS));
   localparam int unsigned TagW = LineAddrW - SliceBits - SetBits;
   localparam int unsigned BankRows = SETS / TagBanks;
-  localparam int unsigned RowAddrW = SetBits - 2;
   localparam int unsigned EntryW = TagW + unsigned'($bits(
       llc_state_e
   )) + NumCores + 1 + CoreW + ClassW + RrpvW;
@@ -70,7 +69,6 @@ module smn_tag_pipe
 
   typedef logic [TagW-1:0] stored_tag_t;
   typedef logic [SetBits-1:0] set_index_t;
-  typedef logic [RowAddrW-1:0] row_addr_t;
   typedef logic [1:0] bank_t;
 
   typedef struct packed {
@@ -149,35 +147,10 @@ module smn_tag_pipe
     return set[1:0];
   endfunction
 
-  function automatic row_addr_t row_of(set_t set);
-    return set[SetBits-1:2];
-  endfunction
-
   function automatic logic owner_consistent(entry_t entry);
     return !entry.owner_valid || entry.core_valid == core_vec_t'(1) << entry.owner;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // ---------------------------------------------------------------------
-  // Reset walk
-  // ---------------------------------------------------------------------
-
-  logic      init_done_q;
-  row_addr_t init_row_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      init_row_q  <= '0;
-    end else if (!init_done_q) begin
-      init_row_q <= init_row_q + 1'b1;
-      if (init_row_q == row_addr_t'(BankRows - 1)) begin
-        init_done_q <= 1'b1;
-      end
-    end
-  end
-
-  assign init_done_o = init_done_q;
 
   // ---------------------------------------------------------------------
   // Pipeline registers
@@ -188,52 +161,26 @@ module smn_tag_pipe
   lookup_result_t t5_result_q;
 
   // ---------------------------------------------------------------------
-  // Tag banks: T1 read, T5 write
+  // Tag banks: T1 read, T5 write, and the reset walk
   // ---------------------------------------------------------------------
 
   code_row_t write_row;
   logic [TagBanks-1:0][RowW-1:0] bank_rdata;
 
-  for (genvar b = 0; b < TagBanks; b++) begin : g_bank
-    logic                 read;
-    logic                 write;
-    logic                 request;
-    logic                 write_enable;
-    row_addr_t            address;
-    logic      [RowW-1:0] wdata;
-
-    assign read  = pass_valid_i && bank_of(pass_i.set) == bank_t'(b);
-    assign write = t5_valid_q && bank_of(t5_result_q.set) == bank_t'(b);
-
-    // An all-zero codeword is a valid invalid entry
-    always_comb begin
-      if (!init_done_q) begin
-        request = 1'b1;
-        write_enable = 1'b1;
-        address = init_row_q;
-        wdata = '0;
-      end else begin
-        request = read || write;
-        write_enable = write;
-        address = write ? row_of(t5_result_q.set) : row_of(pass_i.set);
-        wdata = RowW'(write_row);
-      end
-    end
-
-    smn_ram_sp #(
-        .WIDTH(RowW),
-        .DEPTH(BankRows)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (request),
-        .we_i   (write_enable),
-        .addr_i (address),
-        .wdata_i(wdata),
-        .rdata_o(bank_rdata[b])
-    );
-
-    `SMN_ASSERT(ReadMeetsWrite, !(read && write))
-  end
+  smn_tag_banks #(
+      .ROW_W    (RowW),
+      .BANK_ROWS(BankRows)
+  ) u_banks (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_done_o (init_done_o),
+      .read_i      (pass_valid_i),
+      .read_set_i  (pass_i.set),
+      .write_i     (t5_valid_q),
+      .write_set_i (t5_result_q.set),
+      .write_row_i (RowW'(write_row)),
+      .bank_rdata_o(bank_rdata)
+  );
 
   // ---------------------------------------------------------------------
   // T1 to T2
@@ -383,48 +330,16 @@ module smn_tag_pipe
       .action_o           (t3_action)
   );
 
-  // One error event a pass: the lowest uncorrectable way, else the lowest
-  // corrected one
-  way_mask_t error_ways;
-  way_mask_t error_onehot;
-  way_t      error_way;
-  logic      error_found;
-  logic      report_errors;
-
-  assign report_errors = t3_valid_q && t3_pass_q.kind != PassInit;
-  assign error_ways = (t3_uncorrectable_q != '0) ? t3_uncorrectable_q : t3_corrected_q;
-
-  smn_lowest_one #(
-      .N(Ways)
-  ) u_error_pick (
-      .in_i    (error_ways),
-      .onehot_o(error_onehot),
-      .index_o (error_way),
-      .valid_o (error_found)
+  // Error event
+  smn_tag_error_report u_error_report (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .valid_i        (t3_valid_q),
+      .pass_i         (t3_pass_q),
+      .uncorrectable_i(t3_uncorrectable_q),
+      .corrected_i    (t3_corrected_q),
+      .error_event_o  (error_event_o)
   );
-
-  error_event_t error_event_d, error_event_q;
-
-  always_comb begin
-    error_event_d = '0;
-    error_event_d.valid = report_errors && error_found;
-    error_event_d.kind = (t3_uncorrectable_q != '0) ? EvTagUncorr : EvTagCorrected;
-    error_event_d.set = t3_pass_q.set;
-    error_event_d.way = error_way;
-    error_event_d.line_addr = t3_pass_q.line_addr;
-    error_event_d.agent = t3_pass_q.agent;
-    error_event_d.opcode = t3_pass_q.opcode;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      error_event_q <= '0;
-    end else begin
-      error_event_q <= error_event_d;
-    end
-  end
-
-  assign error_event_o = error_event_q;
 
   // Victim classification, choice in T4
   rrpv_t     [Ways-1:0] t3_rrpv;
@@ -807,113 +722,37 @@ module smn_tag_pipe
   // T5: writeback entry, row write, result
   // ---------------------------------------------------------------------
 
-  // With no free writeback entry the fill is dropped and the pass replays
-  logic t5_wb_replay;
-  logic t5_take_wb;
-
-  assign t5_wb_replay = t5_valid_q && t5_needs_wb_q && !wb_free_i;
-  assign t5_take_wb = t5_valid_q && t5_needs_wb_q && wb_free_i;
-  assign t5_commit = t5_valid_q && t5_fill_q && !t5_wb_replay;
-
-  // Fill and aging, unless the pass replays
-  row_t t5_write_row;
-
-  always_comb begin
-    t5_write_row = t5_row_q;
-    if (t5_commit) begin
-      for (int unsigned w = 0; w < Ways; w++) begin
-        if (t5_fill_way_q[w]) begin
-          t5_write_row[w] = t5_fill_entry_q;
-        end
-        t5_write_row[w].rrpv = t5_aged_rrpv_q[w];
-      end
-    end
-  end
-
-  // Error injection into the first valid way of the next row written
-  inject_kind_e inject_q;
-  way_mask_t    inject_candidates;
-  way_mask_t    inject_onehot;
-  way_t         inject_way;
-  logic         inject_found;
-  logic         inject_now;
-
-  for (genvar w = 0; w < Ways; w++) begin : g_inject
-    assign inject_candidates[w] = !t5_raw_q[w] && t5_write_row[w].state != LlcInvalid;
-  end
-
-  smn_lowest_one #(
-      .N(Ways)
-  ) u_inject_pick (
-      .in_i    (inject_candidates),
-      .onehot_o(inject_onehot),
-      .index_o (inject_way),
-      .valid_o (inject_found)
+  smn_tag_write #(
+      .entry_t(entry_t),
+      .CHECK_W(CheckW)
+  ) u_write (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .inject_i        (inject_i),
+      .valid_i         (t5_valid_q),
+      .fill_i          (t5_fill_q),
+      .needs_wb_i      (t5_needs_wb_q),
+      .row_i           (t5_row_q),
+      .check_i         (t5_check_q),
+      .fill_check_i    (t5_fill_check_q),
+      .raw_i           (t5_raw_q),
+      .aged_rrpv_i     (t5_aged_rrpv_q),
+      .fill_way_i      (t5_fill_way_q),
+      .fill_entry_i    (t5_fill_entry_q),
+      .result_i        (t5_result_q),
+      .commit_o        (t5_commit),
+      .write_data_o    (write_data),
+      .write_check_o   (write_check),
+      .write_delta_o   (write_delta),
+      .write_flip_o    (write_flip),
+      .wb_free_i       (wb_free_i),
+      .wb_alloc_id_i   (wb_alloc_id_i),
+      .wb_alloc_valid_o(wb_alloc_valid_o),
+      .wb_alloc_o      (wb_alloc_o),
+      .lock_result_o   (lock_result_o),
+      .replay_i        (replay_i),
+      .result_o        (result_o)
   );
-
-  assign inject_now = t5_valid_q && inject_found
-      && (inject_q == InjectTagSingle || inject_q == InjectTagDouble);
-
-  always_comb begin
-    write_flip = '0;
-    if (inject_now) begin
-      for (int unsigned w = 0; w < Ways; w++) begin
-        write_flip[w][0] = inject_onehot[w];
-        write_flip[w][1] = inject_onehot[w] && (inject_q == InjectTagDouble);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inject_q <= InjectNone;
-    end else if (inject_i.arm
-        && (inject_i.kind == InjectTagSingle || inject_i.kind == InjectTagDouble)) begin
-      inject_q <= inject_i.kind;
-    end else if (inject_now) begin
-      inject_q <= InjectNone;
-    end
-  end
-
-  // Check bits as encoded in T4, corrected in the ECC stage for the RRPV
-  // changes made since
-  assign write_data = data_row_t'(t5_write_row);
-
-  for (genvar w = 0; w < Ways; w++) begin : g_write
-    logic filled;
-    assign filled = t5_commit && t5_fill_way_q[w];
-    assign write_check[w] = filled ? t5_fill_check_q : t5_check_q[w];
-    assign write_delta[w] = t5_write_row[w].rrpv ^ (filled ? rrpv_t'(0) : t5_row_q[w].rrpv);
-  end
-
-  // Result
-  always_comb begin
-    lock_result_o = t5_result_q;
-    lock_result_o.valid = t5_valid_q;
-    if (t5_wb_replay) begin
-      lock_result_o.outcome = OutcomeReplay;
-      lock_result_o.victim_valid = 1'b0;
-    end
-    lock_result_o.victim_wb = t5_take_wb;
-    lock_result_o.victim_wb_id = wb_alloc_id_i;
-  end
-
-  always_comb begin
-    result_o = lock_result_o;
-    if (replay_i) begin
-      result_o.outcome = OutcomeReplay;
-    end
-  end
-
-  assign wb_alloc_valid_o = t5_take_wb;
-
-  always_comb begin
-    wb_alloc_o = '0;
-    wb_alloc_o.wb_id = wb_alloc_id_i;
-    wb_alloc_o.line_addr = t5_result_q.victim_line;
-    wb_alloc_o.notify = 1'b0;
-    wb_alloc_o.tracker = t5_result_q.tracker;
-  end
 
   // ---------------------------------------------------------------------
   // Checks
@@ -926,8 +765,6 @@ module smn_tag_pipe
   `SMN_ASSERT(MarkedPassRefused,
               t4_valid_q && t4_lookup && t4_pass_q.illegal && !t4_line_park_q |-> t4_error_q)
   `SMN_ASSERT_VALID_KNOWN(PassKnown, pass_valid_i, pass_i)
-  `SMN_ASSERT(NoPassBeforeInit, pass_valid_i |-> init_done_q)
-  `SMN_ASSERT(InitDoneHolds, init_done_q |=> init_done_q)
   `SMN_ASSERT(TrackerInRange, pass_valid_i |-> 32'(pass_i.tracker) < TRACKERS)
   `SMN_ASSERT(
       LookupSetMatchesLine,
@@ -935,39 +772,17 @@ module smn_tag_pipe
   `SMN_ASSERT(
       OneSetInFlight,
       pass_valid_i |-> !(t2_valid_q && t2_pass_q.set == pass_i.set) && !(t3_valid_q && t3_pass_q.set == pass_i.set) && !(t4_valid_q && t4_pass_q.set == pass_i.set) && !(t5_valid_q && t5_result_q.set == pass_i.set))
-  `SMN_ASSERT(
-      PicksAgree,
-      (!report_errors || !error_found || error_onehot[error_way]) && (!t5_valid_q || !inject_found || inject_onehot[inject_way]))
   `SMN_ASSERT(OneHit, t3_valid_q |-> $onehot0(t3_match))
   `SMN_ASSERT(AllocateHasWay, t4_valid_q && t4_allocate_q |-> t4_found || t4_victim_park)
   `SMN_ASSERT(FillNotUncorrectable, t4_valid_q && t4_fill |-> !t4_uncorrectable_q[t4_victim_way])
-  `SMN_ASSERT(
-      RawUnchanged,
-      t5_valid_q |-> (t5_raw_q & ~t5_fill_way_q) == t5_raw_q && (t5_raw_q & t5_fill_way_q) == '0)
   `SMN_ASSERT(FillConsistent, t4_valid_q && t4_fill |-> owner_consistent(t4_fill_entry))
   `SMN_ASSERT(WrittenEntryConsistent, t4_valid_q && t4_hit_done && owner_consistent(
                                       t4_row_q[t4_way]) |-> owner_consistent(t4_new_row[t4_way]))
   `SMN_ASSERT(ReadOnlyOnHit, data_read_valid_o |-> t4_hit_q && !t4_allocate_q)
-  `SMN_ASSERT(WbOnlyWhenFree, wb_alloc_valid_o |-> wb_free_i)
-  `SMN_ASSERT(
-      ReplayOnlyParks,
-      replay_i |-> t5_valid_q && (lock_result_o.outcome == OutcomePark || lock_result_o.outcome == OutcomeParkWay))
-  `SMN_ASSERT(CommitOnlyDone, t5_commit |-> lock_result_o.outcome == OutcomeDone)
-  `SMN_ASSERT_KNOWN(ResultValidKnown, result_o.valid)
-  `SMN_ASSERT_VALID_KNOWN(ResultKnown, result_o.valid, {
-                          result_o.outcome, result_o.kind, result_o.tracker, result_o.hit,
-                          result_o.way})
   `SMN_ASSERT_VALID_KNOWN(ReadKnown, data_read_valid_o, data_read_o)
-  `SMN_ASSERT_VALID_KNOWN(WbAllocKnown, wb_alloc_valid_o, wb_alloc_o)
   `SMN_ASSERT_KNOWN(EventsKnown, {error_event_o.valid, victim_event_o.valid, wb_alloc_valid_o,
                                   data_read_valid_o, query_valid_o, init_done_o})
   `SMN_ASSERT(ScrubNeverWaits, t4_valid_q && t4_scrub |-> t4_outcome == OutcomeDone)
-  `SMN_COVER(Fill, t5_commit)
-  `SMN_COVER(WbReplay, t5_wb_replay)
-  `SMN_COVER(LockReplay, replay_i)
-  `SMN_COVER(ParkWay, lock_result_o.valid && lock_result_o.outcome == OutcomeParkWay)
-  `SMN_COVER(UncorrectableSeen, error_event_o.valid && error_event_o.kind == EvTagUncorr)
-  `SMN_COVER(Injected, inject_now)
   `SMN_COVER(ScrubHit, t4_valid_q && t4_scrub && t4_way_hit)
   `SMN_COVER(ScrubSkipsLocked,
              t4_valid_q && t4_scrub && t4_way_skip_q && t4_valid_ways_q[t4_pass_q.way])

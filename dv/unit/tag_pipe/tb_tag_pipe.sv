@@ -128,10 +128,10 @@ module tb_tag_pipe
   logic [3:0][16*CodeW-1:0] bank_wdata;
 
   for (genvar b = 0; b < 4; b++) begin : g_bank_peek
-    assign bank_request[b] = u_dut.g_bank[b].request;
-    assign bank_write[b]   = u_dut.g_bank[b].write_enable;
-    assign bank_address[b] = u_dut.g_bank[b].address;
-    assign bank_wdata[b]   = u_dut.g_bank[b].wdata;
+    assign bank_request[b] = u_dut.u_banks.g_bank[b].request;
+    assign bank_write[b]   = u_dut.u_banks.g_bank[b].write_enable;
+    assign bank_address[b] = u_dut.u_banks.g_bank[b].address;
+    assign bank_wdata[b]   = u_dut.u_banks.g_bank[b].wdata;
   end
 
   logic [15:0][CodeW-1:0] written_code;
