@@ -2,6 +2,7 @@
 rtl/pkg/smn_pkg.sv
 rtl/pkg/smn_slice_pkg.sv
 rtl/pkg/smn_lock_pkg.sv
+rtl/pkg/smn_arb_pkg.sv
 rtl/pkg/smn_reg_pkg.sv
 -f rtl/common/common.f
 -f rtl/slice/tag_pipe.f

@@ -1,25 +1,20 @@
 // Stage A of the slice pipeline: one pass a cycle into T1
 //
 // Tracker passes (completions and woken retries) go first, then new requests
-// from an eight-entry input buffer, then maintenance, which moves ahead of new
-// requests once it has waited MaintPatience cycles (ScrubPatience for a scrub
-// step). Flush steps and scrub steps take turns when both can go. No pass may
-// read its tag bank in the cycle that the pass issued four cycles earlier
-// writes it, or enter a set that a pass in T1 to T4 holds, so we choose among
-// all buffered requests: the old batch before later arrivals, then round robin
-// over agents and classes, then age, and never a request ahead of an older one
-// for the same line. New requests and maintenance take the lowest free tracker
-// here, and two trackers are kept back for maintenance. Per agent we also tell
-// the router how many more requests we can take (its tracker limit less what
-// it holds and has buffered here), so requests of an agent at its limit wait
-// in that agent's own port buffer. A buffered request is never held back by
-// its agent's limit, so it cannot block the buffer even after the limit drops.
+// from the input buffer, then maintenance, which moves ahead of new requests
+// once it has waited MaintPatience cycles (ScrubPatience for a scrub step).
+// Flush steps and scrub steps take turns when both can go. No pass may read
+// its tag bank in the cycle that the pass issued four cycles earlier writes
+// it, or enter a set that a pass in T1 to T4 holds. New requests and
+// maintenance take the lowest free tracker here, and two trackers are kept
+// back for maintenance.
 
 `include "smn_assert.svh"
 
 module smn_slice_arb
   import smn_pkg::*;
   import smn_slice_pkg::*;
+  import smn_arb_pkg::*;
 #(
     parameter int unsigned NUM_SLICES = 16,
     parameter int unsigned SETS = 2048,
@@ -80,7 +75,6 @@ module smn_slice_arb
   localparam int unsigned SliceBits = unsigned'($clog2(NUM_SLICES));
   localparam int unsigned SetBits = unsigned'($clog2(SETS));
   localparam int unsigned SetLsb = LineOffsetW + SliceBits;
-  localparam int unsigned InFlight = 4;
   localparam int unsigned MaintPatience = 8;
   localparam int unsigned WaitW = unsigned'($clog2(MaintPatience + 1));
 
@@ -115,59 +109,12 @@ module smn_slice_arb
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A request that fails the port checks is refused by its lookup with
-  // ErrProtocol: a core ID other than the port, or an Atomic with a reserved
-  // operation or an address not aligned to its size
-  function automatic logic illegal_of(slice_req_t request);
-    logic wrong_core;
-    logic bad_atomic;
-    wrong_core = (32'(request.agent) < NumCores) &&
-        (request.req.core_id != request.agent[CoreW-1:0]);
-    bad_atomic = (request.req.opcode == OpAtomic) &&
-        ((request.req.atomic_op > AtomicUmin) || (request.req.addr[1:0] != 2'b00) ||
-         (request.req.atomic_size == AtomicSize64 && request.req.addr[2]));
-    return wrong_core || bad_atomic;
-  endfunction
-
-  function automatic agent_vec_t agent_onehot(agent_id_t agent);
-    agent_vec_t onehot;
-    for (int unsigned a = 0; a < NumAgents; a++) begin
-      onehot[a] = agent == agent_id_t'(a);
-    end
-    return onehot;
-  endfunction
-
   // ---------------------------------------------------------------------
   // Sets and banks in T1 to T4
   // ---------------------------------------------------------------------
 
-  logic [InFlight-1:0] flight_valid_q;
-  set_t [InFlight-1:0] flight_set_q;
-
-  function automatic logic set_blocked(set_t set, logic [InFlight-1:0] valid,
-                                       set_t [InFlight-1:0] sets);
-    logic blocked;
-    blocked = 1'b0;
-    for (int unsigned k = 0; k < InFlight; k++) begin
-      blocked |= valid[k] && sets[k] == set;
-    end
-    // The oldest of them writes its row while this pass reads
-    blocked |= valid[InFlight-1] && sets[InFlight-1][1:0] == set[1:0];
-    return blocked;
-  endfunction
-
-  // Blocked next cycle by the passes now in T1 to T3, which will then be in
-  // T2 to T4; only the pass issued this cycle is left to compare next cycle
-  function automatic logic blocked_later(set_t set, logic [InFlight-1:0] valid,
-                                         set_t [InFlight-1:0] sets);
-    logic blocked;
-    blocked = 1'b0;
-    for (int unsigned k = 0; k < InFlight - 1; k++) begin
-      blocked |= valid[k] && sets[k] == set;
-    end
-    blocked |= valid[InFlight-2] && sets[InFlight-2][1:0] == set[1:0];
-    return blocked;
-  endfunction
+  logic           [   InFlight-1:0] flight_valid_q;
+  set_t           [   InFlight-1:0] flight_set_q;
 
   // ---------------------------------------------------------------------
   // Trackers
@@ -225,131 +172,47 @@ module smn_slice_arb
   assign free_for_maint = free_count != '0;
 
   // ---------------------------------------------------------------------
-  // Input buffer
+  // Input buffer and the pick among new requests
   // ---------------------------------------------------------------------
 
-  entry_vec_t                       valid_q;
-  entry_vec_t                       valid_d;
-  entry_vec_t                       old_q;
-  entry_vec_t                       old_d;
-  entry_vec_t                       blocked_next_q;
-  entry_vec_t                       blocked_next_d;
-  entry_vec_t [        Entries-1:0] older_q;
-  entry_vec_t [        Entries-1:0] older_d;
-  entry_vec_t [        Entries-1:0] depends_q;
-  entry_vec_t [        Entries-1:0] depends_d;
-  slice_req_t [        Entries-1:0] entry_q;
-  entry_vec_t                       entry_illegal_q;
-  agent_vec_t [        Entries-1:0] entry_agent_q;
+  logic                     accept;
+  logic                     new_ok;
+  logic                     new_candidate;
+  slice_req_t               picked;
+  logic                     picked_illegal;
+  entry_vec_t               buffer_valid;
+  slice_req_t [Entries-1:0] buffer_entry;
+  agent_vec_t [Entries-1:0] buffer_agent;
+  entry_vec_t               pick;
+  entry_vec_t               cand_ok;
+  logic                     buffer_empty;
 
-  logic                             accept;
-  entry_vec_t                       arrival_same_line;
-  entry_vec_t                       write_onehot;
-  logic       [$clog2(Entries)-1:0] write_index;
-  logic                             write_any;
-
-  assign req_ready_o = init_done_i && !(&valid_q);
-  assign accept = req_valid_i && req_ready_o;
-
-  always_comb begin
-    for (int unsigned i = 0; i < Entries; i++) begin
-      arrival_same_line[i] = valid_q[i] && line_of(entry_q[i].req.addr) == line_of(req_i.req.addr);
-    end
-  end
-
-  smn_lowest_one #(
-      .N(Entries)
-  ) u_write_slot (
-      .in_i    (~valid_q),
-      .onehot_o(write_onehot),
-      .index_o (write_index),
-      .valid_o (write_any)
+  smn_arb_buffer #(
+      .NUM_SLICES(NUM_SLICES),
+      .SETS      (SETS)
+  ) u_buffer (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_i     (init_done_i),
+      .req_valid_i     (req_valid_i),
+      .req_i           (req_i),
+      .req_ready_o     (req_ready_o),
+      .accept_o        (accept),
+      .flight_valid_i  (flight_valid_q),
+      .flight_set_i    (flight_set_q),
+      .candidate_o     (new_candidate),
+      .take_new_i      (take_new),
+      .picked_o        (picked),
+      .picked_illegal_o(picked_illegal),
+      .valid_o         (buffer_valid),
+      .entry_o         (buffer_entry),
+      .entry_agent_o   (buffer_agent),
+      .pick_o          (pick),
+      .cand_ok_o       (cand_ok),
+      .buffer_empty_o  (buffer_empty)
   );
 
-  // ---------------------------------------------------------------------
-  // Candidates: the buffered requests, or the arriving one when the buffer
-  // is empty. Letting the arrival bypass only an empty buffer keeps its line
-  // compares off the pick path, and an empty buffer holds nothing it could
-  // overtake.
-  // ---------------------------------------------------------------------
-
-  // Round robin as a rank: the old batch first, then agents from agent_ptr_q
-  // upward and wrapping, then classes likewise, then age. The ranks come
-  // from registers only, so their compares run beside the eligibility logic.
-  typedef logic [11:0] rank_t;
-
-  logic       [            AgentW-1:0] agent_ptr_q;
-  logic       [              ClassW:0] class_ptr_q;
-  logic                                buffer_empty;
-  logic                                arrival_ok;
-  logic                                arrival_blocked;
-  entry_vec_t                          cand_waits;
-  entry_vec_t                          cand_blocked;
-  entry_vec_t                          cand_ok;
-  rank_t      [           Entries-1:0] rank;
-  entry_vec_t [           Entries-1:0] ahead;
-  entry_vec_t                          pick;
-  logic                                new_ok;
-  slice_req_t                          picked;
-  logic                                picked_illegal;
-  logic       [$bits(slice_req_t)-1:0] picked_bits;
-
-  assign buffer_empty = !(|valid_q);
-  assign arrival_blocked = set_blocked(set_of(req_i.req.addr), flight_valid_q, flight_set_q);
-  assign arrival_ok = accept && buffer_empty && !arrival_blocked;
-
-  always_comb begin
-    for (int unsigned i = 0; i < Entries; i++) begin
-      cand_waits[i] = |(depends_q[i] & valid_q);
-      cand_blocked[i] = blocked_next_q[i] ||
-          (flight_valid_q[0] && flight_set_q[0] == set_of(entry_q[i].req.addr));
-      cand_ok[i] = valid_q[i] && !cand_waits[i] && !cand_blocked[i];
-      rank[i] = {
-        !old_q[i],
-        entry_q[i].agent < agent_ptr_q,
-        entry_q[i].agent,
-        {1'b0, entry_q[i].req.cls} < class_ptr_q,
-        entry_q[i].req.cls
-      };
-    end
-    for (int unsigned i = 0; i < Entries; i++) begin
-      for (int unsigned j = 0; j < Entries; j++) begin
-        ahead[i][j] = rank[i] < rank[j] || (rank[i] == rank[j] && older_q[i][j]);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned i = 0; i < Entries; i++) begin
-      pick[i] = cand_ok[i];
-      for (int unsigned j = 0; j < Entries; j++) begin
-        if (j != i) begin
-          pick[i] &= !cand_ok[j] || ahead[i][j];
-        end
-      end
-    end
-    picked_bits = buffer_empty ? {req_i} : '0;
-    for (int unsigned i = 0; i < Entries; i++) begin
-      picked_bits |= {entry_q[i]} & {$bits(slice_req_t) {pick[i]}};
-    end
-    picked = slice_req_t'(picked_bits);
-    picked_illegal = buffer_empty && illegal_of(req_i);
-    for (int unsigned i = 0; i < Entries; i++) begin
-      picked_illegal |= pick[i] && entry_illegal_q[i];
-    end
-  end
-
-  assign new_ok = (|cand_ok || arrival_ok) && free_for_request;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      agent_ptr_q <= '0;
-      class_ptr_q <= '0;
-    end else if (take_new) begin
-      agent_ptr_q <= picked.agent + 1'b1;
-      class_ptr_q <= {1'b0, picked.req.cls} + 1'b1;
-    end
-  end
+  assign new_ok = new_candidate && free_for_request;
 
   // ---------------------------------------------------------------------
   // Choice of the pass
@@ -472,80 +335,6 @@ module smn_slice_arb
   end
 
   // ---------------------------------------------------------------------
-  // Buffer update
-  // ---------------------------------------------------------------------
-
-  entry_vec_t leave;
-  entry_vec_t stay;
-  entry_vec_t written;
-  logic       arrival_later;
-  entry_vec_t entry_later;
-
-  assign leave = take_new ? pick : '0;
-  assign stay = valid_q & ~leave;
-  assign written = (accept && !(take_new && buffer_empty)) ? write_onehot : '0;
-
-  always_comb begin
-    arrival_later = blocked_later(set_of(req_i.req.addr), flight_valid_q, flight_set_q);
-    for (int unsigned i = 0; i < Entries; i++) begin
-      entry_later[i] = blocked_later(set_of(entry_q[i].req.addr), flight_valid_q, flight_set_q);
-    end
-  end
-
-  always_comb begin
-    valid_d   = stay | written;
-    older_d   = older_q;
-    depends_d = depends_q;
-    for (int unsigned i = 0; i < Entries; i++) begin
-      blocked_next_d[i] = written[i] ? arrival_later : entry_later[i];
-      if (written[i]) begin
-        older_d[i]   = '0;
-        depends_d[i] = arrival_same_line & stay;
-      end
-    end
-    for (int unsigned i = 0; i < Entries; i++) begin
-      for (int unsigned j = 0; j < Entries; j++) begin
-        if (written[j]) begin
-          older_d[i][j]   = stay[i];
-          depends_d[i][j] = 1'b0;
-        end
-      end
-    end
-
-    // When the old batch has drained, everything waiting becomes the old batch
-    if (|(old_q & stay)) begin
-      old_d = old_q & stay;
-    end else begin
-      old_d = stay | written;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-      old_q <= '0;
-      blocked_next_q <= '0;
-      older_q <= '0;
-      depends_q <= '0;
-    end else begin
-      valid_q <= valid_d;
-      old_q <= old_d;
-      blocked_next_q <= blocked_next_d;
-      older_q <= older_d;
-      depends_q <= depends_d;
-    end
-  end
-
-  // Payloads are read only behind their valid bits
-  always_ff @(posedge clk_i) begin
-    if (|written) begin
-      entry_q[write_index] <= req_i;
-      entry_agent_q[write_index] <= agent_onehot(req_i.agent);
-      entry_illegal_q[write_index] <= illegal_of(req_i);
-    end
-  end
-
-  // ---------------------------------------------------------------------
   // Counters and pipeline registers
   // ---------------------------------------------------------------------
 
@@ -596,26 +385,8 @@ module smn_slice_arb
   assign alloc_o = alloc_q;
 
   // ---------------------------------------------------------------------
-  // Allowance toward the router
+  // Retirement, scrub trackers and the allowance toward the router
   // ---------------------------------------------------------------------
-
-  // An agent's requests here are those accepted and not yet retired: busy,
-  // just picked or buffered. The allowance in cycle t counts every request
-  // accepted before t, which the router relies on to stay exact. It is
-  // capped at AllowanceMax, which is more than the router ever holds in
-  // flight toward one slice, so the cap never holds a request back.
-  localparam int unsigned HeldNeed = unsigned'($clog2(TRACKERS + Entries + 1));
-  localparam int unsigned HeldW = (HeldNeed > TrackerIdW) ? HeldNeed : TrackerIdW;
-  localparam int unsigned AllowanceMax = (1 << AllowanceW) - 1;
-
-  typedef logic [HeldW-1:0] held_t;
-  typedef logic [AllowanceW-1:0] allowance_t;
-
-  // Owner of every tracker, written from the allocation register a cycle
-  // after the pick, which is long before the tracker can retire. Maintenance
-  // trackers count for no agent.
-  tracker_vec_t counted_q;
-  agent_id_t [TRACKERS-1:0] owner_q;
 
   tracker_vec_t retire_tracker;
 
@@ -650,129 +421,46 @@ module smn_slice_arb
   `SMN_ASSERT(ScrubCountMatches, 32'(scrub_count_q) == 32'($countones(scrub_busy_q)
               ) + 32'(alloc_valid_q && alloc_q.maint && alloc_q.maint_req.kind == MaintScrub))
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      counted_q <= '0;
-    end else begin
-      counted_q <= counted_q & ~retire_tracker;
-      if (alloc_valid_q) begin
-        counted_q <= (counted_q & ~retire_tracker & ~alloc_mask_q) |
-            (alloc_q.maint ? '0 : alloc_mask_q);
-      end
-    end
-  end
+  localparam int unsigned HeldNeed = unsigned'($clog2(TRACKERS + Entries + 1));
+  localparam int unsigned HeldW = (HeldNeed > TrackerIdW) ? HeldNeed : TrackerIdW;
+  localparam int unsigned UnseenW = $clog2(Entries + 4);
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      if (alloc_valid_q && !alloc_q.maint && alloc_mask_q[t]) begin
-        owner_q[t] <= alloc_q.request.agent;
-      end
-    end
-  end
+  logic                                    retire_counted;
+  agent_id_t                               retire_owner;
+  logic       [NumAgents-1:0][  HeldW-1:0] held;
+  logic       [NumAgents-1:0][UnseenW-1:0] unseen_count;
+  agent_vec_t [          1:0]              recent_picks;
 
-  logic       retire_counted;
-  agent_id_t  retire_owner;
-  agent_vec_t accept_onehot;
-  agent_vec_t retire_onehot;
-
-  assign retire_counted = |(counted_q & retire_tracker);
-
-  smn_onehot_mux #(
-      .N(TRACKERS),
-      .T(agent_id_t)
-  ) u_retire_owner (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .in_i    (owner_q),
-      .select_i(retire_tracker),
-      .out_o   (retire_owner)
+  smn_arb_allowance #(
+      .TRACKERS   (TRACKERS),
+      .AGENT_LINES(AGENT_LINES),
+      .ENTRIES    (Entries)
+  ) u_allowance (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tracker_limit_i (cfg_i.agent_tracker_limit),
+      .rdat_room_i     (rdat_room_i),
+      .accept_i        (accept),
+      .req_i           (req_i),
+      .take_new_i      (take_new),
+      .picked_i        (picked),
+      .alloc_valid_i   (alloc_valid_q),
+      .alloc_i         (alloc_q),
+      .alloc_mask_i    (alloc_mask_q),
+      .retire_tracker_i(retire_tracker),
+      .retire_agent_i  (tracker_retire_agent_i),
+      .req_allowance_o (req_allowance_o),
+      .retire_counted_o(retire_counted),
+      .retire_owner_o  (retire_owner),
+      .held_o          (held),
+      .unseen_o        (unseen_count),
+      .recent_picks_o  (recent_picks)
   );
-  assign accept_onehot = accept ? agent_onehot(req_i.agent) : '0;
-  assign retire_onehot = retire_counted ? agent_onehot(retire_owner) : '0;
-
-  // Requests that the data array's line room does not count yet: accepted,
-  // and picked less than two cycles ago, since the array counts a request
-  // from the cycle after its allocation. Each counts for its agent and a
-  // WriteStash also for its target, whatever the opcode, because the router
-  // cannot tell which of the requests it holds will return data.
-  function automatic agent_vec_t line_agents(slice_req_t request);
-    agent_vec_t agents;
-    agents = agent_onehot(request.agent);
-    if (request.req.opcode == OpWriteStash) begin
-      agents |= agent_onehot(agent_id_t'(request.req.stash_target));
-    end
-    return agents;
-  endfunction
-
-  typedef logic [$clog2(Entries + 4)-1:0] unseen_t;
-
-  agent_vec_t                 accept_lines;
-  agent_vec_t                 pick_lines;
-  agent_vec_t                 pick_lines_q;
-  agent_vec_t                 pick_lines_qq;
-  unseen_t    [NumAgents-1:0] unseen_q;
-  unseen_t    [NumAgents-1:0] unseen_d;
-
-  assign accept_lines = accept ? line_agents(req_i) : '0;
-  assign pick_lines   = take_new ? line_agents(picked) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_lines_q  <= '0;
-      pick_lines_qq <= '0;
-    end else begin
-      pick_lines_q  <= pick_lines;
-      pick_lines_qq <= pick_lines_q;
-    end
-  end
-
-  held_t      [NumAgents-1:0] held_q;
-  held_t      [NumAgents-1:0] held_d;
-  allowance_t [NumAgents-1:0] allowance_q;
-  allowance_t [NumAgents-1:0] allowance_d;
-
-  // Room under the tracker limit, and under the response-line cap as if
-  // every request in flight would return data
-  always_comb begin
-    for (int unsigned a = 0; a < NumAgents; a++) begin
-      logic [HeldW:0] limit_room;
-      logic [HeldW:0] line_room;
-      logic [HeldW:0] room;
-      held_d[a] = held_q[a] + held_t'(accept_onehot[a]) - held_t'(retire_onehot[a]);
-      unseen_d[a] = unseen_q[a] + unseen_t'(accept_lines[a]) - unseen_t'(pick_lines_qq[a]);
-      limit_room = {1'b0, HeldW'(cfg_i.agent_tracker_limit)} - {1'b0, held_d[a]};
-      line_room = (HeldW + 1)'(rdat_room_i[a]) - (HeldW + 1)'(unseen_d[a]);
-      room = (line_room < limit_room) ? line_room : limit_room;
-      if (limit_room[HeldW] || line_room[HeldW]) begin
-        allowance_d[a] = '0;
-      end else if (room > (HeldW + 1)'(AllowanceMax)) begin
-        allowance_d[a] = allowance_t'(AllowanceMax);
-      end else begin
-        allowance_d[a] = allowance_t'(room);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q <= '0;
-      unseen_q <= '0;
-      allowance_q <= '0;
-    end else begin
-      held_q <= held_d;
-      unseen_q <= unseen_d;
-      allowance_q <= allowance_d;
-    end
-  end
-
-  assign req_allowance_o = allowance_q;
 
   // ---------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------
 
-  `SMN_ASSERT_KNOWN(ReqValidKnown, req_valid_i)
-  `SMN_ASSERT_VALID_KNOWN(ReqKnown, req_valid_i, req_i)
   `SMN_ASSERT_KNOWN(PassRequestValidKnown, pass_request_valid_i)
   `SMN_ASSERT_VALID_KNOWN(PassRequestKnown, pass_request_valid_i, pass_request_i)
   `SMN_ASSERT_KNOWN(MaintValidKnown, maint_valid_i)
@@ -786,23 +474,17 @@ module smn_slice_arb
   `SMN_ASSERT_KNOWN(RetireValidKnown, tracker_retire_valid_i)
   `SMN_ASSERT_VALID_KNOWN(RetireKnown, tracker_retire_valid_i, {tracker_retire_tracker_i,
                                                                 tracker_retire_agent_i})
-  `SMN_ASSERT_KNOWN(RoomKnown, rdat_room_i)
   `SMN_ASSERT_KNOWN(InitDoneKnown, init_done_i)
   `SMN_ASSERT_KNOWN(PassValidKnown, pass_valid_o)
   `SMN_ASSERT_VALID_KNOWN(PassKnown, pass_valid_o, pass_o)
   `SMN_ASSERT_KNOWN(AllocValidKnown, alloc_valid_o)
   `SMN_ASSERT_VALID_KNOWN(AllocKnown, alloc_valid_o, alloc_o)
 
-  `SMN_ASSERT(ReqAgentInRange, req_valid_i |-> 32'(req_i.agent) < NumAgents)
   `SMN_ASSERT(RetireAgentInRange,
               tracker_retire_valid_i |-> 32'(tracker_retire_agent_i) < NumAgents)
   `SMN_ASSERT(RetireTrackerInRange,
               tracker_retire_valid_i |-> 32'(tracker_retire_tracker_i) < TRACKERS)
-  `SMN_ASSERT(RetireOfOwner, retire_counted |-> tracker_retire_agent_i == retire_owner)
-  `SMN_ASSERT(OneCandidate, $onehot0(pick))
   `SMN_ASSERT(OnePassSource, $onehot0({take_track, take_maint, take_new}))
-  `SMN_ASSERT(WriteIntoFreeSlot, (written & valid_q) == '0)
-  `SMN_ASSERT(WriteSlotFound, accept |-> write_any)
   `SMN_ASSERT(TrackerAvailable, (take_new || take_maint) |-> free_any)
 
   // The tracker unit shows a new tracker busy from the cycle after alloc_valid_o
@@ -819,14 +501,6 @@ module smn_slice_arb
                            (pass_o.set, 3)) && !($past(pass_valid_o, 4) && pass_o.set == $past
                            (pass_o.set, 4)))
 
-  // A request passes the buffer only when it is empty
-  `SMN_ASSERT(BypassOnlyEmpty, take_new && !(|pick) |-> buffer_empty && accept)
-
-  `SMN_ASSERT_KNOWN(AllowanceKnown, req_allowance_o)
-
-  `SMN_COVER(CoverBypass, take_new && buffer_empty)
-  `SMN_COVER(CoverBufferFull, &valid_q)
-  `SMN_COVER(CoverAgentAtLimitPassed, take_new && |(valid_q & ~cand_ok))
   `SMN_COVER(CoverMaintUrgent, take_maint && new_ok)
   `SMN_COVER(CoverScrubUrgent, take_scrub && new_ok)
   `SMN_COVER(CoverScrubBesideFlush, take_maint && maint_ok && scrub_ok)
@@ -850,7 +524,7 @@ module smn_slice_arb
     if (take_new) begin
       picked_agent_d = buffer_empty ? agent_onehot(req_i.agent) : '0;
       for (int unsigned i = 0; i < Entries; i++) begin
-        picked_agent_d |= entry_agent_q[i] & {NumAgents{pick[i]}};
+        picked_agent_d |= buffer_agent[i] & {NumAgents{pick[i]}};
       end
     end
   end
@@ -871,39 +545,13 @@ module smn_slice_arb
       BufferedPassesWhenFree,
       init_done_i && hit_read_ready_i && free_for_request && !track_ok && !maint_ok && !scrub_ok && |cand_ok |-> take_new)
 
-  // Same-line order and the per-entry copies, from the entries themselves
-  logic line_order_ok;
-  logic copies_ok;
+  // Busy trackers against the agents' counts
   logic busy_ok;
   logic retire_ok;
   agent_vec_t busy_nonzero;
 
   always_comb begin
     int unsigned total;
-    line_order_ok = 1'b1;
-    copies_ok = 1'b1;
-    for (int unsigned i = 0; i < Entries; i++) begin
-      if (leave[i]) begin
-        for (int unsigned j = 0; j < Entries; j++) begin
-          if (j != i && valid_q[j] && older_q[j][i] && line_of(
-                  entry_q[j].req.addr
-              ) == line_of(
-                  entry_q[i].req.addr
-              )) begin
-            line_order_ok = 1'b0;
-          end
-        end
-      end
-      if (valid_q[i]) begin
-        if (entry_agent_q[i] != agent_onehot(
-                entry_q[i].agent
-            ) || cand_blocked[i] != set_blocked(
-                set_of(entry_q[i].req.addr), flight_valid_q, flight_set_q
-            )) begin
-          copies_ok = 1'b0;
-        end
-      end
-    end
     total = 0;
     busy_nonzero = '0;
     for (int unsigned a = 0; a < NumAgents; a++) begin
@@ -914,8 +562,6 @@ module smn_slice_arb
     retire_ok = !retire_counted || |(agent_onehot(retire_owner) & (picked_agent_q | busy_nonzero));
   end
 
-  `SMN_ASSERT(BufferedSameLineInOrder, line_order_ok)
-  `SMN_ASSERT(EntryCopiesAgree, copies_ok)
   `SMN_ASSERT(BusyWithinTrackers, busy_ok)
   `SMN_ASSERT(RetireOfBusyAgent, retire_ok)
 
@@ -933,18 +579,18 @@ module smn_slice_arb
       int unsigned queued;
       int unsigned unseen;
       queued = 0;
-      unseen = 32'(pick_lines_q[a]) + 32'(pick_lines_qq[a]);
+      unseen = 32'(recent_picks[0][a]) + 32'(recent_picks[1][a]);
       for (int unsigned i = 0; i < Entries; i++) begin
-        queued += 32'(valid_q[i] && entry_agent_q[i][a]);
-        unseen += 32'(valid_q[i] && line_agents(entry_q[i]) [a]);
+        queued += 32'(buffer_valid[i] && buffer_agent[i][a]);
+        unseen += 32'(buffer_valid[i] && line_agents(buffer_entry[i]) [a]);
       end
-      if (32'(held_q[a]) != 32'(busy_q[a]) + 32'(picked_agent_q[a]) + queued) begin
+      if (32'(held[a]) != 32'(busy_q[a]) + 32'(picked_agent_q[a]) + queued) begin
         held_ok = 1'b0;
       end
-      if (32'(unseen_q[a]) != unseen) begin
+      if (32'(unseen_count[a]) != unseen) begin
         unseen_ok = 1'b0;
       end
-      allowance_spent[a] = (allowance_q[a] == '0) && (held_q[a] != '0);
+      allowance_spent[a] = (req_allowance_o[a] == '0) && (held[a] != '0);
     end
   end
 

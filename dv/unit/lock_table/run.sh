@@ -5,7 +5,7 @@ cd "$(dirname "$0")/../../.."
 
 sim=tools/sim.sh
 files=(+define+SMN_RAM_FLAT -Irtl/common rtl/pkg/smn_pkg.sv rtl/pkg/smn_slice_pkg.sv
-       rtl/pkg/smn_lock_pkg.sv
+       rtl/pkg/smn_lock_pkg.sv rtl/pkg/smn_arb_pkg.sv
        rtl/common/smn_lowest_one.sv rtl/common/smn_onehot_mux.sv rtl/common/smn_fifo.sv
        rtl/common/smn_ram_1r1w.sv
        -f rtl/slice/arb.f rtl/slice/smn_wb_axi.sv)
