@@ -88,14 +88,7 @@ module smn_data_ctrl
   localparam int unsigned CreditW = $clog2(RespLines + 1);
   localparam int unsigned SlotW = $clog2(RespLines);
   localparam int unsigned HitCountW = $clog2(HitDepth + 1);
-  localparam int unsigned PortCountW = $clog2(PortDepth + 1);
   localparam int unsigned EventCountW = $clog2(EventDepth + 1);
-
-  // Injection flips check bits of beat 0 word 0 rather than data bits, one for a single error and
-  // two for a double. The array then holds the error, while a responding write, which answers
-  // from the data bits of its write queue entry, still returns clean data.
-  localparam int unsigned InjectBitLow = WordW;
-  localparam int unsigned InjectBitHigh = WordW + 1;
 
   function automatic logic [BankW-1:0] bank_of(logic [BankW-1:0] set_low,
                                                logic [BankW-1:0] way_low);
@@ -205,81 +198,34 @@ module smn_data_ctrl
   // Write encoding and fault injection
   // ---------------------------------------------------------------------
 
-  logic                             inject_armed_q;
-  logic                             inject_double_q;
-  logic                             inject_data_arm;
-  line_t                            scrub_line_q;
-  set_t                             scrub_set_q;
-  way_t                             scrub_way_q;
-  tracker_id_t                      scrub_tracker_q;
-  line_t                            encode_line;
-  logic        [1:0][BeatCodeW-1:0] encode_code;
+  line_t                            scrub_line;
+  set_t                             scrub_set;
+  way_t                             scrub_way;
+  tracker_id_t                      scrub_tracker;
   logic        [1:0][BeatCodeW-1:0] write_code;
   data_read_t                       write_info;
   logic write_array, write_respond, write_error;
   logic [WordW-1:0] write_old_value;
 
-  assign encode_line = scrub_push ? scrub_line_q : write_i.data;
-
-  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_encode_beat
-    for (genvar word = 0; word < Words; word++) begin : g_encode_word
-      smn_secded_enc #(
-          .DATA_W(WordW)
-      ) u_encode (
-          .data_i(encode_line[beat*BeatW+word*WordW+:WordW]),
-          .code_o(encode_code[beat][word*WordCodeW+:WordCodeW])
-      );
-    end
-  end
-
-  always_comb begin
-    write_code = encode_code;
-    if (!scrub_push && inject_armed_q) begin
-      write_code[0][InjectBitLow]  = !encode_code[0][InjectBitLow];
-      write_code[0][InjectBitHigh] = encode_code[0][InjectBitHigh] ^ inject_double_q;
-    end
-  end
-
-  // A new arm replaces one that has not fired. A write accepted in the cycle of the arm still
-  // takes the old one.
-  assign inject_data_arm = inject_i.arm &&
-      (inject_i.kind == InjectDataDouble || inject_i.kind == InjectDataSingle);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inject_armed_q  <= 1'b0;
-      inject_double_q <= 1'b0;
-    end else if (inject_data_arm) begin
-      inject_armed_q  <= 1'b1;
-      inject_double_q <= (inject_i.kind == InjectDataDouble);
-    end else if (write_accept && write_i.write) begin
-      inject_armed_q <= 1'b0;
-    end
-  end
-
-  always_comb begin
-    write_info = '0;
-    if (scrub_push) begin
-      write_info.set = scrub_set_q;
-      write_info.way = scrub_way_q;
-      write_info.tracker = scrub_tracker_q;
-      write_info.dest = DestScrub;
-      write_array = 1'b1;
-      write_respond = 1'b0;
-      write_error = 1'b0;
-      write_old_value = '0;
-    end else begin
-      write_info.set = write_i.set;
-      write_info.way = write_i.way;
-      write_info.tracker = write_i.tracker;
-      write_info.header = write_i.header;
-      write_info.dest = write_i.respond ? DestResponse : DestLineBuffer;
-      write_array = write_i.write;
-      write_respond = write_i.respond;
-      write_error = write_i.error;
-      write_old_value = write_i.atomic.valid ? write_old_value_i : '0;
-    end
-  end
+  smn_data_encode u_encode (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .inject_i         (inject_i),
+      .write_i          (write_i),
+      .write_old_value_i(write_old_value_i),
+      .write_accept_i   (write_accept),
+      .scrub_push_i     (scrub_push),
+      .scrub_line_i     (scrub_line),
+      .scrub_set_i      (scrub_set),
+      .scrub_way_i      (scrub_way),
+      .scrub_tracker_i  (scrub_tracker),
+      .write_code_o     (write_code),
+      .write_info_o     (write_info),
+      .write_array_o    (write_array),
+      .write_respond_o  (write_respond),
+      .write_error_o    (write_error),
+      .write_old_value_o(write_old_value)
+  );
 
   // ---------------------------------------------------------------------
   // Banks and sink arbitration
@@ -533,16 +479,7 @@ module smn_data_ctrl
   // has room for six events: this operation's two and those of the two operations before it,
   // which may still be on their way to the queue
   logic [Sinks-1:0][EventCountW-1:0] event_count;
-  logic [PortCountW-1:0] line_credit_q, writeback_credit_q;
-
-  typedef enum logic [1:0] {
-    ScrubIdle,
-    ScrubRead,
-    ScrubRewrite,
-    ScrubDone
-  } scrub_state_e;
-
-  scrub_state_e scrub_state_q;
+  logic line_room, writeback_room, scrub_idle;
 
   always_comb begin
     for (int unsigned sink = 0; sink < Sinks; sink++) begin
@@ -550,9 +487,9 @@ module smn_data_ctrl
     end
   end
 
-  assign line_ok = sink_free[ToLine] && (line_credit_q >= PortCountW'(2'd2));
-  assign scrub_ok = sink_free[ToLine] && (scrub_state_q == ScrubIdle);
-  assign writeback_ok = sink_free[ToWriteback] && (writeback_credit_q >= PortCountW'(2'd2));
+  assign line_ok = sink_free[ToLine] && line_room;
+  assign scrub_ok = sink_free[ToLine] && scrub_idle;
+  assign writeback_ok = sink_free[ToWriteback] && writeback_room;
 
   // ---------------------------------------------------------------------
   // Response queue
@@ -601,167 +538,65 @@ module smn_data_ctrl
   // Line buffer and writeback ports
   // ---------------------------------------------------------------------
 
-  logic line_push, line_pop, line_full, line_empty;
-  linebuf_write_t line_beat;
-  logic writeback_push, writeback_pop, writeback_full, writeback_empty;
-  wb_data_t writeback_beat;
-  logic [PortCountW-1:0] line_count, writeback_count;
-  logic line_start, writeback_start;
-
-  assign line_push = sink_valid_q[ToLine] && sink_op_q[ToLine].dest != DestScrub;
-  assign line_beat.tracker = sink_op_q[ToLine].tracker;
-  assign line_beat.beat = sink_beat_q[ToLine];
-  assign line_beat.data = sink_data[ToLine];
-  assign line_beat.error = sink_any_uncorrectable[ToLine];
-
-  smn_fifo #(
-      .T    (linebuf_write_t),
-      .DEPTH(PortDepth)
-  ) u_line_port (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (line_push),
-      .data_i (line_beat),
-      .full_o (line_full),
-      .pop_i  (line_pop),
-      .data_o (linebuf_write_o),
-      .empty_o(line_empty),
-      .count_o(line_count)
+  smn_data_ports #(
+      .PORT_DEPTH(PortDepth)
+  ) u_ports (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .line_issue_i         (sink_start[ToLine]),
+      .line_issue_op_i      (start_op[ToLine]),
+      .writeback_start_i    (sink_start[ToWriteback]),
+      .line_valid_i         (sink_valid_q[ToLine]),
+      .line_op_i            (sink_op_q[ToLine]),
+      .line_beat_i          (sink_beat_q[ToLine]),
+      .line_data_i          (sink_data[ToLine]),
+      .line_error_i         (sink_any_uncorrectable[ToLine]),
+      .writeback_valid_i    (sink_valid_q[ToWriteback]),
+      .writeback_op_i       (sink_op_q[ToWriteback]),
+      .writeback_beat_i     (sink_beat_q[ToWriteback]),
+      .writeback_data_i     (sink_data[ToWriteback]),
+      .read_accept_i        (read_accept),
+      .read_i               (read_i[1]),
+      .line_room_o          (line_room),
+      .writeback_room_o     (writeback_room),
+      .linebuf_write_valid_o(linebuf_write_valid_o),
+      .linebuf_write_o      (linebuf_write_o),
+      .linebuf_write_ready_i(linebuf_write_ready_i),
+      .wb_data_valid_o      (wb_data_valid_o),
+      .wb_data_o            (wb_data_o),
+      .wb_data_ready_i      (wb_data_ready_i),
+      .wb_claim_valid_o     (wb_claim_valid_o),
+      .wb_claim_id_o        (wb_claim_id_o)
   );
-
-  assign linebuf_write_valid_o = !line_empty;
-  assign line_pop = !line_empty && linebuf_write_ready_i;
-
-  assign writeback_push = sink_valid_q[ToWriteback];
-  assign writeback_beat.wb_id = sink_op_q[ToWriteback].wb_id;
-  assign writeback_beat.beat = sink_beat_q[ToWriteback];
-  assign writeback_beat.data = sink_data[ToWriteback];
-
-  smn_fifo #(
-      .T    (wb_data_t),
-      .DEPTH(PortDepth)
-  ) u_writeback_port (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (writeback_push),
-      .data_i (writeback_beat),
-      .full_o (writeback_full),
-      .pop_i  (writeback_pop),
-      .data_o (wb_data_o),
-      .empty_o(writeback_empty),
-      .count_o(writeback_count)
-  );
-
-  assign wb_data_valid_o = !writeback_empty;
-  assign writeback_pop   = !writeback_empty && wb_data_ready_i;
-
-  // A writeback read claims its entry the cycle after it is accepted, which is before the
-  // tracker can commit the entry. Snoop data that came in anyway (a core that sent its data but
-  // never answered the snoop) must not be written to memory in place of the array's beats.
-  logic   wb_claim_valid_q;
-  wb_id_t wb_claim_id_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wb_claim_valid_q <= 1'b0;
-      wb_claim_id_q <= '0;
-    end else begin
-      wb_claim_valid_q <= read_accept && read_i[1].dest == DestWriteback;
-      if (read_accept) begin
-        wb_claim_id_q <= read_i[1].wb_id;
-      end
-    end
-  end
-
-  assign wb_claim_valid_o = wb_claim_valid_q;
-  assign wb_claim_id_o = wb_claim_id_q;
-
-  // Both beats' places are taken when the operation starts
-  assign line_start = sink_start[ToLine] && start_op[ToLine].dest != DestScrub;
-  assign writeback_start = sink_start[ToWriteback];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      line_credit_q <= PortCountW'(PortDepth);
-      writeback_credit_q <= PortCountW'(PortDepth);
-    end else begin
-      line_credit_q <= line_credit_q - (line_start ? PortCountW'(2'd2) : '0) + PortCountW'(line_pop);
-      writeback_credit_q <= writeback_credit_q - (writeback_start ? PortCountW'(2'd2) : '0) +
-          PortCountW'(writeback_pop);
-    end
-  end
 
   // ---------------------------------------------------------------------
   // Scrub: correct a line and write it back when a beat needed correction
   // ---------------------------------------------------------------------
 
-  logic scrub_start, scrub_beat, scrub_last;
-  logic scrub_fixed_q, scrub_bad_q;
-  logic scrub_done_clear;
+  logic scrub_done, scrub_done_clear;
 
-  assign scrub_start = sink_start[ToLine] && start_op[ToLine].dest == DestScrub;
-  assign scrub_beat  = sink_valid_q[ToLine] && sink_op_q[ToLine].dest == DestScrub;
-  assign scrub_last  = scrub_beat && sink_beat_q[ToLine];
-  assign scrub_bank  = bank_of(scrub_set_q[BankW-1:0], scrub_way_q[BankW-1:0]);
-  assign scrub_push  = (scrub_state_q == ScrubRewrite) && !write_full[scrub_bank];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scrub_state_q <= ScrubIdle;
-      scrub_fixed_q <= 1'b0;
-      scrub_bad_q <= 1'b0;
-      scrub_set_q <= '0;
-      scrub_way_q <= '0;
-      scrub_tracker_q <= '0;
-    end else begin
-      case (scrub_state_q)
-        ScrubIdle: begin
-          if (scrub_start) begin
-            scrub_state_q <= ScrubRead;
-            scrub_fixed_q <= 1'b0;
-            scrub_bad_q <= 1'b0;
-            scrub_set_q <= start_op[ToLine].set;
-            scrub_way_q <= start_op[ToLine].way;
-            scrub_tracker_q <= start_op[ToLine].tracker;
-          end
-        end
-        ScrubRead: begin
-          if (scrub_beat) begin
-            scrub_fixed_q <= scrub_fixed_q || sink_any_corrected[ToLine];
-            scrub_bad_q   <= scrub_bad_q || sink_any_uncorrectable[ToLine];
-          end
-          // An uncorrectable beat is left as it is, so that later reads still see the error
-          if (scrub_last) begin
-            if ((scrub_fixed_q || sink_any_corrected[ToLine]) &&
-                !(scrub_bad_q || sink_any_uncorrectable[ToLine])) begin
-              scrub_state_q <= ScrubRewrite;
-            end else begin
-              scrub_state_q <= ScrubDone;
-            end
-          end
-        end
-        ScrubRewrite: begin
-          if (scrub_push) begin
-            scrub_state_q <= ScrubIdle;
-          end
-        end
-        default: begin
-          if (scrub_done_clear) begin
-            scrub_state_q <= ScrubIdle;
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (scrub_beat && !sink_beat_q[ToLine]) begin
-      scrub_line_q[0+:BeatW] <= sink_data[ToLine];
-    end
-    if (scrub_beat && sink_beat_q[ToLine]) begin
-      scrub_line_q[BeatW+:BeatW] <= sink_data[ToLine];
-    end
-  end
+  smn_data_scrub u_scrub (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .line_issue_i        (sink_start[ToLine]),
+      .line_issue_op_i     (start_op[ToLine]),
+      .line_valid_i        (sink_valid_q[ToLine]),
+      .line_op_i           (sink_op_q[ToLine]),
+      .line_beat_i         (sink_beat_q[ToLine]),
+      .line_data_i         (sink_data[ToLine]),
+      .line_corrected_i    (sink_any_corrected[ToLine]),
+      .line_uncorrectable_i(sink_any_uncorrectable[ToLine]),
+      .write_full_i        (write_full),
+      .idle_o              (scrub_idle),
+      .push_o              (scrub_push),
+      .bank_o              (scrub_bank),
+      .line_o              (scrub_line),
+      .set_o               (scrub_set),
+      .way_o               (scrub_way),
+      .tracker_o           (scrub_tracker),
+      .done_o              (scrub_done),
+      .done_clear_i        (scrub_done_clear)
+  );
 
   // ---------------------------------------------------------------------
   // Write completion, one a cycle from the banks and the scrubber
@@ -782,8 +617,8 @@ module smn_data_ctrl
       done_request[bank] = bank_done[bank];
       done_tracker[bank] = bank_done_tracker[bank];
     end
-    done_request[Banks] = (scrub_state_q == ScrubDone);
-    done_tracker[Banks] = scrub_tracker_q;
+    done_request[Banks] = scrub_done;
+    done_tracker[Banks] = scrub_tracker;
   end
 
   smn_rr_arb #(
@@ -825,99 +660,18 @@ module smn_data_ctrl
   // Error events, one a cycle from the three sinks
   // ---------------------------------------------------------------------
 
-  error_event_t [Sinks-1:0] sink_event;
-  error_event_t [Sinks-1:0] event_stage_q;
-  logic         [Sinks-1:0] event_stage_valid_q;
-  error_event_t [Sinks-1:0] event_head;
-  logic [Sinks-1:0] event_push, event_pop, event_empty, event_full;
-  logic [Sinks-1:0] event_wanted, event_refused;
-  logic         [              1:0] refused_count;
-  logic         [        Sinks-1:0] event_grant;
-  logic         [$clog2(Sinks)-1:0] unused_event_index;
-  logic                             event_valid;
-  error_event_t                     error_event_q;
-  error_event_t                     granted_event;
-
-  always_comb begin
-    for (int unsigned sink = 0; sink < Sinks; sink++) begin
-      sink_event[sink] = '0;
-      sink_event[sink].valid = 1'b1;
-      sink_event[sink].kind = sink_any_uncorrectable[sink] ? EvDataUncorr : EvDataCorrected;
-      sink_event[sink].set = sink_op_q[sink].set;
-      sink_event[sink].way = sink_op_q[sink].way;
-      sink_event[sink].beat = sink_beat_q[sink];
-      sink_event[sink].agent = (sink == ToResponse) ? sink_op_q[sink].header.agent : '0;
-      event_wanted[sink] = event_stage_valid_q[sink];
-      event_refused[sink] = event_wanted[sink] && event_full[sink] && !event_pop[sink];
-      event_push[sink] = event_wanted[sink] && !event_refused[sink];
-    end
-    refused_count = 2'(event_refused[0]) + 2'(event_refused[1]) + 2'(event_refused[2]);
-  end
-
-  // Events are registered after the decoder, so the queue count is not at the end of the
-  // array read path
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_stage_valid_q <= '0;
-    end else begin
-      for (int unsigned sink = 0; sink < Sinks; sink++) begin
-        event_stage_valid_q[sink] <= sink_any_corrected[sink] || sink_any_uncorrectable[sink];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    event_stage_q <= sink_event;
-  end
-
-  for (genvar sink = 0; sink < Sinks; sink++) begin : g_event
-    smn_fifo #(
-        .T    (error_event_t),
-        .DEPTH(EventDepth)
-    ) u_event_queue (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (event_push[sink]),
-        .data_i (event_stage_q[sink]),
-        .full_o (event_full[sink]),
-        .pop_i  (event_pop[sink]),
-        .data_o (event_head[sink]),
-        .empty_o(event_empty[sink]),
-        .count_o(event_count[sink])
-    );
-  end
-
-  smn_rr_arb #(
-      .N(Sinks)
-  ) u_event_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (~event_empty),
-      .advance_i    (1'b1),
-      .grant_o      (event_grant),
-      .grant_index_o(unused_event_index),
-      .valid_o      (event_valid)
+  smn_data_events #(
+      .EVENT_DEPTH(EventDepth)
+  ) u_events (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .corrected_i    (sink_any_corrected),
+      .uncorrectable_i(sink_any_uncorrectable),
+      .op_i           (sink_op_q),
+      .beat_i         (sink_beat_q),
+      .event_count_o  (event_count),
+      .error_event_o  (error_event_o)
   );
-
-  assign event_pop = event_grant;
-
-  always_comb begin
-    granted_event = '0;
-    for (int unsigned sink = 0; sink < Sinks; sink++) begin
-      granted_event |= event_head[sink] & {$bits(error_event_t) {event_grant[sink]}};
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      error_event_q <= '0;
-    end else begin
-      error_event_q <= event_valid ? granted_event : '0;
-      error_event_q.dropped <= 4'(refused_count);
-    end
-  end
-
-  assign error_event_o = error_event_q;
 
   // ---------------------------------------------------------------------
   // Assertions
@@ -938,30 +692,12 @@ module smn_data_ctrl
   `SMN_ASSERT_KNOWN(ReadValidKnown, read_valid_i)
   `SMN_ASSERT_KNOWN(WriteValidKnown, write_valid_i)
   `SMN_ASSERT(SinkStartWhenFree, sink_start[ToLine] |-> !early_valid_q[ToLine])
-  `SMN_ASSERT(LinePortNoOverflow, line_push |-> !line_full)
-  `SMN_ASSERT(WritebackPortNoOverflow, writeback_push |-> !writeback_full)
-  `SMN_ASSERT(LineCreditBounded, 32'(line_credit_q) + 32'(line_count) <= PortDepth)
-  `SMN_ASSERT(WritebackCreditBounded, 32'(writeback_credit_q) + 32'(writeback_count) <= PortDepth)
-  `SMN_ASSERT(EventNoOverflow, (event_push & event_full & ~event_pop) == '0)
-  `SMN_ASSERT(ScrubOneAtATime, scrub_start |-> scrub_state_q == ScrubIdle)
-  `SMN_ASSERT(LinebufStable,
-              linebuf_write_valid_o && !linebuf_write_ready_i |=> linebuf_write_valid_o && $stable
-              (linebuf_write_o))
-  `SMN_ASSERT(WbDataStable, wb_data_valid_o && !wb_data_ready_i |=> wb_data_valid_o && $stable
-                            (wb_data_o))
   `SMN_ASSERT_KNOWN(DoneValidKnown, write_done_valid_o)
-  `SMN_ASSERT_KNOWN(ErrorValidKnown, error_event_o.valid)
   `SMN_ASSERT_KNOWN(ReadReadyKnown, read_ready_o)
   `SMN_ASSERT_KNOWN(WriteReadyKnown, write_ready_o)
-  `SMN_ASSERT(ClaimIdInRange, wb_claim_valid_o |-> 32'(wb_claim_id_o) < WbEntries)
-  `SMN_ASSERT_KNOWN(ClaimValidKnown, wb_claim_valid_o)
   `SMN_COVER(AllBanksBusy, &bank_issue)
   `SMN_COVER(AgentAtLineCap, |agent_full)
   `SMN_COVER(RespondWithError, sink_valid_q[ToResponse] && sink_write_q && sink_write_error_q)
-  `SMN_COVER(ScrubRewrites, scrub_push)
-  `SMN_COVER(InjectedSingle, inject_armed_q && !inject_double_q && write_accept && write_i.write)
-  `SMN_COVER(InjectedDouble, inject_armed_q && inject_double_q && write_accept && write_i.write)
-  `SMN_COVER(EventRefused, |event_refused)
   `SMN_COVER(HitReadyLow, active_q && !read_ready_o[0])
 
 endmodule
