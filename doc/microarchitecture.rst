@@ -61,14 +61,22 @@ Units
      - Wrapper for the units below.
    * - ``smn_slice_arb``
      - per slice
-     - Stage A: picks one pass a cycle and allocates trackers.
+     - Stage A: picks one pass a cycle and allocates trackers. The input
+       buffer and its pick are in ``smn_arb_buffer``, the allowance toward the
+       router in ``smn_arb_allowance``.
    * - ``smn_lock_table``
      - per slice
-     - Line locks, way locks and the retry chains.
+     - Line locks, way locks and the retry chains. The T2 lookup is in
+       ``smn_lock_lookup``, the T5 park check in ``smn_lock_park``, and the
+       whole-table invariants, for simulation only, in
+       ``smn_lock_chain_check``.
    * - ``smn_tag_pipe``
      - per slice
-     - Tag and directory SRAM in 4 banks, SECDED correct and rewrite, tag
-       compare, directory decision (``smn_dir_decide``).
+     - Tag and directory SRAM in 4 banks with the reset walk
+       (``smn_tag_banks``), SECDED correct and rewrite, tag compare,
+       directory decision (``smn_dir_decide``), tag error events
+       (``smn_tag_error_report``), T5 row write and result
+       (``smn_tag_write``).
    * - ``smn_victim_sel``
      - per slice
      - DRRIP with set dueling, secure tiers, way masks, shield quota, LFSR.
@@ -85,6 +93,9 @@ Units
    * - ``smn_data_ctrl``
      - per slice
      - Four data banks with SECDED per 64 bits, bank queues, response queue.
+       Write encoding and injection are in ``smn_data_encode``, the line
+       buffer and writeback ports in ``smn_data_ports``, the scrub in
+       ``smn_data_scrub`` and the error events in ``smn_data_events``.
    * - ``smn_atomic``
      - per slice
      - Far atomics on the line-write path, operand store.
@@ -95,6 +106,14 @@ Units
      - 1
      - APB4 registers, counters, windows, thresholds, interrupts, flush
        engine, error log.
+
+The arbiter, the lock table, the tag pipe and the data array controller
+contain sub-blocks of their own, named in the table, and the slice connects
+only to the outer module. Each sub-block carries the assertions and cover
+points of its own logic. Checks that relate two sub-blocks stay in the outer
+module, for example the arbiter's held count per agent against the requests
+in its buffer. The lock table's entry types and the arbiter's shared helpers
+are in ``smn_lock_pkg`` and ``smn_arb_pkg``.
 
 Common pieces live in ``rtl/common``: the SECDED encoder and decoder, RAM
 wrappers that map arrays above 4,096 bits to the platform's SRAM macros,
