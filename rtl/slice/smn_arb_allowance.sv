@@ -33,9 +33,11 @@ module smn_arb_allowance
     input logic       take_new_i,
     input slice_req_t picked_i,
 
-    // Tracker allocation and retirement
+    // Tracker allocation and retirement; only the owner of an allocation is read
     input logic                          alloc_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input tracker_alloc_t                alloc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic           [TRACKERS-1:0] alloc_mask_i,
     input logic           [TRACKERS-1:0] retire_tracker_i,
     input agent_id_t                     retire_agent_i,

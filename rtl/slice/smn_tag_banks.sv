@@ -31,12 +31,12 @@ module smn_tag_banks
   typedef logic [RowAddrW-1:0] row_addr_t;
   typedef logic [1:0] bank_t;
 
+  // Each helper reads a part of the set
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic bank_t bank_of(set_t set);
     return set[1:0];
   endfunction
 
-  // Upper set bits past the row address are not used
-  /* verilator lint_off UNUSEDSIGNAL */
   function automatic row_addr_t row_of(set_t set);
     return set[RowAddrW+1:2];
   endfunction
