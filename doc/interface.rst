@@ -673,7 +673,8 @@ reason given with it.
    requests outstanding, their answers could arrive in any order and the core
    could not tell which state the cache believes it holds. A stash that a
    core has accepted counts as its request for that line from the
-   SrspStashAccept until the core sends its CompAck (rule 8).
+   SrspStashAccept until the core sends its CompAck, or until it receives
+   the state I answer to a late accept (rule 8).
 
 2. **A private cache never drops a line silently.** It sends EvictClean for a
    line in S or E and WriteBackDirty for a line in M. The core-valid bits then
@@ -730,7 +731,10 @@ reason given with it.
    its modified line. So the core holds such an access until the stash data
    arrives, and then serves it from the line it now holds in E. A request
    that still needs the cache afterwards (CleanShared, CleanInvalid or
-   Atomic) is sent after the CompAck.
+   Atomic) is sent after the CompAck. When the accept came too late (see
+   `WriteStash`_), the two RDAT beats with state I end the hold instead. The
+   core installs nothing, sends no CompAck and may then send requests for
+   the line.
 
 Snoop answers
 -------------
@@ -1015,8 +1019,10 @@ not read memory.
 The DBIDResp goes out in the lookup, without waiting for the snoops. The I/O
 data is written into the line only when both beats and every snoop answer
 are in, and snooped data is dropped because the stash replaces the whole
-line. The Comp goes to the I/O agent once the line is written into the
-array. The slice then sends SnpStash to the target core, which answers with
+line. Once the line is written into the array, the slice queues the Comp to
+the I/O agent and starts the offer in the same step. The SnpStash does not
+wait for the I/O agent to take its Comp, so the Comp and the SnpStash can
+reach their agents in either order. The target core answers with
 SrspStashAccept or SrspStashDecline.
 
 - On accept, the target receives two RDAT beats with state E, the line's
@@ -1025,12 +1031,51 @@ SrspStashAccept or SrspStashDecline.
   until the CompAck.
 - On decline, nothing more happens. The line stays Dirty with no holder.
 
-The target's answer is waited for like any answer from an agent (see `Slice
-configuration`_). When it times out, the offer counts as declined and the
-line stays Dirty with no holder. When the target still owes the tracker the
-answer or data of one of its hit snoops that timed out, no SnpStash is sent,
-because it would carry the same handle (see `Errors`_). The offer then
-counts as declined at once. A WriteStash answered with an error Comp (ErrTag
+The line stays locked until the offer has finished. An offer finishes with
+a decline, with a timed-out answer, when it is declined at once (below), or
+after an accept with the target's CompAck or that CompAck's timeout. The
+tracker retires once the offer has finished and the I/O agent has taken the
+Comp. While only the Comp is left, the tracker holds no line and counts only
+against the I/O agent's tracker limit, like the final message of any other
+request (see `Tracker retirement bound`_). An I/O agent that holds
+``rsp_ready_i`` low therefore never keeps a line locked and never holds a
+core's response lines. For example, eight WriteStash offered to core 5 while
+the I/O agent holds RSP ready low all finish their offers, and core 5's own
+requests to that slice keep being admitted and retire within the bound.
+
+The target's answer is waited for like any answer from an agent, with the
+start given in `Slice configuration`_. When the wait times out, the offer
+counts as declined and the line stays Dirty with no holder. A
+SrspStashAccept that arrives after that is logged as a protocol error, as
+every late answer is, and is answered with two RDAT beats:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Value
+   * - ``state``
+     - I
+   * - ``stash``
+     - 1
+   * - ``err``
+     - ErrProtocol, on both beats
+   * - ``data``
+     - Zero
+   * - ``txn_id``
+     - 0
+   * - ``handle``
+     - The offer's tracker with ``snoop`` bit 0, as in the data of an
+       accepted offer
+
+The target installs nothing and sends no CompAck for these beats (rule 8).
+A SrspStashDecline that arrives late is dropped and logged like any other
+late answer.
+
+When the target still owes the tracker the answer or data of one of its hit
+snoops that timed out, no SnpStash is sent, because it would carry the same
+handle (see `Errors`_). The offer then counts as declined at once. A WriteStash answered with an error Comp (ErrTag
 on a miss in a set with an uncorrectable tag way, or ErrProtocol when its
 write data timed out) sends no SnpStash. In the ErrTag case the Comp goes
 out in the lookup instead of the DBIDResp, so the I/O agent sends no data.
@@ -1245,8 +1290,7 @@ core 9:
      |<--RSP DBIDResp------------|--SNP SnpInval X-->|             |
      |--WDAT X beats 0, 1------->|<--SRSP I----------|             |
      |                           | X written, Dirty  |             |
-     |<--RSP Comp----------------|                   |             |
-     |                           |--SNP SnpStash X---------------->|
+     |<--RSP Comp----------------|--SNP SnpStash X---------------->|
      |                           |<--SRSP StashAccept--------------|
      |                           |--RDAT X 0, 1 (E, stash)-------->|
      |                           |<--SRSP CompAck------------------|
@@ -1859,7 +1903,9 @@ An agent also has a response-line cap of 8 in every slice. A request that
 can return data takes one line of its agent when the slice admits it, and
 keeps it until its data leaves the slice's response queue, or until it
 retires if it returned none. ReadShared, ReadUnique, CleanUnique, ReadOnce and
-Atomic count for the requester, and WriteStash counts for its stash target. A
+Atomic count for the requester, and WriteStash counts for its stash target.
+A WriteStash whose offer finishes without sending data gives the target's
+line back at that point, not at its retirement. A
 slice admits a request only while the agent's lines and its requests waiting
 in the slice stay below 8. An agent therefore holds at most 8 of the 48 lines
 of a slice's response queue, and has at most 8 requests that can return data
@@ -1875,11 +1921,27 @@ request buffer at the port, as described in `Ordering`_, and other agents'
 requests pass them.
 
 RegTimeout bounds every wait of a tracker on an agent: a snoop answer and
-its data, write data after DBIDResp, a stash answer and a CompAck. A wait is
-counted from the cycle the slice queues the message that asks for the
-answer, so it includes any time the agent holds its ``ready`` low. A wait
-that lasts more than ``CYCLES`` cycles ends as follows, and logs a timeout
-error (kind 8) with the agent and opcode:
+its data, write data after DBIDResp, a stash answer and a CompAck. A snoop
+answer and write data are counted from the cycle the slice queues the
+message that asks for them, so the wait includes any time the agent holds
+its ``ready`` low. The other two waits start later:
+
+- A CompAck wait (ReadShared, ReadUnique, CleanUnique and an accepted stash)
+  starts in the cycle the first data beat enters the slice's response queue
+  for the agent, or the Comp of a CleanUnique served without data is queued.
+  Time spent in a bank queue or on the array read before that is not
+  counted. With ``CYCLES`` 16 and a long bank queue in front of the read, a
+  core that sends its CompAck promptly after its data never times out, and
+  the line is never released before its data has left.
+- A stash answer wait starts in the cycle the target takes the SnpStash at
+  its port (``snp_valid_o`` and ``snp_ready_i`` both high). A SnpStash that
+  the target has not taken within ``CYCLES`` cycles of being queued also
+  counts as declined. A core that takes the snoop and answers within
+  ``CYCLES`` cycles is never timed out, however long the SnpStash waited
+  behind other snoops in the router.
+
+A wait that lasts more than ``CYCLES`` cycles ends as follows, and logs a
+timeout error (kind 8) with the agent and opcode:
 
 - A snoop answer or its data: the core is taken to have answered I without
   data, and its bit is cleared. For a victim, the array's copy is written to
@@ -1887,7 +1949,8 @@ error (kind 8) with the agent and opcode:
 - Write data: nothing is written and the line keeps its previous data. A
   WriteBackDirty still clears the writer's bit and ownership. The Comp of a
   WriteStash and the RDAT beat of an Atomic then carry ErrProtocol.
-- A stash answer: the offer counts as declined.
+- A stash answer, or a SnpStash not taken in time: the offer counts as
+  declined. A later accept is answered as described in `WriteStash`_.
 - A CompAck: the tracker finishes as if it had arrived.
 
 A new timeout value applies to waits already running, and a wait that has
@@ -2380,7 +2443,8 @@ Errors
      - Error
    * - Unexpected WDAT, SRSP, stash answer or CompAck, including one whose
        slice field names no slice or whose handle names no waiting tracker
-     - Dropped
+     - Dropped. A late SrspStashAccept is also answered with state I (see
+       `WriteStash`_)
      - None
      - Agent
      - Error
@@ -2409,7 +2473,8 @@ requester, but keeps its handle, line buffer and snoop slot until every answer
 it asked that agent for has arrived, or until reset. The slice therefore never
 asks that agent for an answer under the same slice and handle in the
 meantime, and a late answer is always unexpected: it is dropped and logged,
-and the line it was meant for is not touched. For example, core 3 answers a
+and the line it was meant for is not touched. A late stash accept is the
+one answer that gets a reply, and that reply carries no data. For example, core 3 answers a
 snoop for X after the timeout, with data. Its answer cannot be taken for the
 answer to a later snoop for Y, because no later snoop to core 3 carries that
 handle until the answer for X is in. An agent that never answers keeps the
@@ -2483,12 +2548,13 @@ memory latency and the time agents take to answer. We write:
 The timeout caps S and A at ``RegTimeout + 2`` cycles each. A tracker that
 holds its line runs for at most ::
 
-   H = 2 * (6 + Q) + LR + LW + 4 * max(S, A) + D + P + 8
+   H = 2 * (6 + Q) + LR + LW + 5 * max(S, A) + D + P + 8
 
 cycles: two passes (lookup and completion), one memory read, one memory write
-(CleanShared and CleanInvalid), at most four waits on agents one after the
-other (the WriteStash flow: write data, snoop answers, stash answer, CompAck),
-one array write and the waits for the shared ports. A writeback entry holds
+(CleanShared and CleanInvalid), at most five waits on agents one after the
+other (the WriteStash flow: write data, snoop answers, the SnpStash being
+taken, the stash answer and the CompAck), one array write and the waits for
+the shared ports. A writeback entry holds
 its line for at most ``LW + 2 * E`` cycles, its own write time plus the
 writes ahead of it in AW order. A tracker can wait behind at most N - 1
 other trackers and E writeback entries for its line, so it retires
@@ -2503,16 +2569,18 @@ behind it, so the same bound holds for it.
 
 The bound assumes nothing about ``rsp_ready_i`` and ``rdat_ready_i`` for a
 request's final message, the last Comp or RDAT that is answered by no
-CompAck. The tracker releases its lines once that message is queued and stays
-busy only until the agent takes it, which may be never. In that time it holds
+CompAck. The Comp of a WriteStash is such a message, although its offer
+goes on after it is queued. The tracker releases its lines once that message
+is queued, or for a WriteStash once the offer has finished, and stays busy
+only until the agent takes it, which may be never. In that time it holds
 no line and counts only against its own agent's tracker limit, so no other
 agent's request waits for it, and the assertions on H and R do not count the
 wait.
 
 With the defaults (48 trackers, ``RegTimeout`` 4,096, a 150-cycle memory and
-D = 32), H is 17,512 cycles and R is 849,776. The bound is loose, because it
+D = 32), H is 21,610 cycles and R is 1,046,480. The bound is loose, because it
 assumes every agent stalls to the timeout. With agents that answer within
-100 cycles, R drops to 82,160. Each tracker checks H and R with assertions
+100 cycles, R drops to 86,960. Each tracker checks H and R with assertions
 computed from these terms, with S and A taken at their cap of
 ``RegTimeout + 2``.
 
