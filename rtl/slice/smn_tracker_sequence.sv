@@ -380,10 +380,11 @@ module smn_tracker_sequence
     record_o.opcode = req.opcode;
   end
 
-  // The stash offer follows the Comp, and only a line the I/O agent wrote
-  // is offered
-  assign offer_valid_o = in_flow_i && dec.stash && !flags.timed_out && flags.rsp_sent
-      && flags.write_done && snoops_settled;
+  // The offer starts in the cycle the Comp is queued and does not wait for
+  // the I/O agent to take it, so an agent holding RSP ready low never keeps
+  // the line. Only a line the I/O agent wrote is offered.
+  assign offer_valid_o = in_flow_i && dec.stash && !flags.timed_out && flags.write_done
+      && snoops_settled && comp_ready;
   assign offer_o = '{target: req.target, line_addr: req.line_addr, set: req.set, way: req.way};
 
   // Fields this module does not read
