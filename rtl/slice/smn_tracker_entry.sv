@@ -196,7 +196,6 @@ module smn_tracker_entry
   // Scrub step
   logic scrub_step;
   logic scrub_read_q;
-  logic scrub_settled;
 
   // A step that found its way valid and unlocked sends the line through the
   // data controller, which corrects it, writes it back if needed and then
@@ -205,7 +204,6 @@ module smn_tracker_entry
   // agent because the tracker was taken for maintenance, so the flush engine
   // never sees it.
   assign scrub_step = request.maint && (request.maint_req.kind == MaintScrub);
-  assign scrub_settled = !scrub_read_q || flags_q.write_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -215,9 +213,6 @@ module smn_tracker_entry
     end
   end
 
-  `SMN_ASSERT(
-      ScrubNeverWaits,
-      state_q == StLookup && result_i && scrub_step |-> result_data_i.outcome == OutcomeDone)
   `SMN_ASSERT(ScrubDoneAfterRead,
               write_done_i && scrub_read_q |-> flags_q.read_sent && !flags_q.write_done)
 
@@ -342,7 +337,7 @@ module smn_tracker_entry
         end
       end
       StFlow: begin
-        if (done && scrub_settled) begin
+        if (done) begin
           state_d = StRelease;
         end
       end

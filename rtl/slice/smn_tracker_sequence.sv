@@ -217,7 +217,8 @@ module smn_tracker_sequence
       && (!dec.stash || flags.timed_out || stash_finished_i)
       && (!flags.complete_needed || flags.complete_done)
       && (!dec.expect_ack || flags.ack_done || flags.timed_out)
-      && (!record_needed || flags.recorded);
+      && (!record_needed || flags.recorded)
+      && (!scrub_read_i || flags.write_done);
 
   assign snoops_settled_o = snoops_settled;
   assign clean_write_o = clean_write;
