@@ -173,6 +173,12 @@ package smn_slice_pkg;
     logic        error;        // an unexpected answer was dropped
   } snoop_done_t;
 
+  // SNP handshake at a core's port, reported to the slice that sent the snoop
+  typedef struct packed {
+    logic        valid;
+    tracker_id_t tracker;
+  } snp_taken_t;
+
   // Writeback entry taken by a tracker for a clean operation's memory write
   typedef struct packed {
     tracker_id_t tracker;
@@ -238,6 +244,7 @@ package smn_slice_pkg;
     rdat_header_t header;
     line_t        data;
     logic         error;        // the response carries ErrData
+    logic         blank;        // respond with zero data, the line buffer is not read
     atomic_cmd_t  atomic;
   } data_write_t;
 
@@ -346,6 +353,7 @@ package smn_slice_pkg;
   // flag is cleared when the flow starts.
   typedef struct packed {
     logic response_queued;
+    logic data_queued;
     logic snoop_sent;
     logic snoop_done;
     logic snoop_dirty;

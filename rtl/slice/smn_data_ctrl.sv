@@ -50,6 +50,10 @@ module smn_data_ctrl
     output logic                                   rdat_valid_o,
     output slice_rdat_t                            rdat_o,
 
+    // Beat 0 of a line entered the response queue, for the CompAck wait
+    output logic         rdat_queued_valid_o,
+    output rdat_header_t rdat_queued_o,
+
     // Line buffer and writeback ports
     output logic           linebuf_write_valid_o,
     output linebuf_write_t linebuf_write_o,
@@ -591,6 +595,8 @@ module smn_data_ctrl
       .write_data_i(response_beat),
       .write_error_i(sink_write_q ? sink_write_error_q : sink_any_uncorrectable[ToResponse]),
       .write_header_i(sink_op_q[ToResponse].header),
+      .queued_valid_o(rdat_queued_valid_o),
+      .queued_o(rdat_queued_o),
       .rdat_pending_o(rdat_pending_o),
       .rdat_grant_i(rdat_grant_i),
       .rdat_valid_o(rdat_valid_o),

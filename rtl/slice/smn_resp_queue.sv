@@ -53,6 +53,10 @@ module smn_resp_queue
     input logic                     write_error_i,
     input rdat_header_t             write_header_i,
 
+    // Beat 0 of a tracker's line is in its agent's list, which starts the CompAck wait
+    output logic         queued_valid_o,
+    output rdat_header_t queued_o,
+
     // Toward the router
     output agent_vec_t  rdat_pending_o,
     input  grant_t      rdat_grant_i,
@@ -96,8 +100,11 @@ module smn_resp_queue
   logic         [RowDataW-1:0]            ram_rdata;
 
   assign grant_valid = rdat_grant_i.valid;
-  assign link_valid  = write_valid_i && !write_beat_i;
-  assign link_agent  = write_header_i.agent;
+  assign link_valid = write_valid_i && !write_beat_i;
+  assign link_agent = write_header_i.agent;
+
+  assign queued_valid_o = link_valid && !write_header_i.handle.snoop;
+  assign queued_o = write_header_i;
 
   // Agent-indexed reads; an agent number past the last reads as zero
   always_comb begin
@@ -441,6 +448,7 @@ module smn_resp_queue
   `SMN_ASSERT(GrantNotWhileBeatZero, grant_valid |-> !(out_valid_q && !out_beat_q))
   `SMN_ASSERT(GrantAgentInRange, grant_valid |-> 32'(rdat_grant_i.agent) < NumAgents)
   `SMN_ASSERT(LinkAgentInRange, link_valid |-> 32'(link_agent) < NumAgents)
+  `SMN_ASSERT(QueuedTrackerInRange, queued_valid_o |-> 32'(queued_o.handle.tracker) < TRACKERS)
   `SMN_ASSERT(StreamTwoBeats,
               rdat_valid_o && !rdat_o.rdat.last |=> rdat_valid_o && rdat_o.rdat.beat)
   `SMN_ASSERT(SingleBeatAlone,

@@ -44,6 +44,9 @@ module smn_slice
     output logic        snp_valid_o,
     output slice_snp_t  snp_o,
 
+    // SNP handshakes at the core ports
+    input snp_taken_t [NumCores-1:0] snp_taken_i,
+
     // AXI4 master
     output logic    m_axi_awvalid_o,
     input  logic    m_axi_awready_i,
@@ -159,8 +162,11 @@ module smn_slice
   logic wb_entry_valid;
   wb_alloc_t wb_entry;
   logic wb_unlock_valid;
-  logic [TRACKERS-1:0] snoop_owed;
   core_vec_t [TRACKERS-1:0] snoop_owed_cores;
+  logic late_accept_valid;
+  tracker_id_t late_accept_tracker;
+  logic rdat_queued_valid;
+  rdat_header_t rdat_queued;
   logic wdat_take, wdat_operand;
 
   assign wb_request_ready = wb_free && !wb_alloc_valid;
@@ -331,8 +337,11 @@ module smn_slice
       .wdat_operand_o           (wdat_operand),
       .srsp_valid_i             (srsp_to_tracker),
       .srsp_i                   (srsp_i),
-      .snoop_owed_i             (snoop_owed),
       .snoop_owed_cores_i       (snoop_owed_cores),
+      .late_accept_valid_i      (late_accept_valid),
+      .late_accept_tracker_i    (late_accept_tracker),
+      .data_queued_valid_i      (rdat_queued_valid),
+      .data_queued_i            (rdat_queued),
       .rsp_pending_o            (rsp_pending_o),
       .rsp_grant_i              (rsp_grant_i),
       .rsp_valid_o              (rsp_valid_o),
@@ -369,12 +378,14 @@ module smn_slice
       .srsp_i               (srsp_i),
       .wdat_valid_i         (wdat_to_snoop),
       .wdat_i               (wdat_i),
+      .snp_taken_i          (snp_taken_i),
       .linebuf_write_valid_o(linebuf_write_valid[0]),
       .linebuf_write_o      (linebuf_write[0]),
       .wb_data_valid_o      (wb_data_valid[1]),
       .wb_data_o            (wb_data[1]),
-      .owed_o               (snoop_owed),
       .owed_cores_o         (snoop_owed_cores),
+      .late_accept_valid_o  (late_accept_valid),
+      .late_accept_tracker_o(late_accept_tracker),
       .error_event_o        (unit_events[2])
   );
 
@@ -423,6 +434,8 @@ module smn_slice
       .rdat_grant_i         (rdat_grant_i),
       .rdat_valid_o         (rdat_valid_o),
       .rdat_o               (rdat_o),
+      .rdat_queued_valid_o  (rdat_queued_valid),
+      .rdat_queued_o        (rdat_queued),
       .linebuf_write_valid_o(linebuf_write_valid[1]),
       .linebuf_write_o      (linebuf_write[1]),
       .linebuf_write_ready_i(linebuf_write_ready[1]),

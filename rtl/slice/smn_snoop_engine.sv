@@ -6,6 +6,7 @@
 // snoop data are matched to the slot by handle and core; data is steered at
 // once to the slot's sink, and the slot reports done when every snooped core
 // has answered and any data it announced has arrived, or when it times out.
+// A SnpStash's answer wait starts again when the target takes it at its port.
 
 `include "smn_assert.svh"
 
@@ -39,16 +40,21 @@ module smn_snoop_engine
     input logic        wdat_valid_i,
     input slice_wdat_t wdat_i,
 
+    // SNP handshakes at the core ports for our snoops
+    input snp_taken_t [NumCores-1:0] snp_taken_i,
+
     // Data sinks
     output logic           linebuf_write_valid_o,
     output linebuf_write_t linebuf_write_o,
     output logic           wb_data_valid_o,
     output wb_data_t       wb_data_o,
 
-    // Slots whose timed-out answers have not all arrived yet, and the cores
-    // that still owe each slot an answer or data
-    output logic      [TRACKERS-1:0] owed_o,
+    // Cores that still owe each slot an answer or data after a timeout
     output core_vec_t [TRACKERS-1:0] owed_cores_o,
+
+    // A stash accept that came after its slot timed out
+    output logic        late_accept_valid_o,
+    output tracker_id_t late_accept_tracker_o,
 
     output error_event_t error_event_o
 );
@@ -190,6 +196,10 @@ module smn_snoop_engine
   assign answer_late = answer_valid && !answer_expected && answer_in_range
       && owed_answer_at[answer_slot][answer_core];
 
+  assign late_accept_valid_o = answer_late && (srsp_i.srsp.kind == SrspStashAccept)
+      && (kind_at[answer_slot] == SnpStash);
+  assign late_accept_tracker_o = tracker_id_t'(answer_slot);
+
   // A state the snoop kind does not allow is taken as I (a decline for a
   // stash offer) and logged; data it announces is taken as usual
   logic answer_malformed;
@@ -262,6 +272,7 @@ module smn_snoop_engine
 
   logic [TRACKERS-1:0] complete;
   logic [TRACKERS-1:0] expired;
+  logic [TRACKERS-1:0] restart;
   logic [TRACKERS-1:0] done_grant;
   logic [TrackerBits-1:0] done_index;
   logic done_any;
@@ -270,7 +281,7 @@ module smn_snoop_engine
   for (genvar t = 0; t < TRACKERS; t++) begin : g_complete
     assign complete[t] = active_q[t] && (timed_out_q[t]
         || (waiting_q[t] == '0 && (!data_announced_q[t] || beats_q[t] == 2'b11)));
-    assign expired[t] = active_q[t] && !complete[t] && (cfg_i.timeout != '0)
+    assign expired[t] = active_q[t] && !complete[t] && !restart[t] && (cfg_i.timeout != '0)
         && (timer_q[t] >= cfg_i.timeout);
   end
 
@@ -474,6 +485,35 @@ module smn_snoop_engine
   assign snp_o = snp_q;
 
   // ---------------------------------------------------------------------
+  // SnpStash taken by its target
+  // ---------------------------------------------------------------------
+
+  // The handshakes come from the far side of the router late in the cycle,
+  // so we register them first. A restart therefore lands a cycle after the
+  // handshake, and loads 1 rather than 0 to count that cycle.
+  snp_taken_t [NumCores-1:0] taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else begin
+      taken_q <= snp_taken_i;
+    end
+  end
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_restart
+    core_vec_t taken_here;
+
+    for (genvar c = 0; c < NumCores; c++) begin : g_core
+      assign taken_here[c] = taken_q[c].valid
+          && (taken_q[c].tracker == tracker_id_t'(unsigned'(t)));
+    end
+
+    assign restart[t] = active_q[t] && !timed_out_q[t] && (kind_q[t] == SnpStash)
+        && |(taken_here & snooped_q[t]);
+  end
+
+  // ---------------------------------------------------------------------
   // Slot state
   // ---------------------------------------------------------------------
 
@@ -549,13 +589,24 @@ module smn_snoop_engine
           timed_out_q[t] <= 1'b1;
         end
         timer_q[t] <= (active_q[t] && !complete[t]) ? timer_q[t] + 16'd1 : '0;
+        if (restart[t]) begin
+          timer_q[t] <= 16'd1;
+        end
       end
     end
 
-    // What a timeout leaves owed: the cores that had not answered and the
-    // beats of announced data. A late answer may announce data of its own.
-    logic late_answer_here;
-    logic late_data_here;
+    // What a timeout leaves owed: the cores that were sent the snoop and had
+    // not answered, and the beats of announced data. A snoop that never left
+    // the slice is owed nothing, or its tracker would wait for it until reset.
+    // A late answer may announce data of its own.
+    logic      late_answer_here;
+    logic      late_data_here;
+    core_vec_t unsent;
+
+    for (genvar c = 0; c < NumCores; c++) begin : g_unsent
+      assign unsent[c] = send_q[c][t]
+          && !(snp_grant_ok && snp_core == core_id_t'(unsigned'(c)) && snp_pick[t]);
+    end
 
     assign late_answer_here = answer_late && (answer_slot == TrackerBits'(unsigned'(t)));
     assign late_data_here   = data_late && (data_slot == TrackerBits'(unsigned'(t)));
@@ -566,7 +617,8 @@ module smn_snoop_engine
         owed_beats_q[t]  <= '0;
         owed_core_q[t]   <= '0;
       end else if (expired[t]) begin
-        owed_answer_q[t] <= waiting_q[t] & ~(answer_here ? core_vec_t'(1) << answer_core : '0);
+        owed_answer_q[t] <= waiting_q[t] & ~unsent
+            & ~(answer_here ? core_vec_t'(1) << answer_core : '0);
         owed_beats_q[t] <= (data_announced_q[t] || (answer_here && answer_announces))
             ? ~(beats_q[t] | (data_here ? 2'(1) << wdat_i.wdat.beat : 2'b00)) : 2'b00;
         owed_core_q[t] <= (answer_here && answer_announces) ? answer_core : data_core_q[t];
@@ -584,7 +636,6 @@ module smn_snoop_engine
       end
     end
 
-    assign owed_o[t] = (owed_answer_q[t] != '0) || (owed_beats_q[t] != '0);
     assign owed_cores_o[t] = owed_answer_q[t]
         | ((owed_beats_q[t] != '0) ? core_vec_t'(1) << owed_core_q[t] : '0);
   end
@@ -685,5 +736,10 @@ module smn_snoop_engine
   `SMN_COVER(MalformedAnswer, malformed_answer)
   `SMN_COVER(LateAnswer, answer_late)
   `SMN_COVER(LateData, data_late)
+  `SMN_COVER(LateStashAccept, late_accept_valid_o)
+  `SMN_COVER(StashTakenRestart, |restart)
+  `SMN_COVER(ExpiredUnsent, |(expired & send_any))
+  `SMN_ASSERT(RestartOnlyStash, (restart & ~active_q) == '0)
+  `SMN_ASSERT(LateAcceptInRange, late_accept_valid_o |-> 32'(late_accept_tracker_o) < TRACKERS)
 
 endmodule

@@ -1,11 +1,11 @@
 // Stash unit of one slice
 //
-// A WriteStash tracker hands us its line once the line is in the array and
-// the I/O agent has its Comp. We send SnpStash to the target through the
-// tracker's own snoop slot, and on an accept we send the line to the target
-// in E from the tracker's line buffer and wait for its CompAck. We hold one
-// offer per tracker, so all TRACKERS offers can be in flight at once, and an
-// offer never waits for room here.
+// A WriteStash tracker hands us its line in the cycle it queues the I/O
+// agent's Comp. We send SnpStash to the target through the tracker's own
+// snoop slot, and on an accept we send the line to the target in E from the
+// tracker's line buffer and wait for its CompAck, timed by the tracker's own
+// wait timer. An accept that comes after its offer timed out gets two blank
+// RDAT beats with state I and ErrProtocol, so the core can end its hold.
 
 `include "smn_assert.svh"
 
@@ -15,9 +15,8 @@ module smn_stash
 #(
     parameter int unsigned TRACKERS = 48
 ) (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic [15:0] timeout_i,
+    input logic clk_i,
+    input logic rst_ni,
 
     // Offers from the trackers, and how each one went
     input  logic         [TRACKERS-1:0] offer_valid_i,
@@ -36,12 +35,20 @@ module smn_stash
     input  snoop_done_t                   snoop_done_data_i,
     input  core_vec_t      [TRACKERS-1:0] snoop_owed_i,
 
+    // Accepts that came after the slot timed out
+    input logic [TRACKERS-1:0] late_accept_i,
+
     // Line buffer out to the target
     output logic        [TRACKERS-1:0] write_request_o,
     output data_write_t [TRACKERS-1:0] write_o,
     input  logic        [TRACKERS-1:0] write_issued_i,
     output logic        [TRACKERS-1:0] write_open_o,
     input  logic        [TRACKERS-1:0] write_done_i,
+    input  logic        [TRACKERS-1:0] data_queued_i,
+
+    // CompAck wait, timed by the tracker entry
+    output logic [TRACKERS-1:0] ack_waiting_o,
+    input  logic [TRACKERS-1:0] ack_expired_i,
 
     // CompAck from the target
     input  logic        srsp_valid_i,
@@ -57,25 +64,33 @@ module smn_stash
     logic answered;
     logic accepted;
     logic data_sent;
+    logic data_queued;
     logic data_done;
     logic ack_done;
     logic timed_out;
   } offer_flags_t;
 
-  offer_flags_t [   TRACKERS-1:0]       flags_q;
-  logic         [   TRACKERS-1:0][15:0] timer_q;
-  logic         [   TRACKERS-1:0]       ack_owed_q;
-  logic         [   TRACKERS-1:0]       ack_open;
-  logic         [   TRACKERS-1:0]       skipped;
+  offer_flags_t [   TRACKERS-1:0] flags_q;
+  logic         [   TRACKERS-1:0] ack_owed_q;
+  logic         [   TRACKERS-1:0] ack_open;
+  logic         [   TRACKERS-1:0] skipped;
+
+  // Late accepts waiting for their blank answer. The tracker stays owed
+  // until the answer is both done in the array controller and queued, so a
+  // later flow of the tracker never sees its queue report.
+  logic         [   TRACKERS-1:0] late_q;
+  logic         [   TRACKERS-1:0] late_sent_q;
+  logic         [   TRACKERS-1:0] late_done_q;
+  logic         [   TRACKERS-1:0] late_queued_q;
 
   // CompAck match, by handle and the slot's target
-  logic                                 ack_valid;
-  logic         [TrackerBits-1:0]       ack_slot;
-  logic         [      Slots-1:0]       ack_open_at;
-  logic         [      Slots-1:0]       ack_owed_at;
-  core_id_t     [      Slots-1:0]       target_at;
-  logic                                 ack_from_target;
-  logic                                 ack_late;
+  logic                           ack_valid;
+  logic         [TrackerBits-1:0] ack_slot;
+  logic         [      Slots-1:0] ack_open_at;
+  logic         [      Slots-1:0] ack_owed_at;
+  core_id_t     [      Slots-1:0] target_at;
+  logic                           ack_from_target;
+  logic                           ack_late;
 
   for (genvar t = 0; t < Slots; t++) begin : g_view
     if (t < TRACKERS) begin : g_live
@@ -104,6 +119,9 @@ module smn_stash
     logic         late_here;
     logic         expired;
     logic         target_owed;
+    logic         late_open;
+    logic         late_done;
+    logic         late_queued;
 
     assign flags = flags_q[t];
     assign ack_here = ack_expected_o && (ack_slot == TrackerBits'(unsigned'(t)));
@@ -119,15 +137,23 @@ module smn_stash
     assign snoop_request_o[t] = offer_valid_i[t] && !flags.sent && !flags.answered && !target_owed;
     assign snoop_open_o[t] = flags.sent && !flags.answered;
     assign accept_o[t] = snoop_done_i[t] && snoop_done_data_i.kept[offer_i[t].target];
-    assign write_request_o[t] = offer_valid_i[t] && flags.accepted && !flags.data_sent;
-    assign write_open_o[t] = flags.data_sent && !flags.data_done;
-    assign ack_open[t] = offer_valid_i[t] && flags.accepted && flags.data_sent
+    assign late_open = late_sent_q[t] && !late_done_q[t];
+    assign late_done = late_done_q[t] || (late_open && write_done_i[t]);
+    assign late_queued = late_queued_q[t] || (late_sent_q[t] && data_queued_i[t]);
+    assign write_request_o[t] = (offer_valid_i[t] && flags.accepted && !flags.data_sent)
+        || (late_q[t] && !late_sent_q[t]);
+    assign write_open_o[t] = (flags.data_sent && !flags.data_done) || late_open;
+
+    // The wait starts when beat 0 is in the response queue, not at the issue
+    assign ack_open[t] = offer_valid_i[t] && flags.accepted && flags.data_queued
         && !flags.ack_done && !flags.timed_out;
+    assign ack_waiting_o[t] = ack_open[t];
+    assign expired = ack_open[t] && ack_expired_i[t];
 
     assign finished_o[t] = flags.answered
         && (!flags.accepted || (flags.data_done && (flags.ack_done || flags.timed_out)));
     assign timed_out_o[t] = flags.timed_out;
-    assign owed_o[t] = ack_owed_q[t];
+    assign owed_o[t] = ack_owed_q[t] || late_q[t];
 
     always_comb begin
       snoop_o[t] = '0;
@@ -139,7 +165,8 @@ module smn_stash
       snoop_o[t].opcode = OpWriteStash;
     end
 
-    // The line goes out from the line buffer without an array write
+    // The line goes out from the line buffer without an array write. A late
+    // accept gets blank beats in I instead, which grant nothing.
     always_comb begin
       write_o[t] = '0;
       write_o[t].set = offer_i[t].set;
@@ -150,19 +177,19 @@ module smn_stash
       write_o[t].header.handle = '{snoop: 1'b0, tracker: Self};
       write_o[t].header.state = PrivE;
       write_o[t].header.stash = 1'b1;
+      if (late_q[t]) begin
+        write_o[t].header.state = PrivI;
+        write_o[t].header.protocol_error = 1'b1;
+        write_o[t].blank = 1'b1;
+      end
     end
-
-    // A lower timeout written during the wait ends it at once
-    assign expired = ack_open[t] && (timeout_i != '0) && (timer_q[t] >= timeout_i);
 
     // Progress, cleared once the tracker takes its offer back
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         flags_q[t] <= '0;
-        timer_q[t] <= '0;
       end else if (!offer_valid_i[t]) begin
         flags_q[t] <= '0;
-        timer_q[t] <= '0;
       end else begin
         if (snoop_issued_i[t]) begin
           flags_q[t].sent <= 1'b1;
@@ -177,6 +204,9 @@ module smn_stash
         if (write_issued_i[t]) begin
           flags_q[t].data_sent <= 1'b1;
         end
+        if (data_queued_i[t] && flags.data_sent) begin
+          flags_q[t].data_queued <= 1'b1;
+        end
         if (write_done_i[t]) begin
           flags_q[t].data_done <= 1'b1;
         end
@@ -186,7 +216,6 @@ module smn_stash
         if (expired) begin
           flags_q[t].timed_out <= 1'b1;
         end
-        timer_q[t] <= ack_open[t] ? timer_q[t] + 16'd1 : '0;
       end
     end
 
@@ -203,14 +232,43 @@ module smn_stash
       end
     end
 
+    // Late accept answer
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        late_q[t] <= 1'b0;
+        late_sent_q[t] <= 1'b0;
+        late_done_q[t] <= 1'b0;
+        late_queued_q[t] <= 1'b0;
+      end else if (late_accept_i[t]) begin
+        late_q[t] <= 1'b1;
+        late_sent_q[t] <= 1'b0;
+        late_done_q[t] <= 1'b0;
+        late_queued_q[t] <= 1'b0;
+      end else if (late_done && late_queued) begin
+        late_q[t] <= 1'b0;
+        late_sent_q[t] <= 1'b0;
+        late_done_q[t] <= 1'b0;
+        late_queued_q[t] <= 1'b0;
+      end else begin
+        if (late_q[t] && write_issued_i[t]) begin
+          late_sent_q[t] <= 1'b1;
+        end
+        late_done_q[t]   <= late_done;
+        late_queued_q[t] <= late_queued;
+      end
+    end
+
     `SMN_ASSERT(SnoopIssuedWhenAsked, snoop_issued_i[t] |-> snoop_request_o[t])
     `SMN_ASSERT(SnoopDoneExpected, snoop_done_i[t] |-> snoop_open_o[t] && offer_valid_i[t])
     `SMN_ASSERT(WriteIssuedWhenAsked, write_issued_i[t] |-> write_request_o[t])
-    `SMN_ASSERT(WriteDoneExpected, write_done_i[t] |-> write_open_o[t] && offer_valid_i[t])
+    `SMN_ASSERT(WriteDoneExpected, write_done_i[t] |-> write_open_o[t])
     `SMN_ASSERT(OfferHeld,
                 offer_valid_i[t] && !finished_o[t] |=> offer_valid_i[t] && $stable(offer_i[t]))
-    `SMN_ASSERT(OwedTargetHeld, ack_owed_q[t] |=> $stable(offer_i[t].target))
-    `SMN_ASSERT(NewOfferNotOwed, $rose(offer_valid_i[t]) |-> !ack_owed_q[t])
+    `SMN_ASSERT(OwedTargetHeld, owed_o[t] |=> $stable(offer_i[t].target))
+    `SMN_ASSERT(NewOfferNotOwed, $rose(offer_valid_i[t]) |-> !owed_o[t])
+    `SMN_ASSERT(ExpiredOnlyWhenWaiting, ack_expired_i[t] |-> ack_open[t])
+    `SMN_ASSERT(LateAcceptAlone, late_accept_i[t] |-> !late_q[t])
+    `SMN_ASSERT(LateAnswerNotWithOffer, late_q[t] |-> !(offer_valid_i[t] && flags.accepted))
   end
 
   // Only the kept vector of an answer matters to an offer
@@ -220,10 +278,12 @@ module smn_stash
   // One slot at most per answer
   `SMN_ASSERT(AnswerOneSlot, $onehot0(snoop_done_i))
   `SMN_ASSERT(WriteDoneOneSlot, $onehot0(write_done_i))
+  `SMN_ASSERT(LateAcceptOneSlot, $onehot0(late_accept_i))
   `SMN_ASSERT_VALID_KNOWN(AckKnown, srsp_valid_i, ack_expected_o)
   `SMN_COVER(StashAccepted, |(accept_o))
   `SMN_COVER(StashAckTimedOut, |(timed_out_o))
   `SMN_COVER(StashAckLate, ack_late)
   `SMN_COVER(StashTargetOwed, |(skipped))
+  `SMN_COVER(StashLateAcceptAnswered, |(late_sent_q & write_done_i))
 
 endmodule

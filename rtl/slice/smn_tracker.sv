@@ -81,9 +81,15 @@ module smn_tracker
     input  logic        srsp_valid_i,
     input  slice_srsp_t srsp_i,
 
-    // Snoop slots that still wait for answers after a timeout, and from whom
-    input logic      [TRACKERS-1:0] snoop_owed_i,
-    input core_vec_t [TRACKERS-1:0] snoop_owed_cores_i,
+    // Cores that still owe each snoop slot an answer after a timeout, and a
+    // stash accept that came after its slot timed out
+    input core_vec_t   [TRACKERS-1:0] snoop_owed_cores_i,
+    input logic                       late_accept_valid_i,
+    input tracker_id_t                late_accept_tracker_i,
+
+    // Beat 0 of a line entered the response queue
+    input logic         data_queued_valid_i,
+    input rdat_header_t data_queued_i,
 
     // RSP toward the router
     output agent_vec_t rsp_pending_o,
@@ -171,7 +177,13 @@ module smn_tracker
   data_write_t    [TRACKERS-1:0]      stash_write_data;
   logic           [TRACKERS-1:0]      stash_write_open;
   logic           [TRACKERS-1:0]      stash_write_done;
+  logic           [TRACKERS-1:0]      stash_data_queued;
+  logic           [TRACKERS-1:0]      stash_late_accept;
+  logic           [TRACKERS-1:0]      stash_ack_waiting;
+  logic           [TRACKERS-1:0]      stash_ack_expired;
   logic                               stash_ack_expected;
+  logic           [TRACKERS-1:0]      snoop_owed;
+  logic           [TRACKERS-1:0]      data_queued;
 
   logic           [TRACKERS-1:0]      linebuf_hit;
   logic           [TRACKERS-1:0][1:0] wdat_open;
@@ -234,6 +246,12 @@ module smn_tracker
         && (wb_request_o.tracker == tracker_id_t'(unsigned'(t)));
     assign wb_done[t] = wb_done_valid_i && wb_done_i.notify
         && (wb_done_i.tracker == tracker_id_t'(unsigned'(t)));
+    assign snoop_owed[t] = (snoop_owed_cores_i[t] != '0);
+    assign data_queued[t] = data_queued_valid_i
+        && (data_queued_i.handle.tracker == tracker_id_t'(unsigned'(t)));
+    assign stash_data_queued[t] = data_queued[t] && data_queued_i.stash;
+    assign stash_late_accept[t] = late_accept_valid_i
+        && (late_accept_tracker_i == tracker_id_t'(unsigned'(t)));
 
     smn_tracker_entry #(
         .SLICE_INDEX (SLICE_INDEX),
@@ -275,6 +293,8 @@ module smn_tracker
         .stash_finished_i   (stash_finished[t]),
         .stash_timed_out_i  (stash_timed_out[t]),
         .stash_owed_i       (stash_owed[t]),
+        .stash_waiting_i    (stash_ack_waiting[t]),
+        .stash_expired_o    (stash_ack_expired[t]),
         .mem_request_o      (mem_request[t]),
         .mem_o              (mem_data[t]),
         .mem_issued_i       (mem_issued[t]),
@@ -288,6 +308,8 @@ module smn_tracker
         .write_o            (entry_write_data[t]),
         .write_issued_i     (write_issued[t] && entry_write_request[t]),
         .write_done_i       (entry_write_done[t]),
+        .data_queued_i      (data_queued[t] && !data_queued_i.stash),
+        .data_queued_data_i (data_queued_i),
         .linebuf_write_i    (linebuf_hit[t]),
         .linebuf_beat_i     (linebuf_beat_q),
         .linebuf_error_i    (linebuf_error_q),
@@ -302,7 +324,7 @@ module smn_tracker
         .wdat_late_i        (wdat_late[t]),
         .wdat_late_beat_i   (wdat_i.wdat.beat),
         .ack_late_i         (ack_late[t]),
-        .snoop_owed_i       (snoop_owed_i[t]),
+        .snoop_owed_i       (snoop_owed[t]),
         .wb_request_o       (wb_request[t]),
         .wb_o               (wb_data[t]),
         .wb_request_issued_i(wb_issued[t]),
@@ -335,7 +357,6 @@ module smn_tracker
   ) u_stash (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .timeout_i        (cfg_i.timeout),
       .offer_valid_i    (offer_valid),
       .offer_i          (offer_data),
       .accept_o         (stash_accept),
@@ -349,11 +370,15 @@ module smn_tracker
       .snoop_done_i     (stash_snoop_done),
       .snoop_done_data_i(snoop_done_i),
       .snoop_owed_i     (snoop_owed_cores_i),
+      .late_accept_i    (stash_late_accept),
       .write_request_o  (stash_write_request),
       .write_o          (stash_write_data),
       .write_issued_i   (write_issued & stash_write_request),
       .write_open_o     (stash_write_open),
       .write_done_i     (stash_write_done),
+      .data_queued_i    (stash_data_queued),
+      .ack_waiting_o    (stash_ack_waiting),
+      .ack_expired_i    (stash_ack_expired),
       .srsp_valid_i     (srsp_valid_i),
       .srsp_i           (srsp_i),
       .ack_expected_o   (stash_ack_expected)
@@ -703,6 +728,10 @@ module smn_tracker
   `SMN_ASSERT_VALID_KNOWN(RspOutKnown, rsp_valid_o, rsp_o)
   `SMN_ASSERT(SnoopAskedOnce, (entry_snoop_request & stash_snoop_request) == '0)
   `SMN_ASSERT(WriteAskedOnce, (entry_write_request & stash_write_request) == '0)
+  `SMN_ASSERT(LateAcceptTrackerInRange,
+              late_accept_valid_i |-> 32'(late_accept_tracker_i) < TRACKERS)
+  `SMN_ASSERT(DataQueuedTrackerInRange,
+              data_queued_valid_i |-> 32'(data_queued_i.handle.tracker) < TRACKERS)
   `SMN_ASSERT(WbDoneHasTracker,
               wb_done_valid_i && wb_done_i.notify |-> 32'(wb_done_i.tracker) < TRACKERS)
 

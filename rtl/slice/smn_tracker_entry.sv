@@ -66,6 +66,10 @@ module smn_tracker_entry
     input  logic         stash_timed_out_i,
     input  logic         stash_owed_i,
 
+    // The stash CompAck wait runs on our timer, which is idle by then
+    input  logic stash_waiting_i,
+    output logic stash_expired_o,
+
     // Memory read
     output logic      mem_request_o,
     output mem_read_t mem_o,
@@ -84,6 +88,10 @@ module smn_tracker_entry
     output data_write_t write_o,
     input  logic        write_issued_i,
     input  logic        write_done_i,
+
+    // Beat 0 of a line for this tracker entered the response queue
+    input logic         data_queued_i,
+    input rdat_header_t data_queued_data_i,
 
     // Line buffer beats in
     input  logic       linebuf_write_i,
@@ -383,6 +391,15 @@ module smn_tracker_entry
   logic expired;
 
   assign expired = waiting && (timeout_i != '0) && (timer_q >= timeout_i);
+  assign stash_expired_o = stash_waiting_i && (timeout_i != '0) && (timer_q >= timeout_i);
+
+  // Our own data for the requester, told apart from a line an earlier flow of
+  // this tracker left in the queue by the agent and transaction ID, which the
+  // agent cannot reuse before that line has reached it
+  logic own_data_queued;
+
+  assign own_data_queued = data_queued_i && (data_queued_data_i.agent == request.agent)
+      && (data_queued_data_i.txn_id == request.txn_id);
 
   // Final directory entry
   logic hit_answered;
@@ -449,6 +466,9 @@ module smn_tracker_entry
       end
       if (read_accepted_i) begin
         flags_q.read_accepted <= 1'b1;
+      end
+      if (own_data_queued && in_flow) begin
+        flags_q.data_queued <= 1'b1;
       end
       if (write_issued_i) begin
         flags_q.write_sent <= 1'b1;
@@ -592,7 +612,7 @@ module smn_tracker_entry
       if (wb_granted_i) begin
         victim_wb_id_q <= wb_granted_id_i;
       end
-      timer_q <= waiting ? timer_q + 16'd1 : '0;
+      timer_q <= (waiting || stash_waiting_i) ? timer_q + 16'd1 : '0;
     end
   end
 
@@ -650,7 +670,8 @@ module smn_tracker_entry
 
   // Fields the flows of this tracker do not read
   logic unused_inputs;
-  assign unused_inputs = ^{alloc_data_i, result_data_i, snoop_done_data_i, maint_entry};
+  assign unused_inputs = ^{alloc_data_i, result_data_i, snoop_done_data_i, maint_entry,
+                           data_queued_data_i};
 
   // ---------------------------------------------------------------------
   // Checks
@@ -692,13 +713,15 @@ module smn_tracker_entry
   `SMN_ASSERT(LateOnlyWhenOwed, wdat_late_i |-> wdat_owed_q[wdat_late_beat_i])
   `SMN_ASSERT(LateAckOnlyWhenOwed, ack_late_i |-> ack_owed_q)
   `SMN_ASSERT(AcceptOnlyOffered, stash_accept_i |-> offer_valid_o)
+  `SMN_ASSERT(StashWaitAlone, stash_waiting_i |-> !waiting && offer_valid_o)
+  `SMN_ASSERT(AckAfterData, ack_i |-> flags_q.data_queued || decision.send_comp)
   `SMN_COVER(CleanWriteFailed, wb_done_i && wb_error_i)
   `SMN_COVER(DrainAfterRelease, state_q == StDrain && !retire_request_o)
   `SMN_COVER(OwedAfterRetire, state_q == StOwed)
 
 `ifndef SYNTHESIS
   // Retirement bound. A tracker holds its line for at most hold_bound cycles:
-  // two passes, a memory read and write, four agent waits capped by the
+  // two passes, a memory read and write, five agent waits capped by the
   // timeout, an array write, and the shared ports' round robin. It retires
   // within retire_bound of its allocation, behind at most every other tracker
   // and every writeback entry. A final Comp that waits on the agent's ready
@@ -715,7 +738,7 @@ module smn_tracker_entry
   longint retire_bound;
 
   assign hold_bound = 2 * (6 + PassWait) + longint'(READ_CYCLES) + longint'(WRITE_CYCLES)
-      + 4 * (longint'(timeout_i) + 2) + longint'(ARRAY_WAIT) + PortWait + 8;
+      + 5 * (longint'(timeout_i) + 2) + longint'(ARRAY_WAIT) + PortWait + 8;
   assign retire_bound = Trackers * hold_bound + Entries * EntryHold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

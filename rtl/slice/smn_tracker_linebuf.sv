@@ -129,7 +129,7 @@ module smn_tracker_linebuf
   // Output queue
   always_comb begin
     queue_in = stage2_info_q;
-    queue_in.data = {linebuf_rdata, stage2_beat0_q};
+    queue_in.data = stage2_info_q.blank ? '0 : {linebuf_rdata, stage2_beat0_q};
   end
 
   assign queue_pop = data_write_valid_o && data_write_ready_i;

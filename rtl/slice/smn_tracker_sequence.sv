@@ -336,8 +336,10 @@ module smn_tracker_sequence
   // operand is its only beat and does not go to the line buffer.
   assign wdat_open_o = {2{in_flow_i && dec.want_wdat && flags.response_queued && !flags.timed_out}}
       & (dec.atomic ? {1'b0, !operand_i} : ~beats_i);
+  // The CompAck wait starts when the grant is queued for the agent: the Comp
+  // of a CleanUnique without data, otherwise beat 0 in the response queue
   assign ack_open_o = in_flow_i && dec.expect_ack && !flags.ack_done && !flags.timed_out
-      && flags.response_queued;
+      && (dec.send_comp ? flags.response_queued : flags.data_queued);
 
   // Timer of the agent waits, CompAck or WDAT, which never overlap
   assign waiting_o = ack_open_o || |wdat_open_o;

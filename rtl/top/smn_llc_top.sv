@@ -171,6 +171,14 @@ module smn_llc_top
     axi_w_t w;
     axi_b_t b;
     axi_r_t r;
+    smn_slice_pkg::snp_taken_t [NumCores-1:0] snp_taken;
+
+    // SNP handshakes at the core ports, for the stash answer wait
+    for (genvar c = 0; c < NumCores; c++) begin : g_taken
+      assign snp_taken[c].valid = snp_valid_o[c] && snp_ready_i[c]
+          && (snp_o[c].slice == slice_id_t'(unsigned'(s)));
+      assign snp_taken[c].tracker = snp_o[c].handle.tracker;
+    end
 
     smn_slice #(
         .NUM_SLICES (NUM_SLICES),
@@ -202,6 +210,7 @@ module smn_llc_top
         .snp_grant_i    (slice_snp_grant[s]),
         .snp_valid_o    (slice_snp_valid[s]),
         .snp_o          (slice_snp[s]),
+        .snp_taken_i    (snp_taken),
         .m_axi_awvalid_o(m_axi_awvalid_o[s]),
         .m_axi_awready_i(m_axi_awready_i[s]),
         .m_axi_aw_o     (aw),

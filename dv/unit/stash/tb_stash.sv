@@ -1,6 +1,6 @@
 // Stash unit alone: random offers on every slot, accepted, declined, skipped
-// for a target that still owes the slot an answer, and CompAcks that come on
-// time, late, from the wrong core or never
+// for a target that still owes the slot an answer, CompAcks that come on
+// time, late, from the wrong core or never, and accepts after a timeout
 
 module tb_stash;
   import smn_pkg::*;
@@ -18,7 +18,6 @@ module tb_stash;
 
   logic                                 clk;
   logic                                 rst_n;
-  logic           [             15:0]   timeout;
   logic           [     TRACKERS-1:0]   offer_valid;
   stash_offer_t   [     TRACKERS-1:0]   offer;
   logic           [     TRACKERS-1:0]   accept;
@@ -37,6 +36,10 @@ module tb_stash;
   logic           [     TRACKERS-1:0]   write_issued;
   logic           [     TRACKERS-1:0]   write_open;
   logic           [     TRACKERS-1:0]   write_done;
+  logic           [     TRACKERS-1:0]   data_queued;
+  logic           [     TRACKERS-1:0]   late_accept;
+  logic           [     TRACKERS-1:0]   ack_waiting;
+  logic           [     TRACKERS-1:0]   ack_expired;
   logic                                 srsp_valid;
   slice_srsp_t                          srsp;
   logic                                 ack_expected;
@@ -46,7 +49,6 @@ module tb_stash;
   ) u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
-      .timeout_i        (timeout),
       .offer_valid_i    (offer_valid),
       .offer_i          (offer),
       .accept_o         (accept),
@@ -60,11 +62,15 @@ module tb_stash;
       .snoop_done_i     (snoop_done),
       .snoop_done_data_i(snoop_done_data),
       .snoop_owed_i     (snoop_owed),
+      .late_accept_i    (late_accept),
       .write_request_o  (write_request),
       .write_o          (write),
       .write_issued_i   (write_issued),
       .write_open_o     (write_open),
       .write_done_i     (write_done),
+      .data_queued_i    (data_queued),
+      .ack_waiting_o    (ack_waiting),
+      .ack_expired_i    (ack_expired),
       .srsp_valid_i     (srsp_valid),
       .srsp_i           (srsp),
       .ack_expected_o   (ack_expected)
@@ -104,12 +110,30 @@ module tb_stash;
   bit          data_sent   [TRACKERS];
   bit          data_done   [TRACKERS];
   longint      data_due    [TRACKERS];
+  bit          queued      [TRACKERS];
+  longint      queue_due   [TRACKERS];
   bit          acked       [TRACKERS];
   bit          gave_up     [TRACKERS];
   int          ack_delay   [TRACKERS];
   longint      open_cycles [TRACKERS];
   bit          debt        [TRACKERS];
   longint      late_due    [TRACKERS];
+
+  // An accept that comes after the answer timed out: planned, asked for,
+  // sent, then done in the array controller and queued in either order
+  typedef enum {
+    LateNone,
+    LatePlanned,
+    LateAsk,
+    LateSent
+  } late_state_e;
+
+  late_state_e late_state        [TRACKERS];
+  longint      late_accept_due   [TRACKERS];
+  bit          late_done         [TRACKERS];
+  bit          late_queued       [TRACKERS];
+  longint      late_done_due     [TRACKERS];
+  longint      late_queue_due    [TRACKERS];
 
   int unsigned started;
   int unsigned accepts;
@@ -120,6 +144,7 @@ module tb_stash;
   int unsigned timeouts_seen;
   int unsigned late_acks;
   int unsigned stray_acks;
+  int unsigned late_accepts;
 
   function automatic slice_srsp_t make_ack(int unsigned slot, core_id_t core);
     slice_srsp_t s;
@@ -148,7 +173,7 @@ module tb_stash;
     if (snoop_open[t] != (state[t] == SlotAnswer)) begin
       fail($sformatf("slot %0d: answer wait %0b in state %s", t, snoop_open[t], state[t].name()));
     end
-    if (write_request[t] != (state[t] == SlotWrite)) begin
+    if (write_request[t] != (state[t] == SlotWrite || late_state[t] == LateAsk)) begin
       fail($sformatf("slot %0d: line write request %0b in state %s", t, write_request[t],
                      state[t].name()));
     end
@@ -162,23 +187,33 @@ module tb_stash;
       expected_write.header.handle = '{snoop: 1'b0, tracker: tracker_id_t'(t)};
       expected_write.header.state = PrivE;
       expected_write.header.stash = 1'b1;
+      if (late_state[t] == LateAsk) begin
+        expected_write.header.state = PrivI;
+        expected_write.header.protocol_error = 1'b1;
+        expected_write.blank = 1'b1;
+      end
       if (write[t] != expected_write) begin
         fail($sformatf("slot %0d: wrong line write to the target", t));
       end
     end
-    if (write_open[t] != (data_sent[t] && !data_done[t] && offer_valid[t])) begin
+    if (write_open[t] != ((data_sent[t] && !data_done[t] && offer_valid[t])
+        || (late_state[t] == LateSent && !late_done[t]))) begin
       fail($sformatf("slot %0d: line write done expected %0b", t, write_open[t]));
     end
-    if (owed[t] != debt[t]) begin
-      fail($sformatf("slot %0d: CompAck owed %0b, expected %0b", t, owed[t], debt[t]));
+    if (owed[t] != (debt[t] || late_state[t] inside {LateAsk, LateSent})) begin
+      fail($sformatf("slot %0d: owed %0b, expected CompAck %0b, late answer %s", t, owed[t],
+                     debt[t], late_state[t].name()));
+    end
+    if (ack_waiting[t] != ack_open(t)) begin
+      fail($sformatf("slot %0d: CompAck wait %0b, expected %0b", t, ack_waiting[t], ack_open(t)));
     end
   endfunction
 
-  // The wait for the CompAck is open from the cycle after the line write is
-  // issued until the CompAck or the timeout. It may last TIMEOUT cycles; in
-  // the one after, the offer gives up.
+  // The wait for the CompAck is open from the cycle after beat 0 of the line
+  // is queued until the CompAck or the timeout. It may last TIMEOUT cycles;
+  // in the one after, the tracker's timer expires it and the offer gives up.
   function automatic bit ack_open(int unsigned t);
-    return offer_valid[t] && accepted[t] && data_sent[t] && !acked[t] && !gave_up[t];
+    return offer_valid[t] && accepted[t] && queued[t] && !acked[t] && !gave_up[t];
   endfunction
 
   // ---------------------------------------------------------------------
@@ -188,6 +223,8 @@ module tb_stash;
   task automatic step();
     int done_slot;
     int write_done_slot;
+    int queued_slot;
+    int late_slot;
     int ack_slot;
     bit ack_late;
     bit ack_stray;
@@ -197,12 +234,15 @@ module tb_stash;
     snoop_done_data = '0;
     write_issued = '0;
     write_done = '0;
+    data_queued = '0;
+    late_accept = '0;
     srsp_valid = 1'b0;
     srsp = '0;
 
     // Offers come and go
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      if (state[t] == SlotIdle && !debt[t] && cycle >= due[t] && started < OFFERS
+      if (state[t] == SlotIdle && !debt[t] && late_state[t] == LateNone && cycle >= due[t]
+          && started < OFFERS
           && $urandom_range(3) == 0) begin
         started++;
         offer_valid[t] = 1'b1;
@@ -216,6 +256,7 @@ module tb_stash;
         accepted[t] = 1'b0;
         data_sent[t] = 1'b0;
         data_done[t] = 1'b0;
+        queued[t] = 1'b0;
         acked[t] = 1'b0;
         gave_up[t] = 1'b0;
         open_cycles[t] = 0;
@@ -251,6 +292,12 @@ module tb_stash;
     end
     #1;
 
+    // The tracker's timer, modelled by the open cycles
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      ack_expired[t] = ack_open(t) && open_cycles[t] >= longint'(TIMEOUT);
+    end
+    #1;
+
     // Requests seen against what the stimulus allows
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       check_requests(t);
@@ -259,6 +306,8 @@ module tb_stash;
     // One snoop answer, one write done and one SRSP per cycle at most
     done_slot = -1;
     write_done_slot = -1;
+    queued_slot = -1;
+    late_slot = -1;
     ack_slot = -1;
     ack_late = 1'b0;
     ack_stray = 1'b0;
@@ -269,11 +318,25 @@ module tb_stash;
       if (done_slot < 0 && state[t] == SlotAnswer && cycle >= due[t]) begin
         done_slot = t;
       end
-      if (state[t] == SlotWrite && $urandom_range(1) == 0) begin
+      if ((state[t] == SlotWrite || late_state[t] == LateAsk) && $urandom_range(1) == 0) begin
         write_issued[t] = 1'b1;
       end
       if (write_done_slot < 0 && data_sent[t] && !data_done[t] && cycle >= data_due[t]) begin
         write_done_slot = t;
+      end
+      if (write_done_slot < 0 && late_state[t] == LateSent && !late_done[t]
+          && cycle >= late_done_due[t]) begin
+        write_done_slot = t;
+      end
+      if (queued_slot < 0 && data_sent[t] && !queued[t] && cycle >= queue_due[t]) begin
+        queued_slot = t;
+      end
+      if (queued_slot < 0 && late_state[t] == LateSent && !late_queued[t]
+          && cycle >= late_queue_due[t]) begin
+        queued_slot = t;
+      end
+      if (late_slot < 0 && late_state[t] == LatePlanned && cycle >= late_accept_due[t]) begin
+        late_slot = t;
       end
       if (ack_slot < 0 && ack_open(t) && ack_delay[t] >= 0 && open_cycles[t] >= ack_delay[t]) begin
         ack_slot = t;
@@ -292,6 +355,12 @@ module tb_stash;
     end
     if (write_done_slot >= 0) begin
       write_done[write_done_slot] = 1'b1;
+    end
+    if (queued_slot >= 0) begin
+      data_queued[queued_slot] = 1'b1;
+    end
+    if (late_slot >= 0) begin
+      late_accept[late_slot] = 1'b1;
     end
 
     // A CompAck from a core other than the target never counts
@@ -339,14 +408,41 @@ module tb_stash;
         state[t] = will_accept[t] ? SlotWrite : SlotWait;
         if (will_accept[t]) accepts++;
         else declines++;
+        // A decline may be a timed-out answer whose accept comes later
+        if (!will_accept[t] && $urandom_range(2) == 0) begin
+          late_state[t] = LatePlanned;
+          late_accept_due[t] = cycle + $urandom_range(0, 40);
+        end
       end
-      if (write_issued[t]) begin
+      if (late_accept[t]) begin
+        late_state[t] = LateAsk;
+        late_done[t] = 1'b0;
+        late_queued[t] = 1'b0;
+      end
+      if (write_issued[t] && late_state[t] == LateAsk) begin
+        late_state[t] = LateSent;
+        late_done_due[t] = cycle + $urandom_range(1, 12);
+        late_queue_due[t] = cycle + $urandom_range(1, 12);
+      end else if (write_issued[t]) begin
         data_sent[t] = 1'b1;
         data_due[t] = cycle + $urandom_range(1, 12);
+        queue_due[t] = cycle + $urandom_range(1, 12);
         state[t] = SlotWait;
       end
-      if (write_done[t]) begin
+      if (write_done[t] && late_state[t] == LateSent && !late_done[t]) begin
+        late_done[t] = 1'b1;
+      end else if (write_done[t]) begin
         data_done[t] = 1'b1;
+      end
+      if (data_queued[t] && late_state[t] == LateSent) begin
+        late_queued[t] = 1'b1;
+      end else if (data_queued[t]) begin
+        queued[t] = 1'b1;
+      end
+      if (late_state[t] == LateSent && late_done[t] && late_queued[t]) begin
+        late_state[t] = LateNone;
+        due[t] = cycle + 1;
+        late_accepts++;
       end
       if (srsp_valid && ack_slot == int'(t)) begin
         if (ack_late) begin
@@ -463,7 +559,7 @@ module tb_stash;
     timeouts_seen = 0;
     late_acks = 0;
     stray_acks = 0;
-    timeout = 16'(TIMEOUT);
+    late_accepts = 0;
     offer_valid = '0;
     offer = '0;
     snoop_issued = '0;
@@ -472,10 +568,14 @@ module tb_stash;
     snoop_owed = '0;
     write_issued = '0;
     write_done = '0;
+    data_queued = '0;
+    late_accept = '0;
+    ack_expired = '0;
     srsp_valid = 1'b0;
     srsp = '0;
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       state[t] = SlotIdle;
+      late_state[t] = LateNone;
       debt[t] = 1'b0;
       late_due[t] = 0;
       due[t] = 0;
@@ -492,22 +592,22 @@ module tb_stash;
       step();
       busy = (started < OFFERS);
       for (int unsigned t = 0; t < TRACKERS; t++) begin
-        busy |= (state[t] != SlotIdle);
+        busy |= (state[t] != SlotIdle) || (late_state[t] != LateNone) || debt[t];
       end
     end
     if (busy) begin
       fail("offers still running at the end");
     end
     if (accepts == 0 || declines == 0 || acks_on_time == 0 || timeouts_seen == 0 || late_acks == 0
-        || stray_acks == 0 || skips == 0 || others_owed == 0) begin
-      fail($sformatf("a case never happened: %0d accepts, %0d declines, %0d CompAcks, %0d timeouts, %0d late, %0d stray, %0d skipped, %0d with others owed",
+        || stray_acks == 0 || skips == 0 || others_owed == 0 || late_accepts == 0) begin
+      fail($sformatf("a case never happened: %0d accepts, %0d declines, %0d CompAcks, %0d timeouts, %0d late, %0d stray, %0d skipped, %0d with others owed, %0d late accepts",
                      accepts, declines, acks_on_time, timeouts_seen, late_acks, stray_acks, skips,
-                     others_owed));
+                     others_owed, late_accepts));
     end
 
     if (errors == 0) begin
-      $display("PASS tb_stash: %0d offers, %0d accepted, %0d declined, %0d skipped, %0d timed out, %0d late CompAcks, TRACKERS=%0d",
-               started, accepts, declines, skips, timeouts_seen, late_acks, TRACKERS);
+      $display("PASS tb_stash: %0d offers, %0d accepted, %0d declined, %0d skipped, %0d timed out, %0d late CompAcks, %0d late accepts answered, TRACKERS=%0d",
+               started, accepts, declines, skips, timeouts_seen, late_acks, late_accepts, TRACKERS);
     end else begin
       $display("FAIL tb_stash: %0d errors", errors);
     end

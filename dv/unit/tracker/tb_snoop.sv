@@ -65,8 +65,10 @@ module tb_snoop;
     .linebuf_write_o      (linebuf_write),
     .wb_data_valid_o      (wb_data_valid),
     .wb_data_o            (wb_data),
-    .owed_o               (),
+    .snp_taken_i          ('0),
     .owed_cores_o         (),
+    .late_accept_valid_o  (),
+    .late_accept_tracker_o(),
     .error_event_o        (error_event)
   );
 

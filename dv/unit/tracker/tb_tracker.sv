@@ -88,8 +88,11 @@ module tb_tracker;
 
   error_event_t tracker_error;
   error_event_t snoop_error;
-  logic [TRACKERS-1:0] snoop_owed;
   core_vec_t [TRACKERS-1:0] snoop_owed_cores;
+  logic late_accept_valid;
+  tracker_id_t late_accept_tracker;
+  logic data_queued_valid;
+  rdat_header_t data_queued;
 
   assign linebuf_valid[0] = snoop_linebuf_valid;
   assign linebuf[0] = snoop_linebuf;
@@ -145,8 +148,11 @@ module tb_tracker;
     .wdat_operand_o           (),
     .srsp_valid_i             (srsp_valid),
     .srsp_i                   (srsp),
-    .snoop_owed_i             (snoop_owed),
     .snoop_owed_cores_i       (snoop_owed_cores),
+    .late_accept_valid_i      (late_accept_valid),
+    .late_accept_tracker_i    (late_accept_tracker),
+    .data_queued_valid_i      (data_queued_valid),
+    .data_queued_i            (data_queued),
     .rsp_pending_o            (rsp_pending),
     .rsp_grant_i              (rsp_grant),
     .rsp_valid_o              (rsp_valid),
@@ -183,12 +189,14 @@ module tb_tracker;
     .srsp_i               (srsp),
     .wdat_valid_i         (wdat_valid),
     .wdat_i               (wdat),
+    .snp_taken_i          ('0),
     .linebuf_write_valid_o(snoop_linebuf_valid),
     .linebuf_write_o      (snoop_linebuf),
     .wb_data_valid_o      (wb_data_valid),
     .wb_data_o            (wb_data),
-    .owed_o               (snoop_owed),
     .owed_cores_o         (snoop_owed_cores),
+    .late_accept_valid_o  (late_accept_valid),
+    .late_accept_tracker_o(late_accept_tracker),
     .error_event_o        (snoop_error)
   );
 
@@ -737,6 +745,13 @@ module tb_tracker;
     mem_read_done_t done;
   } mem_done_item_t;
 
+  // Beat 0 of a response line reaching the response queue
+  typedef struct {
+    longint due;
+    rdat_header_t header;
+    Txn txn;
+  } link_item_t;
+
   result_item_t result_queue[$];
   srsp_item_t srsp_queue[$];
   wdat_item_t wdat_queue[$];
@@ -744,6 +759,7 @@ module tb_tracker;
   tracker_item_t write_done_queue[$];
   tracker_item_t wake_queue[$];
   mem_done_item_t mem_done_queue[$];
+  link_item_t link_queue[$];
   int beat_presented;
 
   function automatic lookup_result_t lookup_for(Txn x);
@@ -799,6 +815,22 @@ module tb_tracker;
     item.srsp.handle = '{snoop: 1'b0, tracker: tracker_id_t'(x.tracker)};
     item.core = x.agent[CoreW-1:0];
     srsp_queue.push_back('{due: cycle + after + $urandom_range(1, 20), srsp: item});
+  endfunction
+
+  // Data for the requester reaches the response queue some cycles after its
+  // read or write is taken, and only then may the CompAck wait start
+  function automatic void schedule_link(Txn x, longint after, rdat_header_t header);
+    link_queue.push_back('{due: cycle + after + $urandom_range(1, 12), header: header, txn: x});
+  endfunction
+
+  function automatic rdat_header_t response_header(Txn x);
+    rdat_header_t header;
+    header = '0;
+    header.agent = x.agent;
+    header.txn_id = x.txn_id;
+    header.handle = own_handle(x);
+    header.state = x.action.grant;
+    return header;
   endfunction
 
   // Snoop answer of one core, with its data before or after the answer
@@ -1146,7 +1178,7 @@ module tb_tracker;
         fail($sformatf("txn %0d response header %p", x.id, data_read.header));
       end
       if (!x.snoop_done_seen) fail($sformatf("txn %0d data before its snoops", x.id));
-      schedule_ack(x, 0);
+      schedule_link(x, 0, data_read.header);
     end
   endfunction
 
@@ -1178,7 +1210,7 @@ module tb_tracker;
     end
     if (x.exp_snoop && x.hit && !x.snoop_done_seen) fail($sformatf("txn %0d write before its snoops", x.id));
     write_done_queue.push_back('{due: cycle + $urandom_range(2, 15), tracker: x.tracker});
-    if (data_write.respond) schedule_ack(x, 0);
+    if (data_write.respond) schedule_link(x, 0, data_write.header);
   endfunction
 
   function automatic void check_rsp();
@@ -1316,6 +1348,8 @@ module tb_tracker;
     mem_done = '0;
     data_write_done_valid = 0;
     data_write_done_tracker = '0;
+    data_queued_valid = 0;
+    data_queued = '0;
     rsp_grant = '0;
     snp_grant = '0;
     linebuf_valid[1] = 0;
@@ -1337,7 +1371,7 @@ module tb_tracker;
           coverage[CovReplay]++;
         end else begin
           x.lookup_done = 1;
-          if (!x.error_flow && x.hit && x.action.read_array) schedule_ack(x, 3);
+          if (!x.error_flow && x.hit && x.action.read_array) schedule_link(x, 3, response_header(x));
         end
       end else if (x != null) begin
         x.complete_result_sent = 1;
@@ -1475,6 +1509,20 @@ module tb_tracker;
         data_write_done_valid = 1;
         data_write_done_tracker = tracker_id_t'(write_done_queue[i].tracker);
         write_done_queue.delete(i);
+        break;
+      end
+    end
+
+    // A link of a transaction that has already retired still reaches the
+    // tracker, which must not take it for the data of its next transaction
+    for (int i = 0; i < link_queue.size(); i++) begin
+      if (link_queue[i].due <= cycle) begin
+        data_queued_valid = 1;
+        data_queued = link_queue[i].header;
+        if (active[link_queue[i].header.handle.tracker] == link_queue[i].txn) begin
+          schedule_ack(link_queue[i].txn, 0);
+        end
+        link_queue.delete(i);
         break;
       end
     end
@@ -1776,6 +1824,7 @@ module tb_tracker;
     wdat_queue.delete();
     beat_queue.delete();
     write_done_queue.delete();
+    link_queue.delete();
     wake_queue.delete();
     mem_done_queue.delete();
     beat_presented = -1;
@@ -1810,6 +1859,8 @@ module tb_tracker;
     mem_done = '0;
     data_write_done_valid = 0;
     data_write_done_tracker = '0;
+    data_queued_valid = 0;
+    data_queued = '0;
     rsp_grant = '0;
     snp_grant = '0;
   endtask
