@@ -2,10 +2,9 @@
 //
 // TRACKERS copies of smn_tracker_entry run the flows, and the stash unit
 // runs the stash offers for them. This module steers the inputs to them by
-// tracker index, chooses which beat is written into the line buffers, and
-// keeps the slice's RSP queue as one pending message per tracker, offered to
-// the router per destination. The shared ports, the answer matching and the
-// line buffer RAM are modules of their own.
+// tracker index and chooses which beat is written into the line buffers. The
+// shared ports, the answer matching, the line buffer RAM and the RSP queue
+// are modules of their own.
 
 `include "smn_assert.svh"
 
@@ -113,7 +112,6 @@ module smn_tracker
     output error_event_t error_event_o
 );
 
-  localparam int unsigned TrackerBits = (TRACKERS > 1) ? unsigned'($clog2(TRACKERS)) : 1;
 
   // ---------------------------------------------------------------------
   // Per-tracker signals
@@ -395,8 +393,6 @@ module smn_tracker
     assign stash_write_done[t] = write_done[t] && stash_write_open[t];
   end
 
-  localparam int unsigned AgentSlots = 1 << AgentW;
-
   // ---------------------------------------------------------------------
   // Shared ports
   // ---------------------------------------------------------------------
@@ -595,99 +591,19 @@ module smn_tracker
   // RSP queue
   // ---------------------------------------------------------------------
 
-  // Each destination picks round robin among its trackers from a pointer of
-  // its own, so a tracker waits at most TRACKERS - 1 grants to its agent
-  function automatic logic [TRACKERS-1:0] pick_from(logic [TRACKERS-1:0] candidates,
-                                                    logic [TrackerBits-1:0] start);
-    logic [TRACKERS-1:0] upper;
-    upper = candidates & ~((TRACKERS'(1'b1) << start) - TRACKERS'(1'b1));
-    if (upper != '0) begin
-      return upper & (~upper + TRACKERS'(1'b1));
-    end
-    return candidates & (~candidates + TRACKERS'(1'b1));
-  endfunction
-
-  // The pick of every destination is made a cycle ahead and registered, so
-  // the router's late grant only selects a ready one-hot vector. A tracker
-  // just issued is left out of the next pick, and a new message waits one
-  // more cycle to be offered.
-  typedef struct packed {
-    logic [TrackerBits-1:0] index;
-    slice_rsp_t             message;
-  } rsp_offer_t;
-
-  logic [AgentSlots-1:0][TRACKERS-1:0] rsp_pick_q;
-  rsp_offer_t [AgentSlots-1:0] rsp_offer_q;
-  rsp_offer_t rsp_offer;
-  logic [NumAgents-1:0][TrackerBits-1:0] rsp_pointer_q;
-  logic [TRACKERS-1:0] rsp_pick;
-  logic [TrackerBits-1:0] rsp_pick_index;
-  logic rsp_grant_ok;
-  logic rsp_valid_q;
-  slice_rsp_t rsp_q;
-
-  logic [NumAgents-1:0] rsp_pending_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_pick_q    <= '0;
-      rsp_offer_q   <= '0;
-      rsp_pending_q <= '0;
-    end else begin
-      for (int unsigned a = 0; a < NumAgents; a++) begin
-        logic [TRACKERS-1:0] waiting;
-        logic [TRACKERS-1:0] next;
-        rsp_offer_t offer;
-        for (int unsigned t = 0; t < TRACKERS; t++) begin
-          waiting[t] = rsp_request[t] && !rsp_issued[t] && (rsp_data[t].agent == agent_id_t'(a));
-        end
-        next  = pick_from(waiting, rsp_pointer_q[a]);
-        offer = '0;
-        for (int unsigned t = 0; t < TRACKERS; t++) begin
-          if (next[t]) begin
-            offer.index |= TrackerBits'(t);
-            offer.message = offer.message | rsp_data[t];
-          end
-        end
-        rsp_pick_q[a]    <= next;
-        rsp_offer_q[a]   <= offer;
-        rsp_pending_q[a] <= |waiting;
-      end
-    end
-  end
-
-  // The pending bits leave straight from flops, because the router times
-  // them against a short share of the cycle
-  assign rsp_pending_o = rsp_pending_q;
-
-  assign rsp_grant_ok = rsp_grant_i.valid && (32'(rsp_grant_i.agent) < NumAgents);
-  assign rsp_pick = rsp_grant_ok ? rsp_pick_q[rsp_grant_i.agent] : '0;
-  assign rsp_issued = rsp_pick;
-  assign rsp_offer = rsp_offer_q[rsp_grant_i.agent];
-  assign rsp_pick_index = rsp_offer.index;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q   <= 1'b0;
-      rsp_pointer_q <= '0;
-    end else begin
-      rsp_valid_q <= |rsp_pick;
-      for (int unsigned a = 0; a < NumAgents; a++) begin
-        if (|rsp_pick && rsp_grant_i.agent == agent_id_t'(a)) begin
-          rsp_pointer_q[a] <= (32'(rsp_pick_index) == TRACKERS - 1) ? '0 : rsp_pick_index + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (|rsp_pick) begin
-      rsp_q <= rsp_offer.message;
-    end
-  end
-
-  assign rsp_valid_o = rsp_valid_q;
-  assign rsp_o = rsp_q;
+  smn_tracker_rsp #(
+      .TRACKERS(TRACKERS)
+  ) u_rsp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (rsp_request),
+      .message_i    (rsp_data),
+      .issued_o     (rsp_issued),
+      .rsp_pending_o(rsp_pending_o),
+      .rsp_grant_i  (rsp_grant_i),
+      .rsp_valid_o  (rsp_valid_o),
+      .rsp_o        (rsp_o)
+  );
 
   // Only clean operations ask for a notice
   logic unused_inputs;
@@ -719,13 +635,11 @@ module smn_tracker
       MemoryBeatHeld,
       linebuf_write_valid_i[2] && !linebuf_write_ready_o[2] |=> linebuf_write_valid_i[2] && $stable
       (linebuf_write_i[2]))
-  `SMN_ASSERT(RspGrantPending, rsp_grant_i.valid |-> |rsp_pick)
   `SMN_ASSERT(WakeKnown, !$isunknown(wake_i))
   `SMN_ASSERT_KNOWN(AllocValidKnown, alloc_valid_i)
   `SMN_ASSERT_KNOWN(ResultValidKnown, result_i.valid)
   `SMN_ASSERT_VALID_KNOWN(AllocKnown, alloc_valid_i, alloc_i)
   `SMN_ASSERT_VALID_KNOWN(ResultKnown, result_i.valid, result_i.kind)
-  `SMN_ASSERT_VALID_KNOWN(RspOutKnown, rsp_valid_o, rsp_o)
   `SMN_ASSERT(SnoopAskedOnce, (entry_snoop_request & stash_snoop_request) == '0)
   `SMN_ASSERT(WriteAskedOnce, (entry_write_request & stash_write_request) == '0)
   `SMN_ASSERT(LateAcceptTrackerInRange,
