@@ -235,8 +235,10 @@ stand in the README's known issues, and T1 to T3 were written as tests.
        eight response lines in the slice, and the core's requests to the
        slice are no longer admitted.
      - Hang
-     - Open. Proposed: raise the offer when the Comp is queued, release the
-       line when the offer finishes, and retire once the Comp is granted.
+     - Fixed: the offer starts in the cycle the Comp is queued, the line is
+       released when the offer finishes, and the tracker retires once the
+       Comp is taken, holding no line and counting only against the I/O
+       agent's limit meanwhile (WriteStash).
      - ``test_stash_review.test_stash_comp_held_by_io_ready`` (fails, listed)
    * - T2
      - Core 3 holds X in S and is the stash target of a WriteStash of X. Its
@@ -255,9 +257,11 @@ stand in the README's known issues, and T1 to T3 were written as tests.
        dropped as late, and under rule 8 the core sends no request for the
        line until stash data arrives, which is never.
      - Hang
-     - Open (already listed as a weakness). Proposed: answer a late accept
-       with RDAT state I and ErrProtocol, or start the wait at the SNP
-       handshake.
+     - Fixed: a late accept is logged and answered with two RDAT beats in
+       state I with ``stash`` set and ErrProtocol, which end the core's rule 8
+       hold. The answer wait also starts again at the SNP handshake at the
+       target, and a SnpStash not taken within RegTimeout counts as declined
+       (WriteStash, Slice configuration).
      - ``test_stash_review.test_stash_accept_after_answer_timeout`` (passes, checks the outcome as specified)
    * - T4
      - The stash CompAck wait starts when the line write is issued, not when
@@ -266,8 +270,9 @@ stand in the README's known issues, and T1 to T3 were written as tests.
        before the data is sent, the line is released, and a later request
        can snoop the target before its stash data arrives (rule 5).
      - Protocol
-     - Open. Proposed: start the wait when the stash beats enter the
-       response queue.
+     - Fixed: every CompAck wait, the stash's included, starts when beat 0
+       is linked in the response queue (or the CleanUnique Comp is queued)
+       (Slice configuration).
      - None yet
    * - T5
      - Full-rate hits keep new requests ahead of a waiting scrub step for 64

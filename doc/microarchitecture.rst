@@ -328,25 +328,38 @@ share, each a module of its own:
    * - ``smn_tracker_linebuf``
      - The line buffer RAM (two rows per tracker) and the path that reads a
        line out, beat 0 then beat 1, into the data array's write queue.
+   * - ``smn_tracker_rsp``
+     - The RSP queue: one message per tracker, picked round robin per
+       destination a cycle ahead of the router's grant.
    * - ``smn_stash``
      - The stash offers, one per tracker.
 
-The RSP queue and the choice of which beat is written into the line buffers
-stay in ``smn_tracker``.
+The choice of which beat is written into the line buffers stays in
+``smn_tracker``.
 
 The progress of a flow is one packed struct, ``tracker_flags_t``, with a bit
 for every step sent or answered: snoop sent and done, memory read sent and
-done, array read accepted, line write sent and done, DBIDResp and Comp sent,
-completion pass sent and done, CompAck in, timeout, record, writeback entry
-taken and written. It is cleared with one assignment when the lookup's
+done, array read accepted, data queued for the requester, line write sent
+and done, DBIDResp and Comp sent, completion pass sent and done, CompAck in,
+timeout, record, writeback entry taken and written. It is cleared with one assignment when the lookup's
 decision is taken, each bit is set by the event it names, and the sequence
 block only reads it. For example, a ReadShared hit whose owner must be
 snooped asks for the snoop while ``snoop_sent`` is clear, then waits for
 ``snoop_done``. If the owner sent no data, it asks for the array read while
 ``read_sent`` is clear. The flow is done when the read is accepted, the
-CompAck is in and the completion pass, if one was needed, is done. A wait
-that times out in the cycle its answer arrives takes the answer and owes
-nothing.
+CompAck is in and the completion pass, if one was needed, is done. Only
+``done_o`` of the sequence block decides this, a scrub step's rewrite
+included. A wait that times out in the cycle its answer arrives takes the
+answer and owes nothing.
+
+The CompAck wait starts when beat 0 of the grant is linked into the agent's
+list in the response queue, which the queue reports with the line's header.
+The tracker sets ``data_queued`` only for a header with its own agent and
+transaction ID. A ReadOnce can retire while its line still waits in a bank
+queue, and its link may then reach the next request in the same tracker. The
+agent cannot reuse that transaction ID before the line has reached it, so the
+ID tells the two apart. A CleanUnique served without data starts the wait
+when its Comp is queued.
 
 Stash, clean and atomic flows
 -----------------------------
@@ -354,20 +367,31 @@ Stash, clean and atomic flows
 These run in ordinary trackers and are decided by the lookup. A WriteStash
 sends DBIDResp at once and takes the I/O beats into its line buffer. Holders
 are snooped with the drop sink. The line is written to the array once every
-answer is in, and then the Comp is queued. Once the Comp has left, the
-tracker raises an offer to ``smn_stash`` and holds it (target, line, set and
-way) until the unit reports it finished. The unit then:
+answer is in. In the cycle the Comp is queued, the tracker raises an offer to
+``smn_stash`` and holds it (target, line, set and way) until the unit reports
+it finished. The offer does not wait for the I/O agent to take the Comp, and
+the tracker releases the line when the offer finishes. If the Comp is still
+waiting for RSP ready then, the tracker sits in drain holding no line and
+counting only against the I/O agent's limit. The unit then:
 
 1. Sends SnpStash to the target through the tracker's own snoop slot and its
    place in the snoop port's round robin, so the SNP carries the tracker's
-   handle. The snoop engine times the answer like any snoop answer.
+   handle. The snoop engine times the answer like any snoop answer, but
+   starts the count again when the target takes the SnpStash at its port.
+   The top forms these reports from the SNP handshakes (``snp_taken_i``), and
+   the engine registers them, so the restart loads 1 to make up for the
+   register stage. A SnpStash the target has not taken within RegTimeout of
+   the request still times out, so a core that holds SNP ready low cannot
+   hold the line.
 2. On an accept (the target's bit in ``kept``), tells the tracker, which asks
    for a completion pass that makes the target the only holder and owner,
    and asks for a respond-only line write from the tracker's line buffer:
    two RDAT beats to the target with state E, ``stash`` set and transaction
    ID 0.
-3. Waits for the target's CompAck under RegTimeout, like any agent wait, from
-   the cycle after the line write was issued.
+3. Waits for the target's CompAck under RegTimeout from the cycle beat 0 is
+   linked in the response queue. The wait runs on the tracker entry's own
+   timer, which is idle at that point, and the entry reports the expiry
+   back to the unit.
 
 A decline, or a stash answer that timed out in the snoop engine, finishes
 the offer at once, and the line stays Dirty with no holder. An offer whose
@@ -378,11 +402,19 @@ asks for the snoop. A CompAck timeout also finishes the offer. The tracker
 logs it with the target as the agent, and the CompAck stays owed, which
 keeps the tracker out of use until it arrives.
 
+A SrspStashAccept that arrives after its answer wait timed out is reported by
+the snoop engine (``late_accept_valid_o``) besides being logged. The unit
+answers it with a respond-only write marked ``blank``, so the line buffer
+hands the array controller zero data, and the header carries state I,
+``stash`` and ErrProtocol. The core can then end its rule 8 hold. The tracker
+stays owed until the write is both done and linked in the response queue, so
+the next flow of the tracker never sees that link.
+
 The unit holds one offer per tracker, so all TRACKERS offers can be in flight
 at once and an offer never waits for a free slot. A shared pool would make a
 WriteStash wait behind other offers' agent waits, which the tracker
-retirement bound does not allow for. Each offer keeps seven flags, a 16-bit
-wait timer and an owed bit. SnpStash and the offer's line write use the same
+retirement bound does not allow for. Each offer keeps eight flags and an
+owed bit, and four more flags for a late accept's answer. SnpStash and the offer's line write use the same
 snoop slot and write request as the tracker's own steps. The tracker's own
 snoops and line write are finished before it raises the offer, so the two
 never ask at once, and ``smn_tracker`` routes each snoop answer and write
@@ -405,11 +437,12 @@ array read or the memory fill, then issues one data write marked atomic (see
 
 A wait that times out leaves a debt: the WDAT beats or CompAck still owed,
 and in the snoop engine the silent cores and any announced data that never
-came. The tracker finishes and releases its lines, but is not reused until
+came. A snoop that had not left the slice when its slot timed out is owed
+nothing, because no answer to it can come. The tracker finishes and releases its lines, but is not reused until
 every owed message has arrived, or until reset. A late message is dropped
 and logged, and only clears its debt. Locks are released once the final Comp
-is queued, and the tracker keeps its place in the agent's allowance until the
-Comp has been granted.
+is queued (for a WriteStash, once its offer has finished), and the tracker
+keeps its place in the agent's allowance until the Comp has been granted.
 
 Data array
 ----------
@@ -431,7 +464,10 @@ return data: ReadShared, ReadUnique, CleanUnique, ReadOnce and Atomic count
 for the requester and WriteStash for its stash target. A miss waiting for
 memory therefore already holds its line. When the request reserves its line it
 uses the one it holds, and the line comes back when it leaves the queue, or at
-retirement for a request that returned no data. The data array reports each
+the release of the tracker's locks for a request that returned no data. A
+WriteStash releases its locks when its offer finishes, so a declined offer
+gives the target's line back even while the I/O agent leaves its Comp
+untaken. The data array reports each
 agent's room below 8, and the arbiter keeps the allowance within that room
 less the agent's requests still on their way. An agent therefore never holds
 more than 8 lines, and four agents that stop taking their data hold at most 32
