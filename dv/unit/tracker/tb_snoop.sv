@@ -1,4 +1,5 @@
-// Snoop engine alone: per-core snoop fairness under SNP backpressure, and the snoop timeout
+// Snoop engine alone: per-core snoop fairness under SNP backpressure, the snoop timeout, and the
+// stash answer wait that starts again when the target takes the SnpStash
 
 module tb_snoop;
   import smn_pkg::*;
@@ -40,6 +41,10 @@ module tb_snoop;
   logic wb_data_valid;
   wb_data_t wb_data;
   error_event_t error_event;
+  snp_taken_t [NumCores-1:0] snp_taken;
+  core_vec_t [TRACKERS-1:0] owed_cores;
+  logic late_accept_valid;
+  tracker_id_t late_accept_tracker;
 
   smn_snoop_engine #(
     .TRACKERS   (TRACKERS),
@@ -65,10 +70,10 @@ module tb_snoop;
     .linebuf_write_o      (linebuf_write),
     .wb_data_valid_o      (wb_data_valid),
     .wb_data_o            (wb_data),
-    .snp_taken_i          ('0),
-    .owed_cores_o         (),
-    .late_accept_valid_o  (),
-    .late_accept_tracker_o(),
+    .snp_taken_i          (snp_taken),
+    .owed_cores_o         (owed_cores),
+    .late_accept_valid_o  (late_accept_valid),
+    .late_accept_tracker_o(late_accept_tracker),
     .error_event_o        (error_event)
   );
 
@@ -351,6 +356,161 @@ module tb_snoop;
   endtask
 
   // ---------------------------------------------------------------------
+  // Stash answer wait
+  // ---------------------------------------------------------------------
+
+  // A slot of its own, because the timeout checks leave the timer slot owed
+
+  localparam int unsigned StashSlot = (TimerSlot + 1) % TRACKERS;
+
+  // Cycles with no traffic; the late answers of these checks are logged as
+  // protocol errors, which the other checks' observer would refuse
+  task automatic quiet(int unsigned cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      request_valid = 1'b0;
+      srsp_valid = 1'b0;
+      snp_grant = '0;
+      snp_taken = '0;
+    end
+  endtask
+
+  // One snoop on the stash slot to the timer core. The core takes it at
+  // taken_after cycles from the request (never when negative) and answers
+  // answer_after cycles after it took it (never when negative). The SNP is
+  // granted only when grant_on is set. Returns once the slot reports done.
+  task automatic stash_snoop(snp_kind_e kind, bit grant_on, int taken_after, int answer_after,
+                             output snoop_done_t result, output bit timeout_logged,
+                             output bit protocol_logged);
+    longint queued;
+    longint taken_at;
+    longint limit;
+    bit finished;
+
+    taken_at = -1;
+    timeout_logged = 0;
+    protocol_logged = 0;
+    finished = 0;
+    result = '0;
+
+    @(negedge clk);
+    request_valid = 1'b1;
+    request = make_request(StashSlot, TimerCore);
+    request.kind = kind;
+    if (kind == SnpStash) request.opcode = OpWriteStash;
+    #1;
+    if (!request_ready) fail("stash check: timer slot refused its snoop");
+    queued = cycle;
+    limit = queued + 4 * longint'(Timeout) + 40;
+
+    while (!finished && cycle < limit) begin
+      @(negedge clk);
+      request_valid = 1'b0;
+      request = '0;
+      srsp_valid = 1'b0;
+      srsp = '0;
+      snp_taken = '0;
+      snp_grant = '0;
+      if (grant_on && snp_pending[TimerCore]) begin
+        snp_grant = '{valid: 1'b1, agent: agent_id_t'(TimerCore)};
+      end
+      if (taken_after >= 0 && cycle == queued + longint'(taken_after)) begin
+        snp_taken[TimerCore] = '{valid: 1'b1, tracker: tracker_id_t'(StashSlot)};
+        taken_at = cycle;
+      end
+      if (answer_after >= 0 && taken_at >= 0 && cycle == taken_at + longint'(answer_after)) begin
+        srsp_valid = 1'b1;
+        srsp = make_answer(StashSlot, TimerCore);
+        srsp.srsp.kind = SrspStashAccept;
+      end
+      #1;
+      if (error_event.valid && error_event.kind == EvTimeout) timeout_logged = 1;
+      if (error_event.valid && error_event.kind == EvProtocol) protocol_logged = 1;
+      if (done_valid) begin
+        result = done;
+        finished = 1;
+      end
+    end
+    if (!finished) fail($sformatf("stash check: snoop queued at %0d never done", queued));
+
+    // Let a trailing record drain
+    repeat (4) begin
+      @(negedge clk);
+      srsp_valid = 1'b0;
+      snp_grant = '0;
+      snp_taken = '0;
+      #1;
+      if (error_event.valid && error_event.kind == EvTimeout) timeout_logged = 1;
+      if (error_event.valid && error_event.kind == EvProtocol) protocol_logged = 1;
+    end
+  endtask
+
+  task automatic stash_checks();
+    snoop_done_t result;
+    bit timeout_logged;
+    bit protocol_logged;
+    core_vec_t target;
+
+    target = core_vec_t'(1) << TimerCore;
+    cfg.timeout = 16'(Timeout);
+    request_valid = 1'b0;
+    srsp_valid = 1'b0;
+    wdat_valid = 1'b0;
+    idle(2 * Timeout);
+    if (owed_cores[StashSlot] != '0) fail("stash check: stash slot owed before the checks");
+
+    // Taken just before the limit and accepted exactly Timeout cycles later:
+    // the wait started again at the handshake, so nothing times out
+    stash_snoop(SnpStash, 1, Timeout - 2, Timeout, result, timeout_logged, protocol_logged);
+    if (timeout_logged || result.error) fail("stash check: SnpStash answered in time after a late take timed out");
+    if ((result.kept & target) == '0) fail("stash check: accept after a late take not kept");
+    if (owed_cores[StashSlot] != '0) fail("stash check: slot owed after an answer in time");
+
+    // Sent but never taken: declined at the limit, and the target owes the
+    // answer. Its accept then comes late and is reported.
+    quiet(Timeout);
+    stash_snoop(SnpStash, 1, -1, -1, result, timeout_logged, protocol_logged);
+    if (!timeout_logged || !result.error) fail("stash check: SnpStash never taken did not time out");
+    if ((result.kept & target) != '0) fail("stash check: SnpStash never taken counted as accepted");
+    if (owed_cores[StashSlot] != target) begin
+      fail($sformatf("stash check: owed %b after a SnpStash that left the slice", owed_cores[StashSlot]));
+    end
+    @(negedge clk);
+    srsp_valid = 1'b1;
+    srsp = make_answer(StashSlot, TimerCore);
+    srsp.srsp.kind = SrspStashAccept;
+    #1;
+    if (!late_accept_valid || late_accept_tracker != tracker_id_t'(StashSlot)) begin
+      fail("stash check: late accept not reported for its slot");
+    end
+    @(negedge clk);
+    srsp_valid = 1'b0;
+    srsp = '0;
+    #1;
+    if (owed_cores[StashSlot] != '0) fail("stash check: late accept did not clear the debt");
+
+    // A late decline is only dropped
+    quiet(Timeout);
+    stash_snoop(SnpStash, 1, -1, -1, result, timeout_logged, protocol_logged);
+    @(negedge clk);
+    srsp_valid = 1'b1;
+    srsp = make_answer(StashSlot, TimerCore);
+    srsp.srsp.kind = SrspStashDecline;
+    #1;
+    if (late_accept_valid) fail("stash check: late decline reported as an accept");
+    @(negedge clk);
+    srsp_valid = 1'b0;
+    srsp = '0;
+
+    // A snoop that never left the slice is owed nothing after its timeout
+    quiet(Timeout);
+    stash_snoop(SnpInvalidate, 0, -1, -1, result, timeout_logged, protocol_logged);
+    if (!timeout_logged || !result.error) fail("stash check: snoop held in the slice did not time out");
+    if (owed_cores[StashSlot] != '0) fail("stash check: snoop that never left the slice is owed");
+    quiet(Timeout);
+  endtask
+
+  // ---------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------
 
@@ -371,6 +531,7 @@ module tb_snoop;
     srsp = '0;
     wdat_valid = 1'b0;
     wdat = '0;
+    snp_taken = '0;
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       state[t] = SlotIdle;
       queued_at[t] = 0;
@@ -384,6 +545,7 @@ module tb_snoop;
 
     fairness();
     timeout_checks();
+    stash_checks();
 
     if (errors == 0) begin
       $display("PASS tb_snoop: %0d snoops, at most %0d passed one, TRACKERS=%0d", snoops_sent,
