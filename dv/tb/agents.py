@@ -56,6 +56,7 @@ class Txn:
     dbid_received: bool = False
     expected: object = None
     core_id: Optional[int] = None
+    stash_txn_ids: List[int] = field(default_factory=list)
     done: Event = field(default_factory=Event)
 
     def describe(self):
@@ -370,6 +371,7 @@ class PrivateCache(Agent):
         self.store_after_unique = 0.0
         self.stash_offers = {}
         self.stash_delay = None
+        self.stash_refusals = []
 
     def reset(self):
         super().reset()
@@ -377,6 +379,7 @@ class PrivateCache(Agent):
         self.pending_snoops.clear()
         self.stash_offers = {}
         self.stash_txns = {}
+        self.stash_refusals = []
 
     def stash_pending(self, line):
         return line in self.stash_offers.values()
@@ -529,12 +532,20 @@ class PrivateCache(Agent):
             txn = Txn(agent=self.index, op=Op.WRITE_STASH, line=line, txn_id=-1,
                       issue_cycle=self.env.cycle)
             self.stash_txns[key] = txn
+        txn.stash_txn_ids.append(fields["txn_id"])
         if fields["beat"] == 1:
             del self.stash_offers[key]
             del self.stash_txns[key]
         return txn
 
     def stash_installed(self, txn):
+        # State I answers an accept that came after the offer had lapsed: nothing to install
+        # and no CompAck, but the hold on the line ends here.
+        if txn.grant == Priv.I:
+            self.env.scoreboard.stash_refused(self.index, txn)
+            self.stash_refusals.append((self.env.cycle, txn.line))
+            self.release_held(txn.line)
+            return
         if txn.err == Err.NONE:
             self.env.scoreboard.before_install(self.index, txn.line, txn.grant)
             self.env.scoreboard.stash_received(self.index, txn)

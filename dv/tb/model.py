@@ -367,6 +367,13 @@ class LlcModel:
             entry.core_valid = bit(target)
             entry.owner = target
 
+    def stash_lapsed(self, line, target):
+        """An accept that came after the offer had counted as declined: the target holds nothing."""
+        entry = self.entry(line)
+        if entry is not None and entry.owner == target:
+            entry.core_valid &= ~bit(target)
+            entry.owner = None
+
     def _clean(self, outcome, slice_model, set_index, entry, write_fails, cores):
         op = outcome.op
         outcome.response = "comp"

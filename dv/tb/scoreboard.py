@@ -301,6 +301,23 @@ class Scoreboard:
         if self.env.ordered:
             self.env.model.stash_answer(line, core, accepted)
 
+    def stash_refused(self, core, txn):
+        """The answer to an accept that came after its offer had lapsed."""
+        where = f"core {core}: late stash accept of line {txn.line:#x}"
+        states = sorted({state.name for state in txn.beat_state.values()})
+        errors = sorted({error.name for error in txn.beat_err.values()})
+        if states != ["I"] or errors != [Err.PROTOCOL.name]:
+            self.fail(f"{where} answered with states {states} and errors {errors}, expected "
+                      "I and PROTOCOL on both beats")
+        if any(txn.beats.values()):
+            self.fail(f"{where} answered with data, expected zero beats")
+        if any(txn.stash_txn_ids):
+            self.fail(f"{where} answered with txn_id {txn.stash_txn_ids}, expected 0")
+        if txn.rsp_handle >> 6 & 1:
+            self.fail(f"{where} answered with handle {txn.rsp_handle:#x}, snoop bit set")
+        if self.env.ordered:
+            self.env.model.stash_lapsed(txn.line, core)
+
     def stash_received(self, core, txn):
         if txn.grant != Priv.E:
             self.fail(f"core {core}: stash of line {txn.line:#x} granted {txn.grant.name}, not E")

@@ -352,6 +352,19 @@ def test_write_stash_hit_and_accept():
     assert entry.core_valid == 1 << 9 and entry.owner == 9 and entry.dirty
 
 
+def test_lapsed_stash_accept_leaves_no_holder():
+    model = LlcModel(4, 256)
+    line = 0x78
+    model.access(16, Op.WRITE_STASH, line, stash_target=5)
+    model.stash_answer(line, 5, True)
+    model.stash_lapsed(line, 5)
+    entry = model.entry(line)
+    assert entry.core_valid == 0 and entry.owner is None and entry.dirty
+    model.access(3, Op.READ_SHARED, line)
+    model.stash_lapsed(line, 5)
+    assert entry.core_valid == 1 << 3 and entry.owner is None
+
+
 def test_write_stash_miss_uses_way_mask_with_masks_off():
     model = LlcModel(4, 256)
     model.set_way_mask(1, 0x0100)
@@ -503,3 +516,22 @@ def test_pending_stash_is_either_version_until_seen():
     assert board.matches(9, before)
     assert board.matches(9, data) and board.current(9) == data
     assert not board.matches(9, before)
+
+
+def refused_stash(beat_state=Priv.I, beat_err=Err.PROTOCOL, data=0, txn_id=0):
+    txn = Txn(agent=4, op=Op.WRITE_STASH, line=0x31, txn_id=-1)
+    for beat in range(2):
+        txn.beats[beat] = data
+        txn.beat_state[beat] = beat_state
+        txn.beat_err[beat] = beat_err
+        txn.stash_txn_ids.append(txn_id)
+    return txn
+
+
+def test_late_stash_accept_answer_checked():
+    board = scoreboard_alone()
+    board.stash_refused(4, refused_stash())
+    for wrong in (dict(beat_state=Priv.E), dict(beat_err=Err.NONE), dict(data=1 << 200),
+                  dict(txn_id=3)):
+        with pytest.raises(AssertionError):
+            board.stash_refused(4, refused_stash(**wrong))
