@@ -197,12 +197,18 @@ async def test_stash_answer_timeout(dut):
     assert read.data == stash.writeback_data and read.grant == Priv.S
     assert waited >= timeout - 20, \
         f"the line was released {waited} cycles after the offer, before the timeout"
-    await env.cycles(2 * timeout)
-    target.abandon_stash(line)
+    # the late accept is answered with state I, which ends core 4's hold on the line
+    deadline = env.cycle + 3 * timeout
+    while line in target.stash_offers.values() and env.cycle < deadline:
+        await env.cycles(1)
+    assert line not in target.stash_offers.values(), \
+        f"core 4's accept not answered {3 * timeout} cycles after the read"
     await env.quiesce()
     stop(env, [4, 10, 16], hear)
-    assert not [1 for _, index, channel, fields in seen if channel == "rdat" and fields["stash"]], \
-        "stash data sent for an answer that came after the timeout"
+    beats = [fields for _, index, channel, fields in seen if channel == "rdat" and fields["stash"]]
+    assert [(fields["state"], fields["err"], fields["data"]) for fields in beats] == \
+        [(Priv.I, Err.PROTOCOL, 0)] * 2, "a late accept not answered with two empty state I beats"
+    assert target.stash_refusals and target.state(line) == Priv.I
     status = await env.apb.read(regs.ERR_STATUS)
     info = await env.apb.read(regs.ERR_INFO)
     assert status & 1 and (status >> 4) & 0xF == KIND_TIMEOUT, f"error status {status:#x}"

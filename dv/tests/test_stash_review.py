@@ -4,11 +4,13 @@ import cocotb
 
 from tb import regs
 from tb.env import setup
-from tb.messages import Op, Priv, Err, SnpKind, RspKind
+from tb.messages import Op, Priv, Err, SnpKind, SrspKind, RspKind
 
+KIND_PROTOCOL = 7
 KIND_TIMEOUT = 8
 OVERFLOW = 1 << 8
 DATA_ARRAY_WAIT = 32
+WRITEBACK_ENTRIES = 40
 # REQ in and RDAT out through the router, which the bounds below do not count
 ROUTER_TRANSIT = 32
 
@@ -24,8 +26,15 @@ def hold_bound(env, timeout):
     port_wait = 6 * env.trackers
     memory = env.latency + 2
     agent_wait = timeout + 2
-    return (2 * (6 + queue_wait) + 2 * memory + 4 * agent_wait + DATA_ARRAY_WAIT + port_wait
+    return (2 * (6 + queue_wait) + 2 * memory + 5 * agent_wait + DATA_ARRAY_WAIT + port_wait
             + 8)
+
+
+def retirement_bound(env, timeout):
+    """R of the tracker retirement bound."""
+    hold = hold_bound(env, timeout)
+    write = env.memory.write_latency + 2
+    return env.trackers * hold + WRITEBACK_ENTRIES * (write + 2 * WRITEBACK_ENTRIES)
 
 
 def record_snoops(env, core):
@@ -181,7 +190,7 @@ async def test_stash_after_timed_out_snoop(dut):
 
 @cocotb.test()
 async def test_stash_accept_after_answer_timeout(dut):
-    """Design review T3: SnpStash waits past the timeout behind SNP ready, then core 4 accepts."""
+    """Design review T3 (a): core 4 accepts an offer that has already lapsed."""
     env = await setup(dut, seed=73)
     timeout = 100
     await set_timeout(env, timeout)
@@ -191,49 +200,295 @@ async def test_stash_accept_after_answer_timeout(dut):
     target.snoop_delay = (0, 0)
     target.ready_probability = 0.0
     snoops = record_snoops(env, 4)
-    stash_data = []
+    accepts, comp_acks, held = [], [], []
 
-    def stash_beats(agent, channel, fields):
-        if channel == "rdat" and fields["stash"]:
-            stash_data.append(env.cycle)
+    def hear(agent, channel, fields):
+        if channel != "srsp":
+            return
+        if fields["kind"] == SrspKind.STASH_ACCEPT:
+            accepts.append(env.cycle)
+            # a load of the line misses right after the accept and waits under rule 8
+            held.append(target.issue(Op.READ_SHARED, line))
+        elif fields["kind"] == SrspKind.COMP_ACK:
+            comp_acks.append(env.cycle)
 
-    target.listeners.append(stash_beats)
+    target.listeners.append(hear)
     stash = await env.io.request(Op.WRITE_STASH, line, stash_target=4)
     assert stash.err == Err.NONE, f"WriteStash answered {Err(stash.err).name}"
 
-    # the offer's wait includes the time core 4 holds SNP ready low
+    # the offer lapses while core 4 holds SNP ready low, and the line is released
     read = reader.issue(Op.READ_SHARED, line)
     bound = 2 * hold_bound(env, timeout)
     finished = await wait_until(env, read.done.is_set, stash.issue_cycle + bound)
     assert finished, (f"core 10's ReadShared not answered within {bound} cycles (2H) while core 4 "
                       "holds SNP ready low")
     assert not snoops, "core 4 took a snoop with SNP ready low"
-    waited = read.done_cycle - stash.done_cycle
-    env.report("cycles a read waited behind an offer held in the SNP queue", waited)
-    assert waited >= timeout - 20, f"the line was released {waited} cycles after the Comp"
     assert read.err == Err.NONE and read.grant == Priv.S, (read.err, read.grant)
     assert read.data == stash.writeback_data, "core 10 did not read the stashed data"
-
-    # core 4 takes the offer now and accepts it too late
-    target.ready_probability = 1.0
-    await env.cycles(hold_bound(env, timeout))
-    offers = [entry for entry in snoops if entry[1] == SnpKind.STASH]
-    assert [entry[1] for entry in snoops] == [SnpKind.STASH], \
-        f"core 4 received {[entry[1].name for entry in snoops]}, expected one SnpStash"
-    assert offers[0][2] == line
-    assert not stash_data, "stash data sent for an accept that came after the timeout"
     status, agent, opcode = await read_log(env)
     assert status & 1 and (status >> 4) & 0xF == KIND_TIMEOUT, f"error status {status:#x}"
     assert agent == 4 and opcode == int(Op.WRITE_STASH), f"timeout logged agent {agent} op {opcode}"
-    assert status & OVERFLOW, "the late StashAccept was not logged as a further error"
     await env.apb.write(regs.ERR_STATUS, 1)
 
-    # As the rules stand, core 4 has accepted and may not send a request for the line until
-    # stash data arrives, which never happens. The testbench gives the offer up to go on.
-    assert line in target.stash_offers.values()
-    target.abandon_stash(line)
-    target.listeners.remove(stash_beats)
-    await env.quiesce()
+    # core 4 takes the offer now and accepts it too late
+    target.ready_probability = 1.0
+    assert await wait_until(env, lambda: bool(accepts), env.cycle + 200), "core 4 never accepted"
+    bound = retirement_bound(env, timeout)
+    ended = await wait_until(env, lambda: line not in target.stash_offers.values(),
+                             accepts[0] + bound)
+    assert ended, f"core 4's rule-8 hold on the line not ended within R = {bound} cycles"
+    env.report("cycles from the late accept to its state I answer",
+               target.stash_refusals[0][0] - accepts[0])
+    assert [entry[1] for entry in snoops] == [SnpKind.STASH] and snoops[0][2] == line
     assert target.state(line) == Priv.I
+
+    # the held load goes to the cache and finds the stash in core 10's line
+    assert held and await wait_until(env, held[0].done.is_set, accepts[0] + bound), \
+        "core 4's load of the line not answered after the hold ended"
+    assert held[0].accept_cycle is not None and held[0].accept_cycle > target.stash_refusals[0][0]
+    assert held[0].err == Err.NONE and held[0].grant == Priv.S
+    assert held[0].data == stash.writeback_data, "core 4 did not read the stashed data"
+    await env.quiesce()
+    assert len(comp_acks) == 1, f"core 4 sent {len(comp_acks)} CompAcks, one expected (its load)"
+    status, agent, _ = await read_log(env)
+    assert status & 1 and (status >> 4) & 0xF == KIND_PROTOCOL and agent == 4, \
+        f"late accept logged as status {status:#x} agent {agent}, expected a protocol error of 4"
+    await env.apb.write(regs.ERR_STATUS, 1)
+    target.listeners.remove(hear)
     once = await env.io.request(Op.READ_ONCE, line)
     assert once.data == stash.writeback_data, "the stash was lost"
+
+
+@cocotb.test()
+async def test_stash_eight_offers_with_io_rsp_held(dut):
+    """Design review T1: eight WriteStash offered to core 2 while the I/O agent holds RSP ready low."""
+    env = await setup(dut, seed=75)
+    timeout = 64
+    await set_timeout(env, timeout)
+    target, reader, io = env.cores[2], env.cores[9], env.io
+    target.stash_accept = 1.0
+    target.snoop_delay = (0, 4)
+    stash_lines = [env.lines_in_set(0, 100 + index, 1)[0] for index in range(8)]
+    own_lines = [env.lines_in_set(0, 120 + index, 1)[0] for index in range(8)]
+    bound = retirement_bound(env, timeout)
+    delivered = {}
+
+    def hear(agent, channel, fields):
+        if channel == "rdat" and fields["stash"] and fields["beat"] == 1:
+            delivery = target.stash_txns.get((fields["slice"], fields["handle"] & 0x3F))
+            if delivery is not None:
+                delivered[delivery.line] = env.cycle
+
+    target.listeners.append(hear)
+
+    # WDAT waits for the last DBIDResp, so that no Comp can be taken before RSP ready drops
+    held_credits = io.wdat_credits
+    io.wdat_credits = 0
+    granted = []
+
+    def on_dbid(agent, channel, fields):
+        if channel == "rsp" and fields["kind"] == RspKind.DBID_RESP:
+            granted.append(env.cycle)
+            if len(granted) == len(stash_lines):
+                io.ready_probability = 0.0
+                io.wdat_credits += held_credits
+
+    io.listeners.append(on_dbid)
+    stashes = [io.issue(Op.WRITE_STASH, line, stash_target=2) for line in stash_lines]
+    assert await wait_until(env, lambda: len(granted) == len(stash_lines), env.cycle + 2000), \
+        f"only {len(granted)} of {len(stash_lines)} DBIDResps arrived"
+    io.listeners.remove(on_dbid)
+
+    # every offer finishes with the Comps still held
+    start = env.cycle
+    done = await wait_until(env, lambda: len(delivered) == len(stash_lines), start + bound)
+    assert done, (f"core 2 received {len(delivered)} of {len(stash_lines)} stashes within R = "
+                  f"{bound} cycles while the I/O agent holds RSP ready low")
+    assert not any(txn.done.is_set() for txn in stashes), "a Comp was taken with ready low"
+    for line, txn in zip(stash_lines, stashes):
+        assert target.state(line) == Priv.E and target.lines[line][1] == txn.writeback_data
+
+    # core 2's own requests to the slice are admitted and retire
+    own = [target.issue(Op.READ_SHARED, line) for line in own_lines]
+    flowing = await wait_until(env, lambda: all(txn.done.is_set() for txn in own),
+                               env.cycle + bound)
+    assert flowing, (f"{sum(not txn.done.is_set() for txn in own)} of core 2's ReadShared to "
+                     f"slice 0 not retired within R = {bound} cycles")
+    longest = max(txn.done_cycle - txn.accept_cycle for txn in own)
+    env.report("longest of core 2's reads beside eight held Comps", longest)
+    assert all(txn.err == Err.NONE and txn.grant == Priv.S for txn in own)
+
+    # each stashed line is free for another core
+    reads = [reader.issue(Op.READ_SHARED, line) for line in stash_lines]
+    freed = await wait_until(env, lambda: all(txn.done.is_set() for txn in reads),
+                             env.cycle + bound)
+    assert freed, (f"{sum(not txn.done.is_set() for txn in reads)} of core 9's reads of stashed "
+                   f"lines not answered within R = {bound} cycles")
+    for txn, stash in zip(reads, stashes):
+        assert txn.err == Err.NONE and txn.grant == Priv.S and txn.data == stash.writeback_data
+    assert not any(txn.done.is_set() for txn in stashes), "a Comp was taken with ready low"
+
+    io.ready_probability = 1.0
+    for txn in stashes:
+        await txn.done.wait()
+    target.listeners.remove(hear)
+    await env.quiesce()
+    assert all(txn.err == Err.NONE for txn in stashes), [Err(txn.err).name for txn in stashes]
+    status = await env.apb.read(regs.ERR_STATUS)
+    assert not status & 1, f"error logged: status {status:#x}"
+
+
+@cocotb.test()
+async def test_stash_offer_taken_late_in_snp_path(dut):
+    """Design review T3 (b): the SnpStash is taken late but within the timeout, and answered at once."""
+    env = await setup(dut, seed=76)
+    timeout = 200
+    await set_timeout(env, timeout)
+    target = env.cores[6]
+    line = env.lines_in_set(2, 90, 1)[0]
+    target.stash_accept = 1.0
+    target.stash_delay = 3 * timeout // 4
+    marks = {}
+
+    def on_comp(agent, channel, fields):
+        if channel == "rsp" and fields["kind"] == RspKind.COMP and "comp" not in marks:
+            marks["comp"] = env.cycle
+
+    def on_target(agent, channel, fields):
+        if channel == "snp" and fields["kind"] == SnpKind.STASH:
+            marks["taken"] = env.cycle
+        elif channel == "srsp" and fields["kind"] == SrspKind.STASH_ACCEPT:
+            marks["accept"] = env.cycle
+        elif channel == "rdat" and fields["stash"] and fields["state"] != Priv.I:
+            marks.setdefault("data", env.cycle)
+
+    env.io.listeners.append(on_comp)
+    target.listeners.append(on_target)
+
+    # the SnpStash waits in the SNP path until half the timeout after the Comp
+    target.ready_probability = 0.0
+    stash = await env.io.request(Op.WRITE_STASH, line, stash_target=6)
+    assert stash.err == Err.NONE, f"WriteStash answered {Err(stash.err).name}"
+    await env.until(marks["comp"] + timeout // 2)
+    target.ready_probability = 1.0
+    await env.until(marks["comp"] + 3 * timeout)
+    env.io.listeners.remove(on_comp)
+    target.listeners.remove(on_target)
+
+    assert "taken" in marks and "accept" in marks, f"offer not taken and accepted: {marks}"
+    assert marks["accept"] - marks["comp"] > timeout, "the case needs the accept past the timeout"
+    assert marks["accept"] - marks["taken"] < timeout - 20
+    env.report("cycles from the Comp to the accept", marks["accept"] - marks["comp"])
+    assert "data" in marks, (f"no stash data for an accept {marks['accept'] - marks['taken']} "
+                             f"cycles after the SnpStash was taken (timeout {timeout})")
+    assert target.state(line) == Priv.E and target.lines[line][1] == stash.writeback_data
+    assert not target.stash_refusals, "the accept was answered as late"
+    status = await env.apb.read(regs.ERR_STATUS)
+    assert not status & 1, f"error logged: status {status:#x}"
+    await env.quiesce()
+    await target.wait_evicted(line)
+
+
+async def fill_bank(env, slice_index, sets):
+    """Bring one line into each cold set. It lands in way 0, so its data bank is set[1:0]."""
+    lines = [env.lines_in_set(slice_index, set_index, 1)[0] for set_index in sets]
+    for start in range(0, len(lines), 8):
+        batch = [env.io.issue(Op.READ_ONCE, line) for line in lines[start:start + 8]]
+        for txn in batch:
+            await txn.done.wait()
+    await env.quiesce()
+    return lines
+
+
+def flood(env, cores, lines):
+    """ReadShared hits from several cores at once, all in one data bank."""
+    reads = []
+    for index, line in enumerate(lines):
+        reads.append(env.cores[cores[index % len(cores)]].issue(Op.READ_SHARED, line))
+    return reads
+
+
+@cocotb.test()
+async def test_comp_ack_wait_behind_bank_queue(dut):
+    """Design review T4: a read behind a long bank queue with RegTimeout 16."""
+    env = await setup(dut, seed=77)
+    timeout = 16
+    bank_sets = [4 * index for index in range(1, 43)]
+    lines = await fill_bank(env, 1, bank_sets)
+    subject, rival = lines[-1], env.cores[9]
+    await set_timeout(env, timeout)
+    recorder = record_snoops(env, 0)
+
+    reads = flood(env, list(range(1, 9)), lines[:40])
+    await env.cycles(12)
+    read = env.cores[0].issue(Op.READ_SHARED, subject)
+    await wait_until(env, lambda: read.accept_cycle is not None, env.cycle + 500)
+
+    # late enough that core 0's ReadShared is in the slice first
+    await env.cycles(ROUTER_TRANSIT // 2)
+    assert not read.done.is_set(), "core 0's data arrived before core 9's request was sent"
+    unique = rival.issue(Op.READ_UNIQUE, subject)
+    for txn in reads + [read, unique]:
+        await txn.done.wait()
+    await env.quiesce()
+
+    latency = read.first_beat_cycle - read.accept_cycle
+    env.report("core 0's read behind the bank queue, accept to first beat", latency)
+    assert latency > 16 + timeout, f"only {latency} cycles: the bank queue was too short for the case"
+    assert read.err == Err.NONE and read.grant == Priv.S
+    assert rival.state(subject) == Priv.E and env.cores[0].state(subject) == Priv.I
+    invalidates = [entry[0] for entry in recorder if entry[1] == SnpKind.INVALIDATE
+                   and entry[2] == subject]
+    assert invalidates and invalidates[0] > read.done_cycle, \
+        f"core 0 snooped in cycle {invalidates}, its data arrived in cycle {read.done_cycle}"
+    assert unique.grant == Priv.E and unique.data == read.data
+    status, agent, opcode = await read_log(env)
+    assert not status & 1, f"error logged: status {status:#x} agent {agent} opcode {opcode}"
+
+
+@cocotb.test()
+async def test_stash_comp_ack_wait_behind_bank_queue(dut):
+    """Design review T4: an accepted stash whose data waits behind a long bank queue."""
+    env = await setup(dut, seed=78)
+    timeout = 16
+    bank_sets = [4 * index for index in range(1, 43)]
+    lines = await fill_bank(env, 1, bank_sets)
+    subject, target, rival = lines[-1], env.cores[3], env.cores[9]
+    await set_timeout(env, timeout)
+    target.stash_accept = 1.0
+    target.stash_delay = 10
+    recorder = record_snoops(env, 3)
+    marks = {}
+    reads = []
+
+    # The reads start when the offer arrives, so that the bank queue is long when the accept
+    # sends the slice for the stash data.
+    def hear(agent, channel, fields):
+        if channel == "snp" and fields["kind"] == SnpKind.STASH:
+            reads.extend(flood(env, list(range(4, 9)) + [1, 2], lines[:40]))
+        elif channel == "srsp" and fields["kind"] == SrspKind.STASH_ACCEPT:
+            marks["accept"] = env.cycle
+            marks["rival"] = rival.issue(Op.READ_SHARED, subject)
+        elif channel == "rdat" and fields["stash"] and fields["beat"] == 1:
+            marks["data"] = env.cycle
+
+    target.listeners.append(hear)
+    stash = await env.io.request(Op.WRITE_STASH, subject, stash_target=3)
+    assert await wait_until(env, lambda: "rival" in marks, env.cycle + 2000), "no accept"
+    for txn in reads + [marks["rival"]]:
+        await txn.done.wait()
+    await env.quiesce()
+    target.listeners.remove(hear)
+
+    assert stash.err == Err.NONE
+    assert "data" in marks, "no stash data for the accept"
+    latency = marks["data"] - marks["accept"]
+    env.report("accept to stash data behind the bank queue", latency)
+    assert latency > 16 + timeout, f"only {latency} cycles: the bank queue was too short for the case"
+    shared = [entry[0] for entry in recorder if entry[1] == SnpKind.SHARED and entry[2] == subject]
+    assert shared and shared[0] > marks["data"], \
+        f"core 3 snooped in cycle {shared}, its stash data arrived in cycle {marks['data']}"
+    rival_read = marks["rival"]
+    assert rival_read.grant == Priv.S and rival_read.data == stash.writeback_data
+    status, agent, opcode = await read_log(env)
+    assert not status & 1, f"error logged: status {status:#x} agent {agent} opcode {opcode}"
