@@ -714,6 +714,7 @@ module smn_tracker_entry
   `SMN_ASSERT(LateAckOnlyWhenOwed, ack_late_i |-> ack_owed_q)
   `SMN_ASSERT(AcceptOnlyOffered, stash_accept_i |-> offer_valid_o)
   `SMN_ASSERT(StashWaitAlone, stash_waiting_i |-> !waiting && offer_valid_o)
+  `SMN_ASSERT(OwnDataAfterLookup, own_data_queued |-> state_q != StLookup)
   `SMN_COVER(CleanWriteFailed, wb_done_i && wb_error_i)
   `SMN_COVER(DrainAfterRelease, state_q == StDrain && !retire_request_o)
   `SMN_COVER(OwedAfterRetire, state_q == StOwed)
