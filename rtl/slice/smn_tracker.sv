@@ -2,10 +2,9 @@
 //
 // TRACKERS copies of smn_tracker_entry run the flows, and the stash unit
 // runs the stash offers for them. This module steers the inputs to them by
-// tracker index, chooses which beat is written into the line buffers, and
-// keeps the slice's RSP queue as one pending message per tracker, offered to
-// the router per destination. The shared ports, the answer matching and the
-// line buffer RAM are modules of their own.
+// tracker index and chooses which beat is written into the line buffers. The
+// shared ports, the answer matching, the line buffer RAM and the RSP queue
+// are modules of their own.
 
 `include "smn_assert.svh"
 
@@ -81,9 +80,15 @@ module smn_tracker
     input  logic        srsp_valid_i,
     input  slice_srsp_t srsp_i,
 
-    // Snoop slots that still wait for answers after a timeout, and from whom
-    input logic      [TRACKERS-1:0] snoop_owed_i,
-    input core_vec_t [TRACKERS-1:0] snoop_owed_cores_i,
+    // Cores that still owe each snoop slot an answer after a timeout, and a
+    // stash accept that came after its slot timed out
+    input core_vec_t   [TRACKERS-1:0] snoop_owed_cores_i,
+    input logic                       late_accept_valid_i,
+    input tracker_id_t                late_accept_tracker_i,
+
+    // Beat 0 of a line entered the response queue
+    input logic         data_queued_valid_i,
+    input rdat_header_t data_queued_i,
 
     // RSP toward the router
     output agent_vec_t rsp_pending_o,
@@ -106,8 +111,6 @@ module smn_tracker
 
     output error_event_t error_event_o
 );
-
-  localparam int unsigned TrackerBits = (TRACKERS > 1) ? unsigned'($clog2(TRACKERS)) : 1;
 
   // ---------------------------------------------------------------------
   // Per-tracker signals
@@ -171,7 +174,13 @@ module smn_tracker
   data_write_t    [TRACKERS-1:0]      stash_write_data;
   logic           [TRACKERS-1:0]      stash_write_open;
   logic           [TRACKERS-1:0]      stash_write_done;
+  logic           [TRACKERS-1:0]      stash_data_queued;
+  logic           [TRACKERS-1:0]      stash_late_accept;
+  logic           [TRACKERS-1:0]      stash_ack_waiting;
+  logic           [TRACKERS-1:0]      stash_ack_expired;
   logic                               stash_ack_expected;
+  logic           [TRACKERS-1:0]      snoop_owed;
+  logic           [TRACKERS-1:0]      data_queued;
 
   logic           [TRACKERS-1:0]      linebuf_hit;
   logic           [TRACKERS-1:0][1:0] wdat_open;
@@ -234,6 +243,12 @@ module smn_tracker
         && (wb_request_o.tracker == tracker_id_t'(unsigned'(t)));
     assign wb_done[t] = wb_done_valid_i && wb_done_i.notify
         && (wb_done_i.tracker == tracker_id_t'(unsigned'(t)));
+    assign snoop_owed[t] = (snoop_owed_cores_i[t] != '0);
+    assign data_queued[t] = data_queued_valid_i
+        && (data_queued_i.handle.tracker == tracker_id_t'(unsigned'(t)));
+    assign stash_data_queued[t] = data_queued[t] && data_queued_i.stash;
+    assign stash_late_accept[t] = late_accept_valid_i
+        && (late_accept_tracker_i == tracker_id_t'(unsigned'(t)));
 
     smn_tracker_entry #(
         .SLICE_INDEX (SLICE_INDEX),
@@ -275,6 +290,8 @@ module smn_tracker
         .stash_finished_i   (stash_finished[t]),
         .stash_timed_out_i  (stash_timed_out[t]),
         .stash_owed_i       (stash_owed[t]),
+        .stash_waiting_i    (stash_ack_waiting[t]),
+        .stash_expired_o    (stash_ack_expired[t]),
         .mem_request_o      (mem_request[t]),
         .mem_o              (mem_data[t]),
         .mem_issued_i       (mem_issued[t]),
@@ -288,6 +305,8 @@ module smn_tracker
         .write_o            (entry_write_data[t]),
         .write_issued_i     (write_issued[t] && entry_write_request[t]),
         .write_done_i       (entry_write_done[t]),
+        .data_queued_i      (data_queued[t] && !data_queued_i.stash),
+        .data_queued_data_i (data_queued_i),
         .linebuf_write_i    (linebuf_hit[t]),
         .linebuf_beat_i     (linebuf_beat_q),
         .linebuf_error_i    (linebuf_error_q),
@@ -302,7 +321,7 @@ module smn_tracker
         .wdat_late_i        (wdat_late[t]),
         .wdat_late_beat_i   (wdat_i.wdat.beat),
         .ack_late_i         (ack_late[t]),
-        .snoop_owed_i       (snoop_owed_i[t]),
+        .snoop_owed_i       (snoop_owed[t]),
         .wb_request_o       (wb_request[t]),
         .wb_o               (wb_data[t]),
         .wb_request_issued_i(wb_issued[t]),
@@ -335,7 +354,6 @@ module smn_tracker
   ) u_stash (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .timeout_i        (cfg_i.timeout),
       .offer_valid_i    (offer_valid),
       .offer_i          (offer_data),
       .accept_o         (stash_accept),
@@ -349,11 +367,15 @@ module smn_tracker
       .snoop_done_i     (stash_snoop_done),
       .snoop_done_data_i(snoop_done_i),
       .snoop_owed_i     (snoop_owed_cores_i),
+      .late_accept_i    (stash_late_accept),
       .write_request_o  (stash_write_request),
       .write_o          (stash_write_data),
       .write_issued_i   (write_issued & stash_write_request),
       .write_open_o     (stash_write_open),
       .write_done_i     (stash_write_done),
+      .data_queued_i    (stash_data_queued),
+      .ack_waiting_o    (stash_ack_waiting),
+      .ack_expired_i    (stash_ack_expired),
       .srsp_valid_i     (srsp_valid_i),
       .srsp_i           (srsp_i),
       .ack_expected_o   (stash_ack_expected)
@@ -369,8 +391,6 @@ module smn_tracker
     assign entry_write_done[t] = write_done[t] && !stash_write_open[t];
     assign stash_write_done[t] = write_done[t] && stash_write_open[t];
   end
-
-  localparam int unsigned AgentSlots = 1 << AgentW;
 
   // ---------------------------------------------------------------------
   // Shared ports
@@ -570,99 +590,19 @@ module smn_tracker
   // RSP queue
   // ---------------------------------------------------------------------
 
-  // Each destination picks round robin among its trackers from a pointer of
-  // its own, so a tracker waits at most TRACKERS - 1 grants to its agent
-  function automatic logic [TRACKERS-1:0] pick_from(logic [TRACKERS-1:0] candidates,
-                                                    logic [TrackerBits-1:0] start);
-    logic [TRACKERS-1:0] upper;
-    upper = candidates & ~((TRACKERS'(1'b1) << start) - TRACKERS'(1'b1));
-    if (upper != '0) begin
-      return upper & (~upper + TRACKERS'(1'b1));
-    end
-    return candidates & (~candidates + TRACKERS'(1'b1));
-  endfunction
-
-  // The pick of every destination is made a cycle ahead and registered, so
-  // the router's late grant only selects a ready one-hot vector. A tracker
-  // just issued is left out of the next pick, and a new message waits one
-  // more cycle to be offered.
-  typedef struct packed {
-    logic [TrackerBits-1:0] index;
-    slice_rsp_t             message;
-  } rsp_offer_t;
-
-  logic [AgentSlots-1:0][TRACKERS-1:0] rsp_pick_q;
-  rsp_offer_t [AgentSlots-1:0] rsp_offer_q;
-  rsp_offer_t rsp_offer;
-  logic [NumAgents-1:0][TrackerBits-1:0] rsp_pointer_q;
-  logic [TRACKERS-1:0] rsp_pick;
-  logic [TrackerBits-1:0] rsp_pick_index;
-  logic rsp_grant_ok;
-  logic rsp_valid_q;
-  slice_rsp_t rsp_q;
-
-  logic [NumAgents-1:0] rsp_pending_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_pick_q    <= '0;
-      rsp_offer_q   <= '0;
-      rsp_pending_q <= '0;
-    end else begin
-      for (int unsigned a = 0; a < NumAgents; a++) begin
-        logic [TRACKERS-1:0] waiting;
-        logic [TRACKERS-1:0] next;
-        rsp_offer_t offer;
-        for (int unsigned t = 0; t < TRACKERS; t++) begin
-          waiting[t] = rsp_request[t] && !rsp_issued[t] && (rsp_data[t].agent == agent_id_t'(a));
-        end
-        next  = pick_from(waiting, rsp_pointer_q[a]);
-        offer = '0;
-        for (int unsigned t = 0; t < TRACKERS; t++) begin
-          if (next[t]) begin
-            offer.index |= TrackerBits'(t);
-            offer.message = offer.message | rsp_data[t];
-          end
-        end
-        rsp_pick_q[a]    <= next;
-        rsp_offer_q[a]   <= offer;
-        rsp_pending_q[a] <= |waiting;
-      end
-    end
-  end
-
-  // The pending bits leave straight from flops, because the router times
-  // them against a short share of the cycle
-  assign rsp_pending_o = rsp_pending_q;
-
-  assign rsp_grant_ok = rsp_grant_i.valid && (32'(rsp_grant_i.agent) < NumAgents);
-  assign rsp_pick = rsp_grant_ok ? rsp_pick_q[rsp_grant_i.agent] : '0;
-  assign rsp_issued = rsp_pick;
-  assign rsp_offer = rsp_offer_q[rsp_grant_i.agent];
-  assign rsp_pick_index = rsp_offer.index;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q   <= 1'b0;
-      rsp_pointer_q <= '0;
-    end else begin
-      rsp_valid_q <= |rsp_pick;
-      for (int unsigned a = 0; a < NumAgents; a++) begin
-        if (|rsp_pick && rsp_grant_i.agent == agent_id_t'(a)) begin
-          rsp_pointer_q[a] <= (32'(rsp_pick_index) == TRACKERS - 1) ? '0 : rsp_pick_index + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (|rsp_pick) begin
-      rsp_q <= rsp_offer.message;
-    end
-  end
-
-  assign rsp_valid_o = rsp_valid_q;
-  assign rsp_o = rsp_q;
+  smn_tracker_rsp #(
+      .TRACKERS(TRACKERS)
+  ) u_rsp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (rsp_request),
+      .message_i    (rsp_data),
+      .issued_o     (rsp_issued),
+      .rsp_pending_o(rsp_pending_o),
+      .rsp_grant_i  (rsp_grant_i),
+      .rsp_valid_o  (rsp_valid_o),
+      .rsp_o        (rsp_o)
+  );
 
   // Only clean operations ask for a notice
   logic unused_inputs;
@@ -694,15 +634,17 @@ module smn_tracker
       MemoryBeatHeld,
       linebuf_write_valid_i[2] && !linebuf_write_ready_o[2] |=> linebuf_write_valid_i[2] && $stable
       (linebuf_write_i[2]))
-  `SMN_ASSERT(RspGrantPending, rsp_grant_i.valid |-> |rsp_pick)
   `SMN_ASSERT(WakeKnown, !$isunknown(wake_i))
   `SMN_ASSERT_KNOWN(AllocValidKnown, alloc_valid_i)
   `SMN_ASSERT_KNOWN(ResultValidKnown, result_i.valid)
   `SMN_ASSERT_VALID_KNOWN(AllocKnown, alloc_valid_i, alloc_i)
   `SMN_ASSERT_VALID_KNOWN(ResultKnown, result_i.valid, result_i.kind)
-  `SMN_ASSERT_VALID_KNOWN(RspOutKnown, rsp_valid_o, rsp_o)
   `SMN_ASSERT(SnoopAskedOnce, (entry_snoop_request & stash_snoop_request) == '0)
   `SMN_ASSERT(WriteAskedOnce, (entry_write_request & stash_write_request) == '0)
+  `SMN_ASSERT(LateAcceptTrackerInRange,
+              late_accept_valid_i |-> 32'(late_accept_tracker_i) < TRACKERS)
+  `SMN_ASSERT(DataQueuedTrackerInRange,
+              data_queued_valid_i |-> 32'(data_queued_i.handle.tracker) < TRACKERS)
   `SMN_ASSERT(WbDoneHasTracker,
               wb_done_valid_i && wb_done_i.notify |-> 32'(wb_done_i.tracker) < TRACKERS)
 

@@ -217,7 +217,8 @@ module smn_tracker_sequence
       && (!dec.stash || flags.timed_out || stash_finished_i)
       && (!flags.complete_needed || flags.complete_done)
       && (!dec.expect_ack || flags.ack_done || flags.timed_out)
-      && (!record_needed || flags.recorded);
+      && (!record_needed || flags.recorded)
+      && (!scrub_read_i || flags.write_done);
 
   assign snoops_settled_o = snoops_settled;
   assign clean_write_o = clean_write;
@@ -335,8 +336,10 @@ module smn_tracker_sequence
   // operand is its only beat and does not go to the line buffer.
   assign wdat_open_o = {2{in_flow_i && dec.want_wdat && flags.response_queued && !flags.timed_out}}
       & (dec.atomic ? {1'b0, !operand_i} : ~beats_i);
+  // The CompAck wait starts when the grant is queued for the agent: the Comp
+  // of a CleanUnique without data, otherwise beat 0 in the response queue
   assign ack_open_o = in_flow_i && dec.expect_ack && !flags.ack_done && !flags.timed_out
-      && flags.response_queued;
+      && (dec.send_comp ? flags.response_queued : flags.data_queued);
 
   // Timer of the agent waits, CompAck or WDAT, which never overlap
   assign waiting_o = ack_open_o || |wdat_open_o;
@@ -380,10 +383,11 @@ module smn_tracker_sequence
     record_o.opcode = req.opcode;
   end
 
-  // The stash offer follows the Comp, and only a line the I/O agent wrote
-  // is offered
-  assign offer_valid_o = in_flow_i && dec.stash && !flags.timed_out && flags.rsp_sent
-      && flags.write_done && snoops_settled;
+  // The offer starts in the cycle the Comp is queued and does not wait for
+  // the I/O agent to take it, so an agent holding RSP ready low never keeps
+  // the line. Only a line the I/O agent wrote is offered.
+  assign offer_valid_o = in_flow_i && dec.stash && !flags.timed_out && flags.write_done
+      && snoops_settled && comp_ready;
   assign offer_o = '{target: req.target, line_addr: req.line_addr, set: req.set, way: req.way};
 
   // Fields this module does not read
