@@ -196,8 +196,10 @@ module smn_snoop_engine
   assign answer_late = answer_valid && !answer_expected && answer_in_range
       && owed_answer_at[answer_slot][answer_core];
 
+  // The owing core must be the one the slot's SnpStash went to, because a
+  // core can still owe the same slot the answer to an earlier SnpInvalidate
   assign late_accept_valid_o = answer_late && (srsp_i.srsp.kind == SrspStashAccept)
-      && (kind_at[answer_slot] == SnpStash);
+      && (kind_at[answer_slot] == SnpStash) && snooped_at[answer_slot][answer_core];
   assign late_accept_tracker_o = tracker_id_t'(answer_slot);
 
   // A state the snoop kind does not allow is taken as I (a decline for a
@@ -599,9 +601,13 @@ module smn_snoop_engine
     // not answered, and the beats of announced data. A snoop that never left
     // the slice is owed nothing, or its tracker would wait for it until reset.
     // A late answer may announce data of its own.
-    logic      late_answer_here;
-    logic      late_data_here;
-    core_vec_t unsent;
+    logic            late_answer_here;
+    logic            late_data_here;
+    core_vec_t       unsent;
+    core_vec_t       late_clear;
+    core_vec_t       new_owed;
+    logic      [1:0] new_beats;
+    core_id_t        new_core;
 
     for (genvar c = 0; c < NumCores; c++) begin : g_unsent
       assign unsent[c] = send_q[c][t]
@@ -609,32 +615,44 @@ module smn_snoop_engine
     end
 
     assign late_answer_here = answer_late && (answer_slot == TrackerBits'(unsigned'(t)));
-    assign late_data_here   = data_late && (data_slot == TrackerBits'(unsigned'(t)));
+    assign late_data_here = data_late && (data_slot == TrackerBits'(unsigned'(t)));
+    assign late_clear = late_answer_here ? core_vec_t'(1) << answer_core : '0;
 
+    assign new_owed = expired[t]
+        ? (waiting_q[t] & ~unsent & ~(answer_here ? core_vec_t'(1) << answer_core : '0)) : '0;
+    assign new_beats = (expired[t] && (data_announced_q[t] || (answer_here && answer_announces)))
+        ? ~(beats_q[t] | (data_here ? 2'(1) << wdat_i.wdat.beat : 2'b00)) : 2'b00;
+    assign new_core = (answer_here && answer_announces) ? answer_core : data_core_q[t];
+
+    // A slot can time out twice in one tracker's life, for the tracker's own
+    // snoops and then for its SnpStash, so a timeout adds to the debts the
+    // first one left rather than replacing them.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         owed_answer_q[t] <= '0;
         owed_beats_q[t]  <= '0;
         owed_core_q[t]   <= '0;
-      end else if (expired[t]) begin
-        owed_answer_q[t] <= waiting_q[t] & ~unsent
-            & ~(answer_here ? core_vec_t'(1) << answer_core : '0);
-        owed_beats_q[t] <= (data_announced_q[t] || (answer_here && answer_announces))
-            ? ~(beats_q[t] | (data_here ? 2'(1) << wdat_i.wdat.beat : 2'b00)) : 2'b00;
-        owed_core_q[t] <= (answer_here && answer_announces) ? answer_core : data_core_q[t];
       end else begin
-        if (late_answer_here) begin
-          owed_answer_q[t][answer_core] <= 1'b0;
-          if (answer_announces) begin
-            owed_beats_q[t] <= 2'b11;
-            owed_core_q[t]  <= answer_core;
-          end
+        owed_answer_q[t] <= (owed_answer_q[t] & ~late_clear) | new_owed;
+        if (late_answer_here && answer_announces) begin
+          owed_beats_q[t] <= 2'b11;
+          owed_core_q[t]  <= answer_core;
         end
         if (late_data_here) begin
           owed_beats_q[t][wdat_i.wdat.beat] <= 1'b0;
         end
+        if (new_beats != '0) begin
+          owed_beats_q[t] <= new_beats;
+          owed_core_q[t]  <= new_core;
+        end
       end
     end
+
+    // Only one core's data can be owed at a time. A SnpStash announces none,
+    // so its timeout never meets the data debt of the tracker's own snoops.
+    `SMN_ASSERT(
+        OneDataDebt,
+        new_beats != '0 |-> owed_beats_q[t] == '0 && !(late_answer_here && answer_announces))
 
     assign owed_cores_o[t] = owed_answer_q[t]
         | ((owed_beats_q[t] != '0) ? core_vec_t'(1) << owed_core_q[t] : '0);

@@ -362,6 +362,7 @@ module tb_snoop;
   // A slot of its own, because the timeout checks leave the timer slot owed
 
   localparam int unsigned StashSlot = (TimerSlot + 1) % TRACKERS;
+  localparam int unsigned OtherCore = TimerCore + 1;
 
   // Cycles with no traffic; the late answers of these checks are logged as
   // protocol errors, which the other checks' observer would refuse
@@ -379,7 +380,8 @@ module tb_snoop;
   // taken_after cycles from the request (never when negative) and answers
   // answer_after cycles after it took it (never when negative). The SNP is
   // granted only when grant_on is set. Returns once the slot reports done.
-  task automatic stash_snoop(snp_kind_e kind, bit grant_on, int taken_after, int answer_after,
+  task automatic stash_snoop(snp_kind_e kind, int unsigned core, bit grant_on, int taken_after,
+                             int answer_after,
                              output snoop_done_t result, output bit timeout_logged,
                              output bit protocol_logged);
     longint queued;
@@ -395,7 +397,7 @@ module tb_snoop;
 
     @(negedge clk);
     request_valid = 1'b1;
-    request = make_request(StashSlot, TimerCore);
+    request = make_request(StashSlot, core);
     request.kind = kind;
     if (kind == SnpStash) request.opcode = OpWriteStash;
     #1;
@@ -411,16 +413,16 @@ module tb_snoop;
       srsp = '0;
       snp_taken = '0;
       snp_grant = '0;
-      if (grant_on && snp_pending[TimerCore]) begin
-        snp_grant = '{valid: 1'b1, agent: agent_id_t'(TimerCore)};
+      if (grant_on && snp_pending[core]) begin
+        snp_grant = '{valid: 1'b1, agent: agent_id_t'(core)};
       end
       if (taken_after >= 0 && cycle == queued + longint'(taken_after)) begin
-        snp_taken[TimerCore] = '{valid: 1'b1, tracker: tracker_id_t'(StashSlot)};
+        snp_taken[core] = '{valid: 1'b1, tracker: tracker_id_t'(StashSlot)};
         taken_at = cycle;
       end
       if (answer_after >= 0 && taken_at >= 0 && cycle == taken_at + longint'(answer_after)) begin
         srsp_valid = 1'b1;
-        srsp = make_answer(StashSlot, TimerCore);
+        srsp = make_answer(StashSlot, core);
         srsp.srsp.kind = SrspStashAccept;
       end
       #1;
@@ -461,7 +463,7 @@ module tb_snoop;
 
     // Taken just before the limit and accepted exactly Timeout cycles later:
     // the wait started again at the handshake, so nothing times out
-    stash_snoop(SnpStash, 1, Timeout - 2, Timeout, result, timeout_logged, protocol_logged);
+    stash_snoop(SnpStash, TimerCore, 1, Timeout - 2, Timeout, result, timeout_logged, protocol_logged);
     if (timeout_logged || result.error) fail("stash check: SnpStash answered in time after a late take timed out");
     if ((result.kept & target) == '0) fail("stash check: accept after a late take not kept");
     if (owed_cores[StashSlot] != '0) fail("stash check: slot owed after an answer in time");
@@ -469,7 +471,7 @@ module tb_snoop;
     // Sent but never taken: declined at the limit, and the target owes the
     // answer. Its accept then comes late and is reported.
     quiet(Timeout);
-    stash_snoop(SnpStash, 1, -1, -1, result, timeout_logged, protocol_logged);
+    stash_snoop(SnpStash, TimerCore, 1, -1, -1, result, timeout_logged, protocol_logged);
     if (!timeout_logged || !result.error) fail("stash check: SnpStash never taken did not time out");
     if ((result.kept & target) != '0) fail("stash check: SnpStash never taken counted as accepted");
     if (owed_cores[StashSlot] != target) begin
@@ -491,7 +493,7 @@ module tb_snoop;
 
     // A late decline is only dropped
     quiet(Timeout);
-    stash_snoop(SnpStash, 1, -1, -1, result, timeout_logged, protocol_logged);
+    stash_snoop(SnpStash, TimerCore, 1, -1, -1, result, timeout_logged, protocol_logged);
     @(negedge clk);
     srsp_valid = 1'b1;
     srsp = make_answer(StashSlot, TimerCore);
@@ -502,9 +504,36 @@ module tb_snoop;
     srsp_valid = 1'b0;
     srsp = '0;
 
+    // The tracker's own snoop times out with the timer core owing, then its
+    // SnpStash to the next core times out too: both debts stay, and only the
+    // stash target's late accept is reported, not a stray accept from the
+    // core that owes the snoop answer
+    quiet(Timeout);
+    stash_snoop(SnpInvalidate, TimerCore, 1, -1, -1, result, timeout_logged, protocol_logged);
+    stash_snoop(SnpStash, OtherCore, 1, -1, -1, result, timeout_logged, protocol_logged);
+    if (owed_cores[StashSlot] != (target | (core_vec_t'(1) << OtherCore))) begin
+      fail($sformatf("stash check: owed %b after two timeouts of one slot", owed_cores[StashSlot]));
+    end
+    @(negedge clk);
+    srsp_valid = 1'b1;
+    srsp = make_answer(StashSlot, TimerCore);
+    srsp.srsp.kind = SrspStashAccept;
+    #1;
+    if (late_accept_valid) fail("stash check: accept from a core owing a snoop answer reported");
+    @(negedge clk);
+    srsp = make_answer(StashSlot, OtherCore);
+    srsp.srsp.kind = SrspStashAccept;
+    #1;
+    if (!late_accept_valid) fail("stash check: stash target's late accept not reported");
+    @(negedge clk);
+    srsp_valid = 1'b0;
+    srsp = '0;
+    #1;
+    if (owed_cores[StashSlot] != '0) fail("stash check: debts left after both late answers");
+
     // A snoop that never left the slice is owed nothing after its timeout
     quiet(Timeout);
-    stash_snoop(SnpInvalidate, 0, -1, -1, result, timeout_logged, protocol_logged);
+    stash_snoop(SnpInvalidate, TimerCore, 0, -1, -1, result, timeout_logged, protocol_logged);
     if (!timeout_logged || !result.error) fail("stash check: snoop held in the slice did not time out");
     if (owed_cores[StashSlot] != '0) fail("stash check: snoop that never left the slice is owed");
     quiet(Timeout);
