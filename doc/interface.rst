@@ -384,6 +384,15 @@ CompAck, so a snoop for the line is only sent after the core has the data
 outstanding, and never two RDAT lines or two RSP messages for one line on
 their way to it.
 
+A SnpStash that timed out before its target took it is the one exception.
+The slice no longer holds the line for it, so the target can take it much
+later, when it may hold the line again or have another snoop for the line
+outstanding. The target declines it (rule 8), and the slice drops and logs
+that late decline like any late answer. In the same way, once the state I
+answer to a late accept is queued, a new offer of the line to the same core
+can reach the core before those two beats. The core declines it, because its
+accepted stash still counts as its request for the line.
+
 A slice admits an agent's requests only up to its tracker limit and only
 while the agent is below its response-line cap (see `Slice configuration`_).
 The requests it cannot admit yet wait in the agent's own request buffer at
@@ -717,10 +726,10 @@ reason given with it.
    mismatched ID shows a broken agent, and the request is answered with
    ErrProtocol so that the fault is seen rather than hidden.
 
-8. **A core declines SnpStash for any line on which it has a request
-   outstanding, a WriteBackDirty or EvictClean included, and once it has
-   accepted a stash it sends no request for that line until the stash data
-   has arrived.** Otherwise a late writeback or EvictClean from that core,
+8. **A core declines SnpStash for any line it holds or on which it has a
+   request outstanding, a WriteBackDirty or EvictClean included, and once it
+   has accepted a stash it sends no request for that line until the stash
+   data has arrived.** Otherwise a late writeback or EvictClean from that core,
    waiting behind the stash, would overwrite the stashed data or clear the
    bit of a core that holds the line again. The second half covers the
    opposite order. Take core 2, which accepts SnpStash for X and then misses
@@ -734,7 +743,9 @@ reason given with it.
    Atomic) is sent after the CompAck. When the accept came too late (see
    `WriteStash`_), the two RDAT beats with state I end the hold instead. The
    core installs nothing, sends no CompAck and may then send requests for
-   the line.
+   the line. A SnpStash normally goes only to a core whose bit is clear, but
+   a stale one can arrive while the core holds the line again (see
+   `Ordering`_), and the core declines it too.
 
 Snoop answers
 -------------
@@ -742,7 +753,9 @@ Snoop answers
 A core answers a snoop from its state for the line and its outstanding
 request, if any. SnpInvalidate goes only to cores whose core-valid bit is
 set, SnpShared only to the owner, and SnpStash only to a core whose bit is
-clear, so the combinations marked "not sent" never occur. A slice sends its
+clear, so the combinations marked "not sent" never occur. The SnpStash
+entries marked "stale" are the exception described in `Ordering`_. A slice
+sends its
 snoops for one core in round robin over its trackers, so a snoop waits behind
 at most ``TRACKERS - 1`` other snoops from that slice to that core.
 
@@ -773,19 +786,19 @@ at most ``TRACKERS - 1`` other snoops from that slice to that core.
    * - I, stash accepted, data not yet arrived
      - not sent
      - not sent
-     - not sent
+     - Decline (stale, or a new offer)
    * - S, with or without a request outstanding
      - I
      - not sent
-     - not sent
+     - Decline (stale)
    * - E, with or without a request outstanding
      - I
      - S or I
-     - not sent
+     - Decline (stale)
    * - M, with or without a request outstanding
      - I with data
      - S or I, with data
-     - not sent
+     - Decline (stale)
 
 "With data" means an SRSP with ``data_follows`` set, followed by two WDAT
 beats carrying the SNP's slice and handle. Only a core in M, or one with the
