@@ -1088,9 +1088,10 @@ late answer.
 
 When the target still owes the tracker the answer or data of one of its hit
 snoops that timed out, no SnpStash is sent, because it would carry the same
-handle (see `Errors`_). The offer then counts as declined at once. A WriteStash answered with an error Comp (ErrTag
-on a miss in a set with an uncorrectable tag way, or ErrProtocol when its
-write data timed out) sends no SnpStash. In the ErrTag case the Comp goes
+handle (see `Errors`_). The offer then counts as declined at once. A
+WriteStash answered with an error Comp (ErrTag on a miss in a set with an
+uncorrectable tag way, or ErrProtocol when its write data timed out) sends
+no SnpStash. In the ErrTag case the Comp goes
 out in the lookup instead of the DBIDResp, so the I/O agent sends no data.
 When the I/O agent's data times out, a hit keeps its previous data and Clean
 or Dirty state with every holder invalidated, so data that a modified holder
