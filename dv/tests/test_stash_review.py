@@ -448,34 +448,49 @@ async def test_comp_ack_wait_behind_bank_queue(dut):
 
 @cocotb.test()
 async def test_stash_comp_ack_wait_behind_bank_queue(dut):
-    """Design review T4: an accepted stash whose data waits behind a long bank queue."""
+    """Design review T4: an accepted stash whose data waits behind writebacks to its bank."""
     env = await setup(dut, seed=78)
     timeout = 16
     bank_sets = [4 * index for index in range(1, 43)]
     lines = await fill_bank(env, 1, bank_sets)
     subject, target, rival = lines[-1], env.cores[3], env.cores[9]
+    owners = [env.cores[4 + index % 5] for index in range(40)]
+    for owner, line in zip(owners, lines[:40]):
+        await owner.request(Op.READ_UNIQUE, line)
+        owner.store(line)
+    await env.quiesce()
     await set_timeout(env, timeout)
     target.stash_accept = 1.0
     target.stash_delay = 10
     recorder = record_snoops(env, 3)
     marks = {}
-    reads = []
+    writebacks = []
 
-    # The reads start when the offer arrives, so that the bank queue is long when the accept
-    # sends the slice for the stash data.
+    # Forty writebacks to the bank start with the DBIDResp, and core 3 takes the offer 10
+    # cycles after the Comp, so that their array writes are queued ahead of the stash data
+    # when the accept comes in. Array writes do not wait behind later reads.
+    def on_io(agent, channel, fields):
+        if channel == "rsp" and fields["kind"] == RspKind.DBID_RESP and not writebacks:
+            writebacks.extend(owner.evict(line) for owner, line in zip(owners, lines[:40]))
+        elif channel == "rsp" and fields["kind"] == RspKind.COMP:
+            marks["comp"] = env.cycle
+
     def hear(agent, channel, fields):
-        if channel == "snp" and fields["kind"] == SnpKind.STASH:
-            reads.extend(flood(env, list(range(4, 9)) + [1, 2], lines[:40]))
-        elif channel == "srsp" and fields["kind"] == SrspKind.STASH_ACCEPT:
+        if channel == "srsp" and fields["kind"] == SrspKind.STASH_ACCEPT:
             marks["accept"] = env.cycle
             marks["rival"] = rival.issue(Op.READ_SHARED, subject)
         elif channel == "rdat" and fields["stash"] and fields["beat"] == 1:
             marks["data"] = env.cycle
 
     target.listeners.append(hear)
+    env.io.listeners.append(on_io)
+    target.ready_probability = 0.0
     stash = await env.io.request(Op.WRITE_STASH, subject, stash_target=3)
+    env.io.listeners.remove(on_io)
+    await env.until(marks["comp"] + 10)
+    target.ready_probability = 1.0
     assert await wait_until(env, lambda: "rival" in marks, env.cycle + 2000), "no accept"
-    for txn in reads + [marks["rival"]]:
+    for txn in writebacks + [marks["rival"]]:
         await txn.done.wait()
     await env.quiesce()
     target.listeners.remove(hear)
@@ -483,6 +498,9 @@ async def test_stash_comp_ack_wait_behind_bank_queue(dut):
     assert stash.err == Err.NONE
     assert "data" in marks, "no stash data for the accept"
     latency = marks["data"] - marks["accept"]
+    env.log.info("writebacks issued in cycle %d, answered %s, accept in cycle %d, stash data "
+                 "in %d", writebacks[0].issue_cycle,
+                 sorted(txn.done_cycle for txn in writebacks), marks["accept"], marks["data"])
     env.report("accept to stash data behind the bank queue", latency)
     assert latency > 16 + timeout, f"only {latency} cycles: the bank queue was too short for the case"
     shared = [entry[0] for entry in recorder if entry[1] == SnpKind.SHARED and entry[2] == subject]
