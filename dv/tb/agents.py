@@ -88,6 +88,7 @@ class Agent:
         self.operand_delay = None
         self.delayed_wdat = []
         self.ready_probability = 1.0
+        self.snp_held = False
         self.completed = 0
         self.on_complete = None
         self.listeners = []
@@ -372,6 +373,7 @@ class PrivateCache(Agent):
         self.stash_offers = {}
         self.stash_delay = None
         self.stash_refusals = []
+        self.installed = {}
 
     def reset(self):
         super().reset()
@@ -380,6 +382,7 @@ class PrivateCache(Agent):
         self.stash_offers = {}
         self.stash_txns = {}
         self.stash_refusals = []
+        self.installed = {}
 
     def stash_pending(self, line):
         return line in self.stash_offers.values()
@@ -445,6 +448,7 @@ class PrivateCache(Agent):
         if txn.err == Err.NONE and txn.op in (Op.READ_SHARED, Op.READ_UNIQUE, Op.CLEAN_UNIQUE):
             self.env.scoreboard.before_install(self.index, txn.line, txn.grant)
             self.lines[txn.line] = [txn.grant, txn.data]
+            self.installed[txn.line] = self.env.cycle
         super().data_complete(txn)
         if txn.err == Err.NONE and txn.op in (Op.READ_UNIQUE, Op.CLEAN_UNIQUE):
             self._maybe_store(txn)
@@ -550,6 +554,7 @@ class PrivateCache(Agent):
             self.env.scoreboard.before_install(self.index, txn.line, txn.grant)
             self.env.scoreboard.stash_received(self.index, txn)
             self.lines[txn.line] = [txn.grant, txn.data]
+            self.installed[txn.line] = self.env.cycle
         self.send_comp_ack(txn)
         self.release_held(txn.line)
 
@@ -599,6 +604,7 @@ class PortDriver:
         self.srsp_valid = 0
         self.sent_reqs = []
         self.ready_fixed = None
+        self.snp_head_since = {}
         for handle in self.req_payload + self.wdat_payload + self.srsp_payload:
             self._write(handle, 0)
 
@@ -628,6 +634,7 @@ class PortDriver:
         self.req_valid = self.wdat_valid = self.srsp_valid = 0
         self.rdat_ready = self.rsp_ready = self.snp_ready = 0
         self.sent_reqs = []
+        self.snp_head_since = {}
 
     @staticmethod
     def _read(handle):
@@ -677,11 +684,16 @@ class PortDriver:
                 agents[agent].on_rsp(fields)
             fire >>= 1
             agent += 1
-        fire = self._known(self.dut.snp_valid, "snp_valid") & self.snp_ready
+        snp_valid = self._known(self.dut.snp_valid, "snp_valid")
+        for index in range(NUM_CORES):
+            if snp_valid >> index & 1:
+                self.snp_head_since.setdefault(index, cycle)
+        fire = snp_valid & self.snp_ready
         agent = 0
         while fire:
             if fire & 1:
                 fields = SNP.unpack(self._read(self.snp_payload[agent]))
+                fields["head_since"] = self.snp_head_since.pop(agent)
                 agents[agent].notify("snp", fields)
                 agents[agent].on_snp(fields)
             fire >>= 1
@@ -751,6 +763,9 @@ class PortDriver:
                         rsp |= 1 << agent.index
                     if rng.random() < probability:
                         snp |= 1 << agent.index
+        for agent in agents:
+            if agent.snp_held:
+                snp &= ~(1 << agent.index)
         self.rdat_ready = rdat & ((1 << NUM_AGENTS) - 1)
         self.rsp_ready = rsp & ((1 << NUM_AGENTS) - 1)
         self.snp_ready = snp & ((1 << NUM_CORES) - 1)

@@ -23,6 +23,7 @@ class Scoreboard:
         self.track_atomics = True
         self.data_errors = []
         self.snoop_log = []
+        self.stale_offers = []
         self.windows = {}
         self.counts = dict(reads=0, snoops=0, memory_reads=0, memory_writes=0, victims=0)
 
@@ -337,8 +338,14 @@ class Scoreboard:
         if kind != SnpKind.STASH and state == Priv.I and not writeback and not evict:
             self.fail(f"{kind.name} snoop to core {core} for line {line:#x}, which it neither "
                       "holds nor is evicting (core-valid bits are not exact)")
+        # An offer that lapsed while its SnpStash waited at the port may reach a core that
+        # has fetched the line since. It is declined, and only that case is let through.
         if kind == SnpKind.STASH and state != Priv.I:
-            self.fail(f"SnpStash to core {core} for line {line:#x}, which it holds in {state.name}")
+            installed = getattr(agent, "installed", {}).get(line)
+            if installed is None or installed <= fields.get("head_since", self.env.cycle):
+                self.fail(f"SnpStash to core {core} for line {line:#x}, which it holds in "
+                          f"{state.name}")
+            self.stale_offers.append((core, line))
         if kind == SnpKind.SHARED and state == Priv.S:
             self.fail(f"SnpShared to core {core} for line {line:#x}, which it holds in S "
                       "(it is not the owner)")
