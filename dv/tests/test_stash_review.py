@@ -5,6 +5,7 @@ import cocotb
 from tb import regs
 from tb.env import setup
 from tb.messages import Op, Priv, Err, SnpKind, SrspKind, RspKind
+from tb.traffic import directory_probe
 
 KIND_PROTOCOL = 7
 KIND_TIMEOUT = 8
@@ -510,3 +511,51 @@ async def test_stash_comp_ack_wait_behind_bank_queue(dut):
     assert rival_read.grant == Priv.S and rival_read.data == stash.writeback_data
     status, agent, opcode = await read_log(env)
     assert not status & 1, f"error logged: status {status:#x} agent {agent} opcode {opcode}"
+
+
+@cocotb.test()
+async def test_stash_stale_offer_to_holder(dut):
+    """A SnpStash that lapsed at the port reaches core 5 after it fetched the line again."""
+    env = await setup(dut, seed=79)
+    timeout = 100
+    await set_timeout(env, timeout)
+    target = env.cores[5]
+    line = env.lines_in_set(1, 170, 1)[0]
+    target.stash_accept = 1.0
+    target.snoop_delay = (0, 0)
+    target.snp_held = True
+    snoops = record_snoops(env, 5)
+    answers = []
+
+    def hear(agent, channel, fields):
+        if channel == "srsp" and fields["kind"] in (SrspKind.STASH_ACCEPT,
+                                                    SrspKind.STASH_DECLINE):
+            answers.append(SrspKind(fields["kind"]))
+
+    target.listeners.append(hear)
+    stash = await env.io.request(Op.WRITE_STASH, line, stash_target=5)
+    assert stash.err == Err.NONE, f"WriteStash answered {Err(stash.err).name}"
+
+    # the offer lapses at the port, and core 5 reads the line on its other channels
+    await env.cycles(2 * timeout)
+    read = await target.request(Op.READ_SHARED, line)
+    assert read.err == Err.NONE and read.grant == Priv.S
+    assert read.data == stash.writeback_data, "core 5 did not read the stashed data"
+    status, agent, opcode = await read_log(env)
+    assert status & 1 and (status >> 4) & 0xF == KIND_TIMEOUT and agent == 5, \
+        f"error status {status:#x} agent {agent}, expected the timeout of the SnpStash"
+    await env.apb.write(regs.ERR_STATUS, 1)
+
+    target.snp_held = False
+    await env.quiesce()
+    target.listeners.remove(hear)
+    assert [entry[1] for entry in snoops] == [SnpKind.STASH], \
+        f"core 5 received {[entry[1].name for entry in snoops]}, expected the stale SnpStash"
+    assert env.scoreboard.stale_offers == [(5, line)]
+    assert answers == [SrspKind.STASH_DECLINE], f"core 5 answered {answers}"
+    assert not target.stash_refusals and target.state(line) == Priv.S
+    status, agent, _ = await read_log(env)
+    assert status & 1 and (status >> 4) & 0xF == KIND_PROTOCOL and agent == 5, \
+        f"late decline logged as status {status:#x} agent {agent}, expected a protocol error of 5"
+    await env.apb.write(regs.ERR_STATUS, 1)
+    assert await directory_probe(env, [line]) == 1
