@@ -2,6 +2,7 @@
 
 import cocotb
 
+from tb import regs
 from tb.env import setup
 from tb.memory import initial_line
 from tb.messages import Op, Priv, Err, SnpKind, SrspKind, RspKind
@@ -9,6 +10,8 @@ from tb.model import CoreView
 from tb.traffic import directory_probe
 
 RUN_TIMEOUT = 1200
+KIND_PROTOCOL = 7
+KIND_TIMEOUT = 8
 
 ONE_WAY = 0x0001
 DATA_ARRAY_QUEUE = 32
@@ -858,3 +861,69 @@ async def test_model_clean_from_holder(dut):
             expect_entry(env, line, False, {1}, None)
         if op != Op.CLEAN_INVALID:
             await probe(env, line, first_tag=300)
+
+
+@cocotb.test()
+async def test_model_late_stash_accept(dut):
+    """Core 1 accepts a stash of X after the offer lapsed, then wants X."""
+    env = await setup(dut, latency=40)
+    timeout = 64
+    await env.apb.write(regs.TIMEOUT, timeout)
+    await env.cycles(regs.CONFIG_DELAY + 4)
+    target = env.cores[1]
+    target.stash_accept = 1.0
+    target.snoop_delay = (0, 0)
+    line = env.lines_in_set(2, 64, 1)[0]
+    original = env.memory.store.line(line)
+    recorder = Recorder(env, [1, 16])
+    open_window(env)
+    started = {}
+
+    def want_on_accept(agent, channel, fields):
+        if channel == "srsp" and fields["kind"] == SrspKind.STASH_ACCEPT and "txn" not in started:
+            started["txn"] = target.issue(Op.READ_SHARED, line)
+
+    target.listeners.append(want_on_accept)
+    target.ready_probability = 0.0
+    stash = await env.io.request(Op.WRITE_STASH, line, stash_target=1)
+    assert stash.err == Err.NONE and stash.dbid_received, \
+        f"WriteStash answered {Err(stash.err).name}"
+    await env.cycles(2 * timeout)
+    assert not recorder.snoops, "core 1 took a snoop with SNP ready low"
+    status = await env.apb.read(regs.ERR_STATUS)
+    assert status & 1 and (status >> 4) & 0xF == KIND_TIMEOUT, \
+        f"error status {status:#x}, expected the stash answer's timeout"
+    await env.apb.write(regs.ERR_STATUS, 1)
+
+    target.ready_probability = 1.0
+    for _ in range(3000):
+        if "txn" in started:
+            break
+        await env.cycles(1)
+    assert "txn" in started, "core 1 never accepted the stash"
+    held = started["txn"]
+    await held.done.wait()
+    await env.quiesce()
+    target.listeners.remove(want_on_accept)
+    recorder.close()
+
+    outcomes = [env.model.access(16, Op.WRITE_STASH, line, stash_target=1)]
+    assert [answer for _, _, answer in recorder.stash_answers] == [SrspKind.STASH_ACCEPT]
+    assert len(recorder.stash_beats) == 2 and len(target.stash_refusals) == 1, \
+        f"stash beats {recorder.stash_beats}, expected the two beats of the state I answer"
+    assert len([ack for ack in recorder.comp_acks if ack[1] == 1]) == 1, \
+        f"core 1 sent CompAcks {recorder.comp_acks}, expected one for its ReadShared"
+    assert held.accept_cycle is not None and held.accept_cycle > recorder.stash_beats[-1][0], \
+        "core 1's ReadShared reached the cache before the state I answer"
+    assert held.grant == Priv.S and held.data == stash.writeback_data
+    status = await env.apb.read(regs.ERR_STATUS)
+    info = await env.apb.read(regs.ERR_INFO)
+    assert status & 1 and (status >> 4) & 0xF == KIND_PROTOCOL and (info >> 9) & 0x1F == 1, \
+        f"error status {status:#x} info {info:#x}, expected the late accept as protocol error"
+    await env.apb.write(regs.ERR_STATUS, 1)
+    outcomes.append(serve(env, 1, Op.READ_SHARED, line))
+    close_window(env, outcomes)
+    answered_as_modelled(env, held, outcomes[-1])
+    expect_entry(env, line, True, {1}, None)
+    assert env.memory.store.line(line) == original
+    await probe(env, line, first_tag=300)
