@@ -40,6 +40,16 @@ copy with a clear bit that is handed to a reader, that an atomic operates on,
 that memory holds when a clean gets its Comp, or that is all that is left of
 the line at quiescence, is a lost write.
 
+A WriteStash writes its line once the I/O data and every snoop answer are
+in, and in that step the slice sends Comp to the I/O agent and SnpStash to
+the target. The line stays locked until the offer has finished. RegTimeout
+can end the offer while the SnpStash still waits in the core's slot. The
+offer then counts as declined, the tracker lets the line go, and the slice
+notes that the target still owes an answer. When that answer is an accept,
+the slice replies with RDAT with state I, which the core takes without
+installing anything and without a CompAck, and which ends the hold of rule
+8. A late decline is dropped.
+
 Cleans and atomics follow the tables of the specification. A CleanShared hit
 sends SnpShared to the owner, if there is one, and a CleanInvalid or Atomic
 hit sends SnpInvalidate to every holder, the requester included. A clean of
@@ -63,7 +73,10 @@ Three hops are taken in one step, to keep the run short:
 
 - RSP is taken by the agent in the step that sends it. While its RSP is on
   the way an agent can do nothing more with the line, so a delay there would
-  only narrow what the agents may do.
+  only narrow what the agents may do. This also covers the Comp of a
+  WriteStash, which the specification lets arrive before or after the
+  SnpStash. The Comp holds no line, and an I/O agent that takes it later can
+  only send its next request later.
 - CompAck is taken by the slice in the step in which the core takes its RDAT
   or its Comp. The line is locked in between, so nothing else can happen to
   it there. RDAT itself is a slot of its own, because a snoop that passes it
@@ -86,13 +99,15 @@ type, but the model never chooses between ways and never sees a hit in one
 way while the other way fills.
 
 Cleans and atomics made the state space too large, so three limits keep it
-at 2.2 million states. Only one clean or atomic is outstanding at a
+small. Only one clean or atomic is outstanding at a
 time in the whole model, and none is sent while the I/O agent waits for the
 Comp of its WriteStash. A clean or atomic still meets every core request,
-eviction and writeback on both lines, and a stash offer, but two of them
+eviction and writeback on both lines, but two of them
 never meet, which would only queue them on the line lock like any two
-requests. The I/O agent keeps one request outstanding at a time, although
-the offer of a finished WriteStash can still overlap its next one. The I/O
+requests. The I/O agent keeps one request outstanding at a time. Since the
+stash timeout joined the model, a clean or atomic no longer meets a stash
+offer, and the offer of a finished WriteStash no longer overlaps the next
+one (see below). The I/O
 agent sends no ReadOnce (constant ``IoSendsReadOnce``), because the snoop
 that ReadOnce sends to an owner is the one CleanShared sends, and its
 directory change is part of CleanShared's. With ReadOnce on and the I/O
@@ -101,10 +116,41 @@ in 400 s without finishing. With cleans and atomics free to overlap a
 WriteStash it found no error in 6,015,341 states, but took 593 s at a load
 average near 40.
 
+The stash timeout added about a million states, so four more limits keep the
+run short:
+
+- The offer lapses only while the SnpStash waits for the core. An answer
+  that is already on its way when the offer times out arrives late in the
+  same way. With it the model passed 6 million states in five minutes
+  without finishing.
+- The answer to a lapsed offer and the slice's state I reply are taken in
+  the step in which the core answers. So the model never sends a new
+  SnpStash for the line while that reply is on its way. An earlier version
+  with the reply in its own slot found that case, and the core declines it
+  under rule 8 because its accepted stash still counts as its request.
+- A line whose lapsed offer still owes its answer takes no new tracker,
+  although the slice has released it, and the I/O agent sends nothing and
+  cores send no clean or atomic until the answer is in. Without the first
+  of these, a request for the line could bring a second snoop to the core
+  while the stale SnpStash still sits in its slot, which the one-slot
+  channels cannot hold. The model therefore does not show what a core does
+  with a SnpStash that reaches it after it has fetched the line again.
+- No clean or atomic is sent, and the I/O agent sends no WriteStash, while
+  a stash offer runs. With the limit above on the I/O agent's Comp, a clean
+  or atomic never overlaps a WriteStash, and two WriteStash never overlap.
+  The case of ``model_clean_from_holder.yaml`` comes after the offer, so it
+  is still reached. With cleans, atomics and the next WriteStash free to
+  overlap an offer, the model passed 3.2 million states in ten minutes
+  without finishing, at a load average above 50.
+
+The timeout of a CompAck is left out as well, because the slice takes the
+CompAck in the step in which the core takes its data.
+
 The I/O agent sends no CleanShared, CleanInvalid or Atomic, since the slice
 serves them exactly as a core's request from a core that holds nothing, and
 cores send no ReadOnce for the same reason. The model also leaves out
-errors (ErrWrite, ErrData and ErrProtocol), timeouts, classes and way masks,
+errors (ErrWrite, ErrData and ErrProtocol), every timeout but the stash
+offer's, classes and way masks,
 operand values, data beats, the router and more than one slice.
 
 Checks
@@ -231,13 +277,16 @@ Results
 Both models pass, and every cover property of the pipeline model is
 reached. ``model/README.rst`` has their state counts and run times.
 
-Eight protocol rules and three lock rules have a constant in the models. We
+Nine protocol rules and three lock rules have a constant in the models. We
 ran each model once with each of its constants false and put every constant
 back to true. Every run failed, and each counterexample is a test case in
 ``dv/tests/cases``. Since cleans and atomics joined the message model, the
 shortest counterexamples for its second and third rules have core 0's
 atomic on X where the table below has core 0's ReadUnique X, and are
-otherwise the same. We ran all eight again after that change.
+otherwise the same. We ran all eight again after that change. When the
+stash offer's timeout and late accept joined the message model, only its new
+constant was run false, so the counterexamples of the other eight are from
+the model before that change.
 
 .. list-table::
    :header-rows: 1
@@ -274,6 +323,12 @@ otherwise the same. We ran all eight again after that change.
        of a core that already holds X. Had core 0 written X in between, the
        slice would have sent its older copy over the new data.
      - ``model_request_behind_accepted_stash.yaml``
+   * - A late stash accept is answered with state I
+     - The I/O agent's WriteStash X misses and is written, and core 1 has
+       not taken the SnpStash when the offer lapses. Core 1 then accepts,
+       the slice drops the late accept, and core 1 waits for stash data
+       that never comes. After the agents stop this is a deadlock.
+     - ``model_late_stash_accept.yaml``
    * - A clean that misses waits for a memory write of its line
      - Core 0's atomic on X misses and leaves X Dirty with no holder. Core 0
        then sends CleanShared X, and core 1's ReadShared Y evicts X to the
@@ -348,11 +403,14 @@ Message protocol:
    written to the line only when every invalidation has been answered, and
    dirty data snooped for that line is dropped, because the stash overwrites
    the whole line. Only then does the slice send Comp to the I/O agent and
-   SnpStash to the target.
+   SnpStash to the target, in one step and in either order.
 9. An accepted stash grants E with the line's data, and the target becomes
    the owner of a line that stays Dirty in the LLC. The line stays locked
    until CompAck. From its accept until the data arrives the target counts
-   the stash as its request for the line and sends no other.
+   the stash as its request for the line and sends no other. An offer that
+   times out counts as declined and releases the line, and an accept that
+   arrives after that gets RDAT with state I and no CompAck, which ends the
+   target's wait.
 10. A victim's back-invalidation must end in state I. Dirty data from it, or
     the LLC's own Dirty copy when the owner answers without data, goes to
     the writeback buffer entry, which holds the line until the B response.

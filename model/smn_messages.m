@@ -16,6 +16,7 @@ const
   CleanUniqueNeedsValidBit: true;
   DeclineStashWhenBusy: true;
   HoldRequestsDuringStash: true;
+  AnswerLateStashAccept: true;
   CleanMissWaitsForWrite: true;
   CleanCompAfterWrite: true;
   SnoopRequesterToo: true;
@@ -144,6 +145,12 @@ type
     data: boolean;
   end;
 
+  -- An offer that lapsed while its answer was still owed
+  Lapse: record
+    owed: boolean;
+    target: Core;
+  end;
+
 var
   cores: array[Core] of array[Line] of CoreLine;
   io: array[Line] of IoLine;
@@ -152,6 +159,7 @@ var
   trackers: array[Line] of Tracker;
   evictions: array[Line] of Eviction;
   writebacks: array[Line] of WritebackEntry;
+  lapses: array[Line] of Lapse;
   draining: boolean;
 
 -- lookups
@@ -176,9 +184,12 @@ begin
   error "line not present";
 end;
 
+-- A line whose lapsed offer still owes its answer takes no new tracker, so
+-- that the stale SnpStash never meets a later snoop in the core's slot.
 function LineFree(x: Line): boolean;
 begin
-  return trackers[x].flow = Idle & !evictions[x].busy & !writebacks[x].busy;
+  return trackers[x].flow = Idle & !evictions[x].busy & !writebacks[x].busy
+         & !lapses[x].owed;
 end;
 
 function FreeWayExists(): boolean;
@@ -226,8 +237,15 @@ begin
   if !isundefined(trackers[x].writeData) then trackers[x].writeData := false; end;
 end;
 
--- Only one clean or atomic is outstanding at a time, and none while the I/O
--- agent waits for its Comp, to keep the run short.
+-- Only one clean or atomic is outstanding at a time, and none is sent while
+-- the I/O agent waits for its Comp or a stash offer runs, to keep the run
+-- short. The I/O agent sends its next WriteStash only once the last offer
+-- has finished.
+function StashOfferRunning(): boolean;
+begin
+  return exists x: Line do trackers[x].flow = FlowWriteStash end;
+end;
+
 function CleanOrAtomicOutstanding(): boolean;
 begin
   for c: Core do
@@ -242,10 +260,12 @@ begin
   return false;
 end;
 
--- The I/O agent keeps one request outstanding at a time, to keep the run short.
+-- The I/O agent keeps one request outstanding at a time, to keep the run
+-- short. A lapsed offer that still owes its answer counts as outstanding,
+-- which also holds back cleans and atomics.
 function IoBusy(): boolean;
 begin
-  return exists x: Line do io[x].pending != IoIdle | io[x].writeValid end;
+  return exists x: Line do io[x].pending != IoIdle | io[x].writeValid | lapses[x].owed end;
 end;
 
 procedure ClearTracker(x: Line);
@@ -382,7 +402,8 @@ var victim: Line;
 begin
   if directory[w].state != LlcInvalid then
     victim := directory[w].tag;
-    assert LineFree(victim) "victim line locked";
+    assert trackers[victim].flow = Idle & !evictions[victim].busy & !writebacks[victim].busy
+           "victim line locked";
     evictions[victim].busy := true;
     evictions[victim].forLine := x;
     evictions[victim].dirty := directory[w].state = LlcDirty;
@@ -444,6 +465,22 @@ begin
   end;
 end;
 
+-- The answer to a lapsed offer, and the slice's reply to a late accept, are
+-- taken in the step that sends the answer. The line takes no tracker until
+-- then, so nothing can overtake them. The reply is RDAT with state I, which
+-- ends the hold of rule 8 without a CompAck. A late decline is dropped.
+-- Returns whether the core still waits for stash data.
+function SendStashAnswer(c: Core; x: Line; kind: SnoopResponseKind): boolean;
+begin
+  if lapses[x].owed & lapses[x].target = c then
+    undefine lapses[x];
+    lapses[x].owed := false;
+    return kind = StashAccept & !AnswerLateStashAccept;
+  end;
+  SendSnoopResponse(c, x, kind);
+  return kind = StashAccept;
+end;
+
 -- core agents
 
 ruleset c: Core; x: Line do
@@ -479,6 +516,7 @@ ruleset c: Core; x: Line do
 
   rule "core sends CleanShared"
     !draining & line.pending = NoPending & !CleanOrAtomicOutstanding() & !IoBusy()
+    & !StashOfferRunning()
     & (!line.stashWait | !HoldRequestsDuringStash)
   ==>
   begin
@@ -489,6 +527,7 @@ ruleset c: Core; x: Line do
 
   rule "core sends CleanInvalid"
     !draining & line.pending = NoPending & !CleanOrAtomicOutstanding() & !IoBusy()
+    & !StashOfferRunning()
     & (!line.stashWait | !HoldRequestsDuringStash)
   ==>
   begin
@@ -499,6 +538,7 @@ ruleset c: Core; x: Line do
 
   rule "core sends Atomic"
     !draining & line.pending = NoPending & !CleanOrAtomicOutstanding() & !IoBusy()
+    & !StashOfferRunning()
     & (!line.stashWait | !HoldRequestsDuringStash)
   ==>
   begin
@@ -632,13 +672,13 @@ ruleset c: Core; x: Line do
   end;
 
   rule "core accepts stash"
-    line.snoop = SnpStash & (line.pending = NoPending | !DeclineStashWhenBusy)
+    line.snoop = SnpStash
+    & ((line.pending = NoPending & !line.stashWait) | !DeclineStashWhenBusy)
   ==>
   begin
     assert line.state = Invalid "stash offered to a core that holds the line";
     assert !line.stashWait "second stash offer";
-    SendSnoopResponse(c, x, StashAccept);
-    line.stashWait := true;
+    line.stashWait := SendStashAnswer(c, x, StashAccept);
     line.snoop := NoSnoop;
   end;
 
@@ -647,7 +687,9 @@ ruleset c: Core; x: Line do
   ==>
   begin
     assert line.state = Invalid "stash offered to a core that holds the line";
-    SendSnoopResponse(c, x, StashDecline);
+    if SendStashAnswer(c, x, StashDecline) then
+      error "declined stash left waiting";
+    end;
     line.snoop := NoSnoop;
   end;
 
@@ -667,7 +709,7 @@ ruleset x: Line do
 
   ruleset t: Core do
     rule "I/O sends WriteStash"
-      !draining & !IoBusy() & !CleanOrAtomicOutstanding()
+      !draining & !IoBusy() & !CleanOrAtomicOutstanding() & !StashOfferRunning()
     ==>
     begin
       io[x].request := WriteStashReq;
@@ -1142,6 +1184,18 @@ ruleset x: Line do
     end;
   end;
 
+  -- RegTimeout ends the offer while the SnpStash still waits for the core.
+  -- The offer counts as declined and the line is released.
+  rule "stash offer lapses"
+    tracker.flow = FlowWriteStash & tracker.step = Offer
+    & cores[tracker.target][x].snoop = SnpStash
+  ==>
+  begin
+    lapses[x].owed := true;
+    lapses[x].target := tracker.target;
+    ClearTracker(x);
+  end;
+
   end;
 end;
 
@@ -1173,6 +1227,8 @@ begin
     evictions[x].busy := false;
     undefine writebacks[x];
     writebacks[x].busy := false;
+    undefine lapses[x];
+    lapses[x].owed := false;
   end;
   for w: Way do
     undefine directory[w];
@@ -1187,7 +1243,7 @@ function Quiescent(): boolean;
 begin
   for x: Line do
     if trackers[x].flow != Idle | evictions[x].busy | writebacks[x].busy
-       | io[x].pending != IoIdle | io[x].writeValid then
+       | io[x].pending != IoIdle | io[x].writeValid | lapses[x].owed then
       return false;
     end;
     for c: Core do
