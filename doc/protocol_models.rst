@@ -99,16 +99,14 @@ type, but the model never chooses between ways and never sees a hit in one
 way while the other way fills.
 
 Cleans and atomics made the state space too large, so three limits keep it
-small. Only one clean or atomic is outstanding at a
-time in the whole model, and none is sent while the I/O agent waits for the
-Comp of its WriteStash. A clean or atomic still meets every core request,
-eviction and writeback on both lines, but two of them
-never meet, which would only queue them on the line lock like any two
+small. Only one clean or atomic is outstanding at a time in the whole
+model, and none is sent while the I/O agent waits for the Comp of its
+WriteStash. A clean or atomic still meets every core request, eviction and
+writeback on both lines, but two of them never meet, which would only queue them on the line lock like any two
 requests. The I/O agent keeps one request outstanding at a time. Since the
 stash timeout joined the model, a clean or atomic no longer meets a stash
 offer, and the offer of a finished WriteStash no longer overlaps the next
-one (see below). The I/O
-agent sends no ReadOnce (constant ``IoSendsReadOnce``), because the snoop
+one (see below). The I/O agent sends no ReadOnce (constant ``IoSendsReadOnce``), because the snoop
 that ReadOnce sends to an owner is the one CleanShared sends, and its
 directory change is part of CleanShared's. With ReadOnce on and the I/O
 agent free to keep one request per line, the model passed 8.4 million states
@@ -116,13 +114,14 @@ in 400 s without finishing. With cleans and atomics free to overlap a
 WriteStash it found no error in 6,015,341 states, but took 593 s at a load
 average near 40.
 
-The stash timeout added about a million states, so four more limits keep the
-run short:
+The stash timeout made the state space too large again, so four more limits
+keep the run short:
 
 - The offer lapses only while the SnpStash waits for the core. An answer
   that is already on its way when the offer times out arrives late in the
-  same way. With it the model passed 6 million states in five minutes
-  without finishing.
+  same way. A version that let the offer lapse at any point, and kept the
+  WriteStash Comp in a slot of its own, passed 6 million states in five
+  minutes without finishing.
 - The answer to a lapsed offer and the slice's state I reply are taken in
   the step in which the core answers. So the model never sends a new
   SnpStash for the line while that reply is on its way. An earlier version
@@ -139,9 +138,9 @@ run short:
   a stash offer runs. With the limit above on the I/O agent's Comp, a clean
   or atomic never overlaps a WriteStash, and two WriteStash never overlap.
   The case of ``model_clean_from_holder.yaml`` comes after the offer, so it
-  is still reached. With cleans, atomics and the next WriteStash free to
-  overlap an offer, the model passed 3.2 million states in ten minutes
-  without finishing, at a load average above 50.
+  is still reached. With only the next WriteStash free to overlap an offer,
+  the model passed 3.2 million states in ten minutes without finishing, at
+  a load average above 50.
 
 The timeout of a CompAck is left out as well, because the slice takes the
 CompAck in the step in which the core takes its data.
