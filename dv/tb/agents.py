@@ -348,7 +348,7 @@ class IoAgent(Agent):
         txn = self.txns.get(fields["txn_id"])
         if (txn is not None and txn.op == Op.WRITE_STASH and fields["kind"] == RspKind.COMP
                 and fields["err"] == Err.NONE):
-            # the offer to the target follows the Comp
+            # the offer and the Comp reach their agents in either order
             if txn.line in self.offers_early:
                 self.offers_early.discard(txn.line)
             else:
