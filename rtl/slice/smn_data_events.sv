@@ -2,9 +2,8 @@
 //
 // Each sink that corrected or flagged a beat queues an event, and a round
 // robin takes one queue a cycle toward the monitor. A sink starts an
-// operation only while its queue has room for the events still on their way.
-// An event that finds its queue full anyway is dropped and counted in the
-// next event out.
+// operation only while its queue has room for the events still on their way,
+// so no event is ever refused and the dropped field of our events stays zero.
 
 `include "smn_assert.svh"
 
@@ -39,8 +38,7 @@ module smn_data_events
   logic         [Sinks-1:0] event_stage_valid_q;
   error_event_t [Sinks-1:0] event_head;
   logic [Sinks-1:0] event_push, event_pop, event_empty, event_full;
-  logic [Sinks-1:0] event_wanted, event_refused;
-  logic         [              1:0] refused_count;
+  logic         [        Sinks-1:0] event_wanted;
   logic         [        Sinks-1:0] event_grant;
   logic         [$clog2(Sinks)-1:0] unused_event_index;
   logic                             event_valid;
@@ -57,10 +55,8 @@ module smn_data_events
       sink_event[sink].beat = beat_i[sink];
       sink_event[sink].agent = (sink == ToResponse) ? op_i[sink].header.agent : '0;
       event_wanted[sink] = event_stage_valid_q[sink];
-      event_refused[sink] = event_wanted[sink] && event_full[sink] && !event_pop[sink];
-      event_push[sink] = event_wanted[sink] && !event_refused[sink];
+      event_push[sink] = event_wanted[sink];
     end
-    refused_count = 2'(event_refused[0]) + 2'(event_refused[1]) + 2'(event_refused[2]);
   end
 
   // Events are registered after the decoder, so the queue count is not at the end of the
@@ -122,14 +118,15 @@ module smn_data_events
       error_event_q <= '0;
     end else begin
       error_event_q <= event_valid ? granted_event : '0;
-      error_event_q.dropped <= 4'(refused_count);
     end
   end
 
   assign error_event_o = error_event_q;
 
+  // The sinks' room check makes a push into a full queue impossible. A change to that check
+  // that lets one through must fail here, because the event would be lost without a count.
   `SMN_ASSERT(EventNoOverflow, (event_push & event_full & ~event_pop) == '0)
+  `SMN_ASSERT(NoneDropped, error_event_o.dropped == '0)
   `SMN_ASSERT_KNOWN(ErrorValidKnown, error_event_o.valid)
-  `SMN_COVER(EventRefused, |event_refused)
 
 endmodule

@@ -140,8 +140,9 @@ module smn_wb_axi
   assign drop_now   = wb_commit_valid_i && wb_drop_i;
   assign commit_now = wb_commit_valid_i && !wb_drop_i;
 
-  // Snoop data cannot wait, so it takes the write port first. Snoop data for a claimed entry is
-  // dropped, because the array read that claimed it will bring the line.
+  // Snoop data cannot wait, so it takes the write port first. It never meets a claimed entry,
+  // because a victim's array read waits until its snoop is done and the snoop engine drops
+  // beats that come after a timeout. snoop_claimed is kept for the check below.
   always_comb begin
     snoop_claimed = wb_claim_valid_i && wb_claim_id_i == wb_data_i[1].wb_id;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
@@ -151,7 +152,7 @@ module smn_wb_axi
     end
   end
 
-  assign snoop_write = wb_data_valid_i[1] && !snoop_claimed;
+  assign snoop_write = wb_data_valid_i[1];
   assign wb_data_ready_o = active_q && !wb_data_valid_i[1];
   assign data_write = snoop_write || (wb_data_valid_i[0] && wb_data_ready_o);
   assign data_beat = wb_data_valid_i[1] ? wb_data_i[1] : wb_data_i[0];
@@ -639,6 +640,7 @@ module smn_wb_axi
   `SMN_ASSERT(ClaimOpenEntry, wb_claim_valid_i |-> state_q[wb_claim_id_i] == EntryOpen)
   `SMN_ASSERT(ClaimIdInRange, wb_claim_valid_i |-> 32'(wb_claim_id_i) < Entries)
   `SMN_ASSERT(ClaimNotWithAlloc, wb_claim_valid_i && alloc_valid_i |-> wb_claim_id_i != alloc_id_o)
+  `SMN_ASSERT(SnoopDataBeforeClaim, wb_data_valid_i[1] |-> !snoop_claimed)
   `SMN_ASSERT(ArrayDataClaimed, wb_data_valid_i[0] |-> claimed_q[wb_data_i[0].wb_id])
   `SMN_ASSERT(DataBeforeAw, data_write |-> !(aw_load && aw_entry == data_beat.wb_id))
   `SMN_ASSERT(CommitOpenEntry, wb_commit_valid_i |-> state_q[wb_commit_id_i] == EntryOpen)
@@ -689,6 +691,5 @@ module smn_wb_axi
   `SMN_COVER(LinebufBusy, linebuf_write_valid_o && !linebuf_write_ready_i)
   `SMN_COVER(SnoopAndArrayData, wb_data_valid_i == 2'b11)
   `SMN_COVER(ClaimClearsBeats, wb_claim_valid_i && beats_q[wb_claim_id_i] != '0)
-  `SMN_COVER(SnoopDataDropped, wb_data_valid_i[1] && snoop_claimed)
 
 endmodule

@@ -128,7 +128,6 @@ module tb_wb_axi;
     int          claim_cycle;
     bit          race;
     bit          stray_sent[2];
-    bit          late_stray_sent;
     int          offered_from;
     bit          commit_sent;
     int          commit_after;
@@ -508,7 +507,6 @@ module tb_wb_axi;
           ($urandom_range(99) < race_share);
       pending_entry.stray_sent[0] = 1'b0;
       pending_entry.stray_sent[1] = 1'b0;
-      pending_entry.late_stray_sent = 1'b0;
       pending_entry.commit_sent = 1'b0;
       pending_entry.slverr = ($urandom_range(99) < error_share);
       alloc_want <= 1'b1;
@@ -525,7 +523,7 @@ module tb_wb_axi;
     // Port 0 carries array beats, only after the entry's claim; it holds its beat until ready.
     // Port 1 carries snoop beats at random and is never refused. A race entry first takes a
     // whole line of snoop data that must not be written, then its claim, then its commit before
-    // any array beat, and now and then one more stray snoop beat after the claim.
+    // any array beat. No snoop beat comes after the claim, because the slice never sends one.
     if (data_valid[0] && data_ready) begin
       entries[data_entry_q].beat_sent[data_beat_q] = 1'b1;
       data_valid[0] <= 1'b0;
@@ -569,9 +567,8 @@ module tb_wb_axi;
                 entries[entry].claim_cycle < cycle && !(port0_pending && data_entry_q == entry) &&
                 (!entries[entry].beat_sent[0] || !entries[entry].beat_sent[1]);
           end else if (entries[entry].race) begin
-            wants = !entries[entry].claim_sent ?
-                (!entries[entry].stray_sent[0] || !entries[entry].stray_sent[1]) :
-                (!entries[entry].late_stray_sent && $urandom_range(3) == 0);
+            wants = !entries[entry].claim_sent &&
+                (!entries[entry].stray_sent[0] || !entries[entry].stray_sent[1]);
           end else begin
             wants = !entries[entry].from_array &&
                 (!entries[entry].beat_sent[0] || !entries[entry].beat_sent[1]);
@@ -588,10 +585,6 @@ module tb_wb_axi;
           if (pass == 1 && entries[entry].race) begin
             beat = entries[entry].stray_sent[0] ? 1 : (entries[entry].stray_sent[1] ? 0 :
                 $urandom_range(1));
-            if (entries[entry].claim_sent) begin
-              beat = $urandom_range(1);
-              entries[entry].late_stray_sent = 1'b1;
-            end
             entries[entry].stray_sent[beat] = 1'b1;
             data_valid[1] <= 1'b1;
             data[1] <= '{
