@@ -254,6 +254,8 @@ module tb_data_ctrl;
     header.agent  = agent_id_t'(agent);
     header.txn_id = txn_id_t'(txn);
     header.handle = handle_t'($urandom);
+    // A response handle names a live tracker; only snoop handles may hold any value
+    if (!header.handle.snoop) header.handle.tracker = tracker_id_t'($urandom_range(TRACKERS - 1));
     header.state  = priv_state_e'($urandom_range(3));
     header.stash  = 1'($urandom);
     return header;
