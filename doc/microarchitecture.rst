@@ -290,9 +290,11 @@ response queue. A miss issues its AXI read right after T5 and evicts its
 victim in parallel: the victim's holders get SnpInvalidate, and dirty data,
 from a snoop or from the array's own Dirty copy, goes to the writeback
 entry. Snoop data wins over the array copy, except after a snoop timeout.
-Then the tracker reads the array's Dirty copy into the entry, the read
-*claims* the entry, and snoop data that arrives for a claimed entry is
-dropped, so the entry holds exactly the array's line.
+Then the tracker reads the array's Dirty copy into the entry. The read
+*claims* the entry, which clears any snoop beats already in it, so the entry
+holds exactly the array's line. The read waits until the snoop is done, and
+the snoop engine drops beats that come after a timeout, so no snoop beat
+reaches an entry after its claim (the writeback buffer asserts this).
 
 The fill is written from the line buffer into the array only after the
 victim's array read has been issued ahead of it in the same bank queue, and
@@ -558,8 +560,8 @@ Writeback buffer and AXI master
 The writeback buffer holds 40 entries of address and data. An entry is taken
 at T5 for a victim that is Dirty or owned, filled by an array read or by
 snoop data, and then committed or, when no data came, dropped. An array read
-claims its entry, and snoop data for a claimed entry is dropped (see
-`Transactions and data`_). Committed entries write in commit order: AW once
+claims its entry and clears the snoop beats in it (see `Transactions and
+data`_). Committed entries write in commit order: AW once
 both beats are in, then the two W beats. B responses come back by ID in any
 order and free the entry, which releases its line lock. Reads use the
 tracker index as ARID, come back in any order and go one beat a cycle into
