@@ -20,8 +20,11 @@ module smn_data_encode
     input logic          rst_ni,
     input slice_inject_t inject_i,
 
-    // Tracker write, and whether it is taken this cycle
+    // Tracker write, and whether it is taken this cycle. Only the fields that go into the bank
+    // are read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input data_write_t        write_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic        [63:0] write_old_value_i,
     input logic               write_accept_i,
 
