@@ -1,0 +1,38 @@
+# smn_router keeps each agent's requests to one line in order and loses or makes no credit
+# (three agents, two slices)
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 28
+cover: mode cover
+cover: depth 16
+
+[engines]
+bmc: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS --top smn_router_formal smn_pkg.sv smn_lowest_one.sv smn_rr_arb.sv smn_fifo.sv smn_router_credit.sv smn_router_fifo2.sv smn_router_in_fifo.sv smn_router_out.sv smn_router_rdat.sv smn_router_wavefront.sv smn_router_req_port.sv smn_router_req.sv smn_router.sv smn_router_credit_check.sv smn_router_check.sv smn_router_formal.sv
+prep -top smn_router_formal
+
+[files]
+../rtl/pkg/smn_pkg.sv
+../rtl/common/smn_assert.svh
+../rtl/common/smn_lowest_one.sv
+../rtl/common/smn_rr_arb.sv
+../rtl/common/smn_fifo.sv
+../rtl/router/smn_router_credit.sv
+../rtl/router/smn_router_fifo2.sv
+../rtl/router/smn_router_in_fifo.sv
+../rtl/router/smn_router_out.sv
+../rtl/router/smn_router_rdat.sv
+../rtl/router/smn_router_wavefront.sv
+../rtl/router/smn_router_req_port.sv
+../rtl/router/smn_router_req.sv
+../rtl/router/smn_router.sv
+smn_router_credit_check.sv
+smn_router_check.sv
+smn_router_formal.sv

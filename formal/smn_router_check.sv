@@ -1,0 +1,199 @@
+// Credit and request order checker for smn_router, used by the proof and bound into simulation
+
+// Credits are counted per port and channel from the pulses and the transfers, so an agent never
+// holds more than the channel's depth and gets every credit back once its messages have reached
+// the slices. For order we follow two requests of one agent to one line, picked at random, and
+// the later one must not reach its slice while the earlier one is still in the router.
+module smn_router_check
+  import smn_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES = 16
+) (
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         init_done_i,
+    input logic        [ NumAgents-1:0] req_valid_i,
+    input req_t        [ NumAgents-1:0] req_i,
+    input logic        [ NumAgents-1:0] req_credit_o,
+    input logic        [ NumAgents-1:0] wdat_valid_i,
+    input logic        [ NumAgents-1:0] wdat_credit_o,
+    input logic        [  NumCores-1:0] srsp_valid_i,
+    input logic        [  NumCores-1:0] srsp_credit_o,
+    input logic        [NUM_SLICES-1:0] slice_req_valid_o,
+    input slice_req_t  [NUM_SLICES-1:0] slice_req_o,
+    input logic        [NUM_SLICES-1:0] slice_req_ready_i,
+    input logic        [NUM_SLICES-1:0] slice_wdat_valid_o,
+    input slice_wdat_t [NUM_SLICES-1:0] slice_wdat_o,
+    input logic        [NUM_SLICES-1:0] slice_wdat_ready_i,
+    input logic        [NUM_SLICES-1:0] slice_srsp_valid_o,
+    input slice_srsp_t [NUM_SLICES-1:0] slice_srsp_o,
+    input logic        [NUM_SLICES-1:0] slice_srsp_ready_i
+);
+
+  // Messages handed to the slices, by port
+  logic [NumAgents-1:0] req_out, wdat_out;
+  logic [NumCores-1:0] srsp_out;
+
+  always_comb begin
+    req_out  = '0;
+    wdat_out = '0;
+    srsp_out = '0;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      if (slice_req_valid_o[s] && slice_req_ready_i[s]) begin
+        req_out[slice_req_o[s].agent] = 1'b1;
+      end
+      if (slice_wdat_valid_o[s] && slice_wdat_ready_i[s]) begin
+        wdat_out[slice_wdat_o[s].agent] = 1'b1;
+      end
+      if (slice_srsp_valid_o[s] && slice_srsp_ready_i[s]) begin
+        srsp_out[slice_srsp_o[s].core] = 1'b1;
+      end
+    end
+  end
+
+  // Credits of every port
+  smn_router_credit_check #(
+      .PORTS(NumAgents),
+      .DEPTH(ReqCredits)
+  ) u_req_credits (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_i(init_done_i),
+      .valid_i    (req_valid_i),
+      .credit_i   (req_credit_o),
+      .delivered_i(req_out)
+  );
+
+  smn_router_credit_check #(
+      .PORTS(NumAgents),
+      .DEPTH(WdatCredits)
+  ) u_wdat_credits (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_i(init_done_i),
+      .valid_i    (wdat_valid_i),
+      .credit_i   (wdat_credit_o),
+      .delivered_i(wdat_out)
+  );
+
+  smn_router_credit_check #(
+      .PORTS(NumCores),
+      .DEPTH(SrspCredits)
+  ) u_srsp_credits (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_i(init_done_i),
+      .valid_i    (srsp_valid_i),
+      .credit_i   (srsp_credit_o),
+      .delivered_i(srsp_out)
+  );
+
+  // Which requests to follow
+`ifdef FORMAL
+  (* anyseq *) logic pick_first;
+  (* anyseq *) logic pick_second;
+  (* anyseq *) logic [$clog2(NumAgents)-1:0] pick_agent;
+`else
+  logic pick_first;
+  logic pick_second;
+  logic [$clog2(NumAgents)-1:0] pick_agent;
+
+  always_ff @(posedge clk_i) begin
+    pick_first  <= ($urandom_range(7) == 0);
+    pick_second <= ($urandom_range(1) == 0);
+    pick_agent  <= $clog2(NumAgents)'($urandom_range(NumAgents - 1));
+  end
+`endif
+
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line;
+    txn_id_t    txn_id;
+  } followed_t;
+
+  followed_t first_q, second_q;
+  agent_id_t agent_q;
+  logic      arrives;
+  req_t      arrival;
+  logic first_out, second_out;
+
+  assign arrives = 32'(pick_agent) < NumAgents && req_valid_i[pick_agent];
+  assign arrival = req_i[pick_agent];
+
+  always_comb begin
+    first_out  = 1'b0;
+    second_out = 1'b0;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      if (slice_req_valid_o[s] && slice_req_ready_i[s] && slice_req_o[s].agent == agent_q) begin
+        if (first_q.valid && slice_req_o[s].req.addr[AddrW-1:LineOffsetW] == first_q.line &&
+            slice_req_o[s].req.txn_id == first_q.txn_id) begin
+          first_out = 1'b1;
+        end
+        if (second_q.valid && slice_req_o[s].req.addr[AddrW-1:LineOffsetW] == second_q.line &&
+            slice_req_o[s].req.txn_id == second_q.txn_id) begin
+          second_out = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q  <= '0;
+      second_q <= '0;
+      agent_q  <= '0;
+    end else if (first_out) begin
+      first_q  <= '0;
+      second_q <= '0;
+    end else if (!first_q.valid) begin
+      if (arrives && pick_first) begin
+        first_q <= '{valid: 1'b1, line: arrival.addr[AddrW-1:LineOffsetW], txn_id: arrival.txn_id};
+        agent_q <= agent_id_t'(pick_agent);
+      end
+    end else if (second_q.valid) begin
+      if (second_out) begin
+        second_q <= '0;
+      end
+    end else if (arrives && pick_second && agent_id_t'(pick_agent) == agent_q &&
+                 arrival.addr[AddrW-1:LineOffsetW] == first_q.line) begin
+      second_q <= '{valid: 1'b1, line: first_q.line, txn_id: arrival.txn_id};
+    end
+  end
+
+  // A later request of the agent to the line never passes the earlier one
+  RequestsInOrder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(second_out && !first_out));
+
+`ifdef FORMAL
+  // The proof must reach the earlier request leaving with the later one waiting behind it
+  OrderedPair :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) first_out && second_q.valid);
+`endif
+
+endmodule
+
+`ifndef FORMAL
+bind smn_router smn_router_check #(
+    .NUM_SLICES(NUM_SLICES)
+) u_router_check (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .init_done_i       (init_done_i),
+    .req_valid_i       (req_valid_i),
+    .req_i             (req_i),
+    .req_credit_o      (req_credit_o),
+    .wdat_valid_i      (wdat_valid_i),
+    .wdat_credit_o     (wdat_credit_o),
+    .srsp_valid_i      (srsp_valid_i),
+    .srsp_credit_o     (srsp_credit_o),
+    .slice_req_valid_o (slice_req_valid_o),
+    .slice_req_o       (slice_req_o),
+    .slice_req_ready_i (slice_req_ready_i),
+    .slice_wdat_valid_o(slice_wdat_valid_o),
+    .slice_wdat_o      (slice_wdat_o),
+    .slice_wdat_ready_i(slice_wdat_ready_i),
+    .slice_srsp_valid_o(slice_srsp_valid_o),
+    .slice_srsp_o      (slice_srsp_o),
+    .slice_srsp_ready_i(slice_srsp_ready_i)
+);
+`endif

@@ -1,0 +1,61 @@
+// Credit count of one inbound channel at every port, for smn_router_check
+
+module smn_router_credit_check #(
+    parameter  int unsigned PORTS  = 17,
+    parameter  int unsigned DEPTH  = 16,
+    localparam int unsigned CountW = $clog2(DEPTH + 1) + 1,
+    localparam int unsigned IdleW  = $clog2(DEPTH + 4) + 1
+) (
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             init_done_i,
+    input logic [PORTS-1:0] valid_i,
+    input logic [PORTS-1:0] credit_i,
+    input logic [PORTS-1:0] delivered_i
+);
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    logic [CountW-1:0] held_q;
+    logic [CountW-1:0] inside_q;
+    logic [ IdleW-1:0] idle_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q   <= '0;
+        inside_q <= '0;
+        idle_q   <= '0;
+      end else begin
+        held_q   <= held_q + CountW'(credit_i[p]) - CountW'(valid_i[p]);
+        inside_q <= inside_q + CountW'(valid_i[p]) - CountW'(delivered_i[p]);
+        if (!init_done_i || valid_i[p] || inside_q != '0) begin
+          idle_q <= '0;
+        end else if (32'(idle_q) < DEPTH + 3) begin
+          idle_q <= idle_q + 1'b1;
+        end
+      end
+    end
+
+    // Environment: an agent sends only on a credit it holds
+`ifdef FORMAL
+    SendOnCredit :
+    assume property (@(posedge clk_i) disable iff (!rst_ni) !valid_i[p] || held_q != '0);
+`else
+    SendOnCredit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_i[p] || held_q != '0);
+`endif
+
+    // Never more credits than places, and every message delivered at most once
+    CreditsWithinDepth :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(held_q) + 32'(credit_i[p]) <= DEPTH);
+    DeliveredOnce :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !delivered_i[p] || inside_q != '0);
+
+    // Credits come back once the port's messages have all left. Returns run at one a cycle, so
+    // the whole depth is back at most DEPTH + 3 cycles after the last message left.
+    CreditsReturned :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(idle_q) < DEPTH + 3 || 32'(held_q) == DEPTH);
+  end
+
+endmodule
