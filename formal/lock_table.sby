@@ -1,0 +1,31 @@
+# smn_lock_table wakes its waiters once each, in order, after their holder leaves, and keeps one
+# holder per line (three trackers, two sets)
+[tasks]
+prove
+bmc
+cover
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 20
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: abc pdr
+bmc: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS --top smn_lock_table_formal smn_pkg.sv smn_slice_pkg.sv smn_onehot_mux.sv smn_lock_table.sv smn_lock_table_check.sv smn_lock_table_formal.sv
+prep -top smn_lock_table_formal
+
+[files]
+../rtl/pkg/smn_pkg.sv
+../rtl/pkg/smn_slice_pkg.sv
+../rtl/common/smn_assert.svh
+../rtl/common/smn_onehot_mux.sv
+../rtl/slice/smn_lock_table.sv
+smn_lock_table_check.sv
+smn_lock_table_formal.sv
