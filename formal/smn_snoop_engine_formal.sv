@@ -58,7 +58,6 @@ module smn_snoop_engine_formal
   linebuf_write_t                linebuf_write;
   logic                          wb_data_valid;
   wb_data_t                      wb_data;
-  logic           [TRACKERS-1:0] owed;
   core_vec_t      [TRACKERS-1:0] owed_cores;
   error_event_t                  error_event;
 
@@ -86,7 +85,6 @@ module smn_snoop_engine_formal
       .linebuf_write_o      (linebuf_write),
       .wb_data_valid_o      (wb_data_valid),
       .wb_data_o            (wb_data),
-      .owed_o               (owed),
       .owed_cores_o         (owed_cores),
       .error_event_o        (error_event)
   );
