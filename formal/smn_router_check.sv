@@ -9,25 +9,28 @@ module smn_router_check
 #(
     parameter int unsigned NUM_SLICES = 16
 ) (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input logic                         init_done_i,
-    input logic        [ NumAgents-1:0] req_valid_i,
-    input req_t        [ NumAgents-1:0] req_i,
-    input logic        [ NumAgents-1:0] req_credit_o,
-    input logic        [ NumAgents-1:0] wdat_valid_i,
-    input logic        [ NumAgents-1:0] wdat_credit_o,
-    input logic        [  NumCores-1:0] srsp_valid_i,
-    input logic        [  NumCores-1:0] srsp_credit_o,
-    input logic        [NUM_SLICES-1:0] slice_req_valid_o,
-    input slice_req_t  [NUM_SLICES-1:0] slice_req_o,
-    input logic        [NUM_SLICES-1:0] slice_req_ready_i,
-    input logic        [NUM_SLICES-1:0] slice_wdat_valid_o,
-    input slice_wdat_t [NUM_SLICES-1:0] slice_wdat_o,
-    input logic        [NUM_SLICES-1:0] slice_wdat_ready_i,
-    input logic        [NUM_SLICES-1:0] slice_srsp_valid_o,
-    input slice_srsp_t [NUM_SLICES-1:0] slice_srsp_o,
-    input logic        [NUM_SLICES-1:0] slice_srsp_ready_i
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic                                init_done_i,
+    input logic        [        NumAgents-1:0] req_valid_i,
+    input req_t        [        NumAgents-1:0] req_i,
+    input logic        [        NumAgents-1:0] req_credit_o,
+    input logic        [        NumAgents-1:0] wdat_valid_i,
+    input logic        [        NumAgents-1:0] wdat_credit_o,
+    input logic        [         NumCores-1:0] srsp_valid_i,
+    input logic        [         NumCores-1:0] srsp_credit_o,
+    input logic        [       NUM_SLICES-1:0] slice_req_valid_o,
+    input slice_req_t  [       NUM_SLICES-1:0] slice_req_o,
+    input logic        [       NUM_SLICES-1:0] slice_req_ready_i,
+    input logic        [       NUM_SLICES-1:0] slice_wdat_valid_o,
+    input slice_wdat_t [       NUM_SLICES-1:0] slice_wdat_o,
+    input logic        [       NUM_SLICES-1:0] slice_wdat_ready_i,
+    input logic        [       NUM_SLICES-1:0] slice_srsp_valid_o,
+    input slice_srsp_t [       NUM_SLICES-1:0] slice_srsp_o,
+    input logic        [       NUM_SLICES-1:0] slice_srsp_ready_i,
+    input logic                                pick_first_i,
+    input logic                                pick_second_i,
+    input logic        [$clog2(NumAgents)-1:0] pick_agent_i
 );
 
   // Messages handed to the slices, by port
@@ -88,12 +91,21 @@ module smn_router_check
       .delivered_i(srsp_out)
   );
 
-  // Which requests to follow
+  // Which requests to follow. The proof takes the picks from the harness, because the proof
+  // front end drops the anyseq attribute and gives an undriven net a new value at every use.
+  // Simulation draws its own and leaves the pick ports unused.
 `ifdef FORMAL
-  (* anyseq *) logic pick_first;
-  (* anyseq *) logic pick_second;
-  (* anyseq *) logic [$clog2(NumAgents)-1:0] pick_agent;
+  logic pick_first;
+  logic pick_second;
+  logic [$clog2(NumAgents)-1:0] pick_agent;
+
+  assign pick_first  = pick_first_i;
+  assign pick_second = pick_second_i;
+  assign pick_agent  = pick_agent_i;
 `else
+  logic unused_picks;
+  assign unused_picks = ^{pick_first_i, pick_second_i, pick_agent_i};
+
   logic pick_first;
   logic pick_second;
   logic [$clog2(NumAgents)-1:0] pick_agent;
@@ -194,6 +206,9 @@ bind smn_router smn_router_check #(
     .slice_wdat_ready_i(slice_wdat_ready_i),
     .slice_srsp_valid_o(slice_srsp_valid_o),
     .slice_srsp_o      (slice_srsp_o),
-    .slice_srsp_ready_i(slice_srsp_ready_i)
+    .slice_srsp_ready_i(slice_srsp_ready_i),
+    .pick_first_i      (1'b0),
+    .pick_second_i     (1'b0),
+    .pick_agent_i      ('0)
 );
 `endif

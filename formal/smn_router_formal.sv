@@ -6,20 +6,23 @@ module smn_router_formal
     parameter int unsigned NUM_SLICES = 2,
     parameter int unsigned AGENTS = 3
 ) (
-    input logic                                                   clk_i,
-    input logic                                                   rst_ni,
-    input logic                                                   init_done_i,
-    input logic      [    AGENTS-1:0]                             req_valid_i,
-    input logic      [    AGENTS-1:0][       1:0]                 req_line_i,
-    input logic      [    AGENTS-1:0][       1:0]                 req_txn_i,
-    input logic      [    AGENTS-1:0]                             wdat_valid_i,
-    input slice_id_t [    AGENTS-1:0]                             wdat_slice_i,
-    input logic      [    AGENTS-1:0]                             srsp_valid_i,
-    input slice_id_t [    AGENTS-1:0]                             srsp_slice_i,
-    input logic      [NUM_SLICES-1:0]                             slice_req_ready_i,
-    input logic      [NUM_SLICES-1:0][AGENTS-1:0][AllowanceW-1:0] slice_req_allowance_i,
-    input logic      [NUM_SLICES-1:0]                             slice_wdat_ready_i,
-    input logic      [NUM_SLICES-1:0]                             slice_srsp_ready_i
+    input logic                                                          clk_i,
+    input logic                                                          rst_ni,
+    input logic                                                          init_done_i,
+    input logic      [           AGENTS-1:0]                             req_valid_i,
+    input logic      [           AGENTS-1:0][       1:0]                 req_line_i,
+    input logic      [           AGENTS-1:0][       1:0]                 req_txn_i,
+    input logic      [           AGENTS-1:0]                             wdat_valid_i,
+    input slice_id_t [           AGENTS-1:0]                             wdat_slice_i,
+    input logic      [           AGENTS-1:0]                             srsp_valid_i,
+    input slice_id_t [           AGENTS-1:0]                             srsp_slice_i,
+    input logic      [       NUM_SLICES-1:0]                             slice_req_ready_i,
+    input logic      [       NUM_SLICES-1:0][AGENTS-1:0][AllowanceW-1:0] slice_req_allowance_i,
+    input logic      [       NUM_SLICES-1:0]                             slice_wdat_ready_i,
+    input logic      [       NUM_SLICES-1:0]                             slice_srsp_ready_i,
+    input logic                                                          pick_first_i,
+    input logic                                                          pick_second_i,
+    input logic      [$clog2(NumAgents)-1:0]                             pick_agent_i
 );
 
   logic started_q = 1'b0;
@@ -159,7 +162,10 @@ module smn_router_formal
       .slice_wdat_ready_i(slice_wdat_ready_i),
       .slice_srsp_valid_o(slice_srsp_valid),
       .slice_srsp_o      (slice_srsp),
-      .slice_srsp_ready_i(slice_srsp_ready_i)
+      .slice_srsp_ready_i(slice_srsp_ready_i),
+      .pick_first_i      (pick_first_i),
+      .pick_second_i     (pick_second_i),
+      .pick_agent_i      (pick_agent_i)
   );
 
 endmodule
