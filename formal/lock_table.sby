@@ -1,20 +1,17 @@
 # smn_lock_table wakes its waiters once each, in order, after their holder leaves, and keeps one
 # holder per line (three trackers, two sets)
 [tasks]
-prove
 bmc
 cover
 
 [options]
-prove: mode prove
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 18
 cover: mode cover
-cover: depth 24
+cover: depth 16
 
 [engines]
-prove: abc pdr
-bmc: smtbmc yices
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]

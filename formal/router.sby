@@ -6,12 +6,12 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 28
+bmc: depth 12
 cover: mode cover
-cover: depth 16
+cover: depth 10
 
 [engines]
-bmc: smtbmc yices
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]

@@ -3,7 +3,7 @@
 set -uo pipefail
 root=$(realpath "$(dirname "$0")/..")
 out=$(realpath -m "${1:-build}")/formal
-limit=${FORMAL_LIMIT:-300}
+limit=${FORMAL_LIMIT:-600}
 cd "$(dirname "$0")"
 mkdir -p "$out"
 

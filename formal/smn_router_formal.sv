@@ -93,6 +93,44 @@ module smn_router_formal
   slice_srsp_t [NUM_SLICES-1:0] slice_srsp;
   grant_t [NUM_SLICES-1:0] rdat_grant, rsp_grant, snp_grant;
 
+  // An agent never reuses a transaction ID while a request that carries it is outstanding,
+  // which covers at least the time the request spends in the router
+  logic [AGENTS-1:0][3:0] txn_inside_q;
+  logic [AGENTS-1:0][3:0] txn_leaves;
+
+  always_comb begin
+    txn_leaves = '0;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      if (slice_req_valid[s] && slice_req_ready_i[s] && 32'(slice_req[s].agent) < AGENTS) begin
+        txn_leaves[slice_req[s].agent][slice_req[s].req.txn_id[1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      txn_inside_q <= '0;
+    end else begin
+      for (int unsigned a = 0; a < AGENTS; a++) begin
+        for (int unsigned txn = 0; txn < 4; txn++) begin
+          if (req_valid_i[a] && 32'(req_txn_i[a]) == txn) begin
+            txn_inside_q[a][txn] <= 1'b1;
+          end else if (txn_leaves[a][txn]) begin
+            txn_inside_q[a][txn] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int unsigned a = 0; a < AGENTS; a++) begin
+        assume (!req_valid_i[a] || !txn_inside_q[a][req_txn_i[a]]);
+      end
+    end
+  end
+
   smn_router #(
       .NUM_SLICES(NUM_SLICES)
   ) u_router (
