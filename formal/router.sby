@@ -6,7 +6,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 10
 cover: mode cover
 cover: depth 10
 
