@@ -49,16 +49,16 @@ random_source() {
 # round-robin arbiter).
 catching_test() {
   case "$1" in
-    rtl/slice/smn_lock_table.sv | rtl/slice/smn_slice_arb.sv)
+    rtl/slice/smn_lock_*.sv | rtl/slice/smn_slice_arb.sv | rtl/slice/smn_arb_*.sv)
       printf 'lock_table\tdv/unit/lock_table/run.sh' ;;
-    rtl/slice/smn_data_ctrl.sv | rtl/slice/smn_data_bank.sv | rtl/slice/smn_resp_queue.sv | \
+    rtl/slice/smn_data_*.sv | rtl/slice/smn_resp_queue.sv | \
       rtl/slice/smn_wb_axi.sv | rtl/slice/smn_scrub_walk.sv)
       printf 'data\tdv/unit/data/run.sh' ;;
     rtl/slice/smn_atomic.sv)
       printf 'atomic\tdv/unit/atomic/run.sh' ;;
     rtl/slice/smn_stash.sv)
       printf 'stash\tdv/unit/stash/run.sh' ;;
-    rtl/slice/smn_tag_pipe.sv | rtl/slice/smn_tag_ecc_stage.sv | rtl/slice/smn_victim_sel.sv)
+    rtl/slice/smn_tag_*.sv | rtl/slice/smn_victim_sel.sv)
       printf 'tag_pipe\tdv/unit/tag_pipe/run.sh' ;;
     rtl/slice/smn_dir_decide.sv | rtl/slice/smn_tracker*.sv | rtl/slice/smn_snoop_engine.sv | \
       rtl/slice/smn_error_record.sv)
