@@ -213,8 +213,8 @@ Third review
 The registered RSP and SNP grants, the scrub walk's connection and the stash
 unit were reviewed from the specification and the microarchitecture alone.
 Nothing was run for the review itself. The two specification faults (T5,
-T6) are fixed in the text and T2 in the design. T1, T3 and T4 are open and
-stand in the README's known issues, and T1 to T3 were written as tests.
+T6) are fixed in the text, and T1 to T4 in the design, each with the tests
+named below.
 
 .. list-table::
    :header-rows: 1
@@ -239,7 +239,8 @@ stand in the README's known issues, and T1 to T3 were written as tests.
        released when the offer finishes, and the tracker retires once the
        Comp is taken, holding no line and counting only against the I/O
        agent's limit meanwhile (WriteStash).
-     - ``test_stash_review.test_stash_comp_held_by_io_ready`` (fails, listed)
+     - ``test_stash_review.test_stash_comp_held_by_io_ready`` and
+       ``test_stash_eight_offers_with_io_rsp_held``
    * - T2
      - Core 3 holds X in S and is the stash target of a WriteStash of X. Its
        SnpInvalidate under handle k times out while core 3 holds SNP ready
@@ -262,7 +263,11 @@ stand in the README's known issues, and T1 to T3 were written as tests.
        hold. The answer wait also starts again at the SNP handshake at the
        target, and a SnpStash not taken within RegTimeout counts as declined
        (WriteStash, Slice configuration).
-     - ``test_stash_review.test_stash_accept_after_answer_timeout`` (passes, checks the outcome as specified)
+     - ``test_stash_review.test_stash_accept_after_answer_timeout``,
+       ``test_stash_offer_taken_late_in_snp_path`` and
+       ``test_stash_stale_offer_to_holder``;
+       ``test_model_cases.test_model_late_stash_accept`` (the message
+       model's counterexample with the answer taken out)
    * - T4
      - The stash CompAck wait starts when the line write is issued, not when
        the RDAT is queued as the specification counts waits. With RegTimeout
@@ -273,7 +278,8 @@ stand in the README's known issues, and T1 to T3 were written as tests.
      - Fixed: every CompAck wait, the stash's included, starts when beat 0
        is linked in the response queue (or the CleanUnique Comp is queued)
        (Slice configuration).
-     - None yet
+     - ``test_stash_review.test_comp_ack_wait_behind_bank_queue`` and
+       ``test_stash_comp_ack_wait_behind_bank_queue``
    * - T5
      - Full-rate hits keep new requests ahead of a waiting scrub step for 64
        cycles, after which it waits like a retry pass, so it can wait
