@@ -146,6 +146,15 @@ module smn_router_out
   logic [NUM_DESTS-1:0][NUM_SLICES-1:0] source_q;
   logic [NUM_DESTS-1:0] missing;
 
+  // The second stage's grant comes last, so both room counts are formed
+  // ahead of it and the grant only selects one
+  logic [NUM_DESTS-1:0][RoomW-1:0] room_kept, room_taken;
+
+  for (genvar d = 0; d < NUM_DESTS; d++) begin : g_room
+    assign room_kept[d]  = room_q[d] + RoomW'(dest_pop[d]) + RoomW'(missing[d]);
+    assign room_taken[d] = room_kept[d] - 1'b1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       expect_q <= '0;
@@ -154,7 +163,7 @@ module smn_router_out
     end else begin
       for (int unsigned d = 0; d < NUM_DESTS; d++) begin
         expect_q[d] <= |dest_source[d];
-        room_q[d] <= room_q[d] - RoomW'(dest_granted[d]) + RoomW'(dest_pop[d]) + RoomW'(missing[d]);
+        room_q[d]   <= dest_granted[d] ? room_taken[d] : room_kept[d];
         if (|dest_source[d]) begin
           source_q[d] <= dest_source[d];
         end
