@@ -185,7 +185,7 @@ module smn_router_in_fifo
     slice_entry_t lane_entry, head_q;
     slice_entry_t [BodyDepth-1:0] body_q;
     logic [BodyPtrW-1:0] body_read_q, body_write;
-    logic [BodyCountW-1:0] body_count_q;
+    logic [BodyCountW-1:0] body_count_q, body_count_ready, body_count_stalled;
     logic head_valid_q, head_load, body_empty, body_pop, body_push;
 
     always_comb begin
@@ -198,9 +198,27 @@ module smn_router_in_fifo
 
     assign body_empty = (body_count_q == '0);
     assign body_write = BodyPtrW'((32'(body_read_q) + 32'(body_count_q)) % BodyDepth);
-    assign head_load  = !head_valid_q || slice_pop[s];
+    assign head_load  = !head_valid_q || slice_ready_i[s];
     assign body_pop   = head_load && !body_empty;
     assign body_push  = lane_valid_q[s] && !(head_load && body_empty);
+
+    // The ready comes late from the slice, so the body's count is formed
+    // for both of its values and the ready only selects one
+    always_comb begin
+      body_count_ready   = body_count_q;
+      body_count_stalled = body_count_q;
+      if (!body_empty) begin
+        body_count_ready = body_count_q - 1'b1;
+      end
+      if (lane_valid_q[s]) begin
+        body_count_ready = body_count_ready + BodyCountW'(!body_empty);
+      end
+      if (head_valid_q) begin
+        body_count_stalled = body_count_q + BodyCountW'(lane_valid_q[s]);
+      end else if (!body_empty) begin
+        body_count_stalled = body_count_q - 1'b1 + BodyCountW'(lane_valid_q[s]);
+      end
+    end
 
     always_ff @(posedge clk_i) begin
       if (lane_valid_q[s]) begin
@@ -220,7 +238,7 @@ module smn_router_in_fifo
         if (body_pop) begin
           body_read_q <= BodyPtrW'((32'(body_read_q) + 1) % BodyDepth);
         end
-        body_count_q <= body_count_q + BodyCountW'(body_push) - BodyCountW'(body_pop);
+        body_count_q <= slice_ready_i[s] ? body_count_ready : body_count_stalled;
       end
     end
 
