@@ -94,9 +94,11 @@ module smn_router_req
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_alloc
     for (genvar p = 0; p < Planes; p++) begin : g_plane
+      // Plane 0 asks for a free place in the request itself, so its winner
+      // is already a grant and the port's credit count does not wait for it
       for (genvar a = 0; a < NumAgents; a++) begin : g_request
         assign plane_request[s][p][a] = offer_live[a][p] && offer_slice[a][p][s]
-            && room_one_q[s][a];
+            && room_one_q[s][a] && ((p != 0) || slice_open[s]);
       end
 
       smn_rr_arb #(
@@ -113,7 +115,7 @@ module smn_router_req
     end
 
     // Plane 0 takes the last free place when both planes have a request
-    assign plane_grant[s][0] = plane_any[s][0] && (avail_q[s] != '0);
+    assign plane_grant[s][0] = plane_any[s][0];
     assign plane_grant[s][1] = plane_any[s][1]
         && ((avail_q[s] >= AvailW'(2)) || ((avail_q[s] == AvailW'(1)) && !plane_any[s][0]));
 
