@@ -262,18 +262,30 @@ module smn_router_req_port
     assign transfer_o[p] = entry_q[transfer_entry_q[p]];
   end
 
-  // Credits
-  logic [1:0] free_count;
-  logic [$clog2(DEPTH+1)-1:0] occupancy;
+  // Credits. The grants come late out of the slices' allocators, so the
+  // entries they free join the owed credits a cycle later, and until then
+  // they still count as occupied for the credit checks.
+  logic [1:0] free_count, free_count_q;
+  logic [$clog2(DEPTH+1)-1:0] used_count, occupancy;
 
   assign free_count = 2'(grant_i[0]) + 2'(grant_i[1]);
 
-  always_comb begin
-    occupancy = '0;
-    for (int unsigned e = 0; e < DEPTH; e++) begin
-      occupancy += ($clog2(DEPTH + 1))'(used_q[e]);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_count_q <= '0;
+    end else begin
+      free_count_q <= free_count;
     end
   end
+
+  always_comb begin
+    used_count = '0;
+    for (int unsigned e = 0; e < DEPTH; e++) begin
+      used_count += ($clog2(DEPTH + 1))'(used_q[e]);
+    end
+  end
+
+  assign occupancy = used_count + ($clog2(DEPTH + 1))'(free_count_q);
 
   smn_router_credit #(
       .DEPTH   (DEPTH),
@@ -283,7 +295,7 @@ module smn_router_req_port
       .rst_ni      (rst_ni),
       .enable_i    (init_done_i),
       .transfer_i  (valid_i),
-      .free_count_i(free_count),
+      .free_count_i(free_count_q),
       .occupancy_i (occupancy),
       .credit_o    (credit_o)
   );
@@ -324,8 +336,8 @@ module smn_router_req_port
           end
         end
       end
-      if (listed != int'(occupancy)) begin
-        $error("slice lists hold %0d entries, %0d are used", listed, occupancy);
+      if (listed != int'(used_count)) begin
+        $error("slice lists hold %0d entries, %0d are used", listed, used_count);
       end
     end
   end
