@@ -109,8 +109,10 @@ module smn_router_out
     );
   end
 
-  // Registered grants
-  grant_t [NUM_SLICES-1:0] grant_q;
+  // Registered grants. They hold the same bits as the accept arbiters'
+  // masks, and synthesis would drive the ports from those busy flops, so
+  // they are kept apart to leave each port a flop of its own.
+  (* keep = "true" *) grant_t [NUM_SLICES-1:0] grant_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
