@@ -15,3 +15,4 @@ tool-versions:
 # Synthesis of one block (settings in syn/synth.mk) and the figures of all blocks
 SYNTH_BLOCK   = gatesyn tools/synth.tcl
 SYNTH_SUMMARY = python3 tools/synth_summary.py
+BLOCK_MODEL   = python3 tools/block_model.py

@@ -16,6 +16,10 @@ set file_list [need SYN_FILELIST]
 set units [need SYN_UNITS]
 set threads [expr {[info exists ::env(SYN_THREADS)] ? $::env(SYN_THREADS) : 2}]
 set parameters [expr {[info exists ::env(SYN_PARAMS)] ? $::env(SYN_PARAMS) : ""}]
+set kept [expr {[info exists ::env(SYN_KEEP)] ? $::env(SYN_KEEP) : ""}]
+set boxes [expr {[info exists ::env(SYN_BOXES)] ? $::env(SYN_BOXES) : ""}]
+set models [expr {[info exists ::env(SYN_MODELS)] ? $::env(SYN_MODELS) : ""}]
+set crossings [expr {[info exists ::env(SYN_CROSSINGS)] ? $::env(SYN_CROSSINGS) : ""}]
 file mkdir $reports
 
 # Sources and include folders of a file list, nested lists included
@@ -48,6 +52,15 @@ foreach library $libraries {
   read_liberty $library
 }
 
+# Timing models of blocks that are read as black boxes
+foreach model $models {
+  if {![file exists $model]} {
+    puts stderr "synth.tcl: no model $model"
+    exit 3
+  }
+  read_liberty $model
+}
+
 # Design
 set options [list -top $top]
 foreach dir $include_dirs {
@@ -55,6 +68,12 @@ foreach dir $include_dirs {
 }
 foreach parameter $parameters {
   lappend options -parameter $parameter
+}
+foreach box $boxes {
+  lappend options -blackbox $box
+}
+if {$kept ne ""} {
+  set_keep_hierarchy -in_place {*}$kept
 }
 read_rtl {*}$options {*}$files
 
@@ -88,5 +107,52 @@ foreach unit $units {
   set unit_report [open $reports/units.txt a]
 }
 close $unit_report
+
+# Worst path from each input and to each output, by port name
+set port_groups [dict create]
+foreach port [get_ports *] {
+  set name [get_full_name $port]
+  if {$name in {clk_i rst_ni}} {
+    continue
+  }
+  dict lappend port_groups [regsub {\[[0-9]+\]$} $name ""] $port
+}
+set port_report [open $reports/ports.txt w]
+foreach base [lsort [dict keys $port_groups]] {
+  set ports [dict get $port_groups $base]
+  set direction [expr {[get_property [lindex $ports 0] direction] eq "input" ? "inputs" : "outputs"}]
+  set option [expr {$direction eq "inputs" ? "-from" : "-to"}]
+  puts $port_report "Ports $base $direction: [llength $ports]"
+  puts $port_report "Bits [get_full_name [lindex $ports 0]] [get_full_name [lindex $ports end]]"
+  close $port_report
+  report_checks $option $ports -path_count 1 >> $reports/ports.txt
+  set port_report [open $reports/ports.txt a]
+}
+close $port_report
+
+# Worst path through the border of each kept block or black box, by the
+# nets of a kept module's ports or the pins of a box
+set crossing_report [open $reports/crossings.txt w]
+foreach crossing $crossings {
+  lassign [split $crossing =] name pattern
+  set through {}
+  set kind nets
+  foreach part [split $pattern ,] {
+    lappend through {*}[get_nets -quiet $part]
+  }
+  if {[llength $through] == 0} {
+    set kind pins
+    foreach part [split $pattern ,] {
+      lappend through {*}[get_pins -quiet $part]
+    }
+  }
+  puts $crossing_report "Crossing $name ($pattern): [llength $through] $kind"
+  close $crossing_report
+  if {[llength $through] > 0} {
+    report_checks -through $through -path_count 1 >> $reports/crossings.txt
+  }
+  set crossing_report [open $reports/crossings.txt a]
+}
+close $crossing_report
 
 write_netlist $reports/netlist.v

@@ -17,15 +17,21 @@ ENDPOINT = re.compile(r"^Endpoint (\S+), slack (\S+)")
 STARTPOINT = re.compile(r"^Startpoint (\S+),")
 MACRO = re.compile(r"^\s*(\d+)\s+([\d.]+)\s+(fake\S+)$")
 EXIT = re.compile(r"^exit (\d+)$")
+PORT_GROUP = re.compile(r"^Ports (\S+) (inputs|outputs): (\d+)$")
+CROSSING = re.compile(r"^Crossing (\S+) \((\S+)\): (\d+) (?:nets|pins)$")
+INPUT_DELAY = re.compile(r"^\s*([-\d.]+)\s+[-\d.]+\s+input delay and latency$")
+PORT_BITS = re.compile(r"^Bits (\S+) (\S+)$")
+NO_PATH = "no path is found"
+PORT_ARRIVAL = re.compile(r"^\s*([-\d.]+)\s+arrival at \S+ \(port\)$")
 
 
 class ReportError(Exception):
     pass
 
 
-def read(folder, name):
+def read(folder, name, allow_empty=False):
     path = folder / name
-    if not path.is_file() or path.stat().st_size == 0:
+    if not path.is_file() or (path.stat().st_size == 0 and not allow_empty):
         raise ReportError(f"{path}: missing or empty")
     return path.read_text().splitlines()
 
@@ -92,7 +98,73 @@ def block_figures(folder):
         if unit["cells"] == 0 or "slack" not in unit or "start" not in unit:
             raise ReportError(f"{folder}/units.txt: unit {unit['name']} has no timed path")
     figures["units"] = units
+    figures["ports"] = port_figures(folder)
+    figures["crossings"] = crossing_paths(folder)
     return figures
+
+
+def port_figures(folder):
+    """Worst path of each port group: what an input may arrive at, or when an output is ready."""
+    groups = []
+    group = None
+    for line in read(folder, "ports.txt"):
+        if m := PORT_GROUP.match(line):
+            group = {"pattern": m.group(1), "direction": m.group(2), "ports": int(m.group(3))}
+            groups.append(group)
+        elif group is None:
+            continue
+        elif (m := PORT_BITS.match(line)) and "bits" not in group:
+            group["bits"] = (m.group(1), m.group(2))
+        elif line.strip() == NO_PATH and "slack" not in group:
+            group["untimed"] = True
+        elif (m := ENDPOINT.match(line)) and "slack" not in group:
+            group["end"] = m.group(1)
+            group["slack"] = float(m.group(2))
+        elif (m := STARTPOINT.match(line)) and "start" not in group:
+            group["start"] = m.group(1)
+        elif (m := INPUT_DELAY.match(line)) and "delay" not in group:
+            group["delay"] = float(m.group(1))
+        elif (m := PORT_ARRIVAL.match(line)) and "arrival" not in group:
+            group["arrival"] = float(m.group(1))
+    for group in groups:
+        if group["ports"] == 0:
+            continue
+        name = f"{group['pattern']} {group['direction']}"
+        if "bits" not in group:
+            raise ReportError(f"{folder}/ports.txt: {name} has no Bits line")
+        if group.get("untimed") and "slack" not in group:
+            group["figure"] = None
+            continue
+        if "slack" not in group or "start" not in group:
+            raise ReportError(f"{folder}/ports.txt: {name} has no timed path")
+        if group["direction"] == "inputs":
+            if "delay" not in group:
+                raise ReportError(f"{folder}/ports.txt: {name} has no input delay line")
+            group["figure"] = group["delay"] + group["slack"]
+        else:
+            if "arrival" not in group:
+                raise ReportError(f"{folder}/ports.txt: {name} has no arrival at a port")
+            group["figure"] = group["arrival"]
+    return [g for g in groups if g["ports"] > 0]
+
+
+def crossing_paths(folder):
+    """Worst path through each set of border pins named for a kept hierarchy."""
+    crossings = []
+    crossing = None
+    for line in read(folder, "crossings.txt", allow_empty=True):
+        if m := CROSSING.match(line):
+            crossing = {"name": m.group(1), "pattern": m.group(2), "nets": int(m.group(3))}
+            crossings.append(crossing)
+        elif crossing is not None and (m := ENDPOINT.match(line)) and "slack" not in crossing:
+            crossing["end"] = m.group(1)
+            crossing["slack"] = float(m.group(2))
+        elif crossing is not None and (m := STARTPOINT.match(line)) and "start" not in crossing:
+            crossing["start"] = m.group(1)
+    for crossing in crossings:
+        if crossing["nets"] == 0 or "slack" not in crossing or "start" not in crossing:
+            raise ReportError(f"{folder}/crossings.txt: {crossing['name']} has no timed path")
+    return crossings
 
 
 def short(name, width=58):
@@ -103,6 +175,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--period", type=float, required=True)
     parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("--boxes", action="append", default=[],
+                        help="HOLDER:BLOCK:COUNT, a run that holds COUNT black boxes of BLOCK")
     parser.add_argument("blocks", type=Path, nargs="+")
     args = parser.parse_args()
 
@@ -135,7 +209,44 @@ def main():
         for unit in block["units"]:
             lines.append(f"    {unit['name']:<14} {unit['slack']:+9.1f}  "
                          f"{short(unit['start'])} -> {short(unit['end'])}")
+        if block["ports"]:
+            lines.append("  ports, worst path before repair (ps): inputs are due by,"
+                         " outputs ready at")
+            for group in block["ports"]:
+                if group["figure"] is None:
+                    lines.append(f"    {group['pattern']:<22} {group['direction']:<7} no path")
+                else:
+                    lines.append(f"    {group['pattern']:<22} {group['direction']:<7} "
+                                 f"{group['figure']:7.0f}  slack {group['slack']:+8.1f}")
+        if block["crossings"]:
+            lines.append("  paths between blocks, before repair (ps):")
+            for crossing in block["crossings"]:
+                lines.append(f"    {crossing['name']:<18} {crossing['slack']:+9.1f}  "
+                             f"{short(crossing['start'])} -> {short(crossing['end'])}")
         lines.append("")
+
+    by_name = {b["block"]: b for b in blocks}
+    for boxes in args.boxes:
+        try:
+            holder, boxed, count = boxes.split(":")
+            holder, boxed, count = by_name[holder], by_name[boxed], int(count)
+        except (ValueError, KeyError):
+            print(f"synthesis reports: --boxes {boxes} names no run of this summary", file=sys.stderr)
+            return 1
+        macros = dict(holder["macros"])
+        for name, number in boxed["macros"].items():
+            macros[name] = macros.get(name, 0) + count * number
+        worst = min(holder["estimated_slack"], boxed["estimated_slack"])
+        lines += [
+            f"Whole {holder['block']}: the {holder['block']} run with {count} {boxed['block']} runs"
+            f" in its boxes",
+            f"  cells {holder['cells'] - count + count * boxed['cells']}, registers "
+            f"{holder['registers'] + count * boxed['registers']}, area "
+            f"{holder['area']:.1f} um2 (the boxes count with the {boxed['block']}'s own area)",
+            f"  macros {', '.join(f'{n} {name}' for name, n in sorted(macros.items())) or 'none'}",
+            f"  estimated slack after repair {worst:+.0f} ps at {args.period:.0f} ps",
+            "",
+        ]
 
     missed = [b["block"] for b in blocks if b["estimated_slack"] < 0]
     if missed:
