@@ -63,19 +63,28 @@ model:
 	  timeout 300 $(BUILD)/model/$$m; \
 	done
 
-# Synthesis and slow-corner timing of each block, then the figures; fails on
-# a failed step, a missing report or a missed clock
+# Synthesis and slow-corner timing of each block and of the whole LLC, then
+# the figures; fails on a failed step, a missing report or a missed clock
 SYN_THREADS ?= 2
 
 synth: $(addprefix synth-,$(SYN_BLOCKS))
 	$(SYNTH_SUMMARY) --period $(SYN_PERIOD) --out $(BUILD)/synth/summary.txt \
-	  $(addprefix $(BUILD)/synth/,$(SYN_BLOCKS))
+	  --boxes llc:slice:16 $(addprefix $(BUILD)/synth/,$(SYN_BLOCKS))
+
+# The whole LLC reads the slice through the timing model of the slice run
+synth-llc: synth-slice-model
+
+synth-slice-model: synth-slice
+	$(BLOCK_MODEL) --cell smn_slice --period $(SYN_PERIOD) --log $(BUILD)/synth/slice/synth.log \
+	  --ports $(BUILD)/synth/slice/ports.txt --out $(BUILD)/synth/slice/smn_slice.lib
 
 synth-%:
 	@echo "synthesis, $* block"
 	@mkdir -p $(BUILD)/synth/$*
 	@SYN_TOP='$(SYN_TOP_$*)' SYN_PARAMS='$(SYN_PARAMS_$*)' SYN_UNITS='$(SYN_UNITS_$*)' \
-	  SYN_INNER_PORTS='$(SYN_INNER_PORTS_$*)' SYN_FLOP_PORTS='$(SYN_FLOP_PORTS_$*)' \
+	  SYN_INNER_PORTS='$(SYN_INNER_PORTS_$*)' SYN_PORT_FIGURES='$(SYN_PORT_FIGURES_$*)' \
+	  SYN_KEEP='$(SYN_KEEP_$*)' SYN_CROSSINGS='$(SYN_CROSSINGS_$*)' \
+	  SYN_BOXES='$(SYN_BOXES_$*)' SYN_MODELS='$(SYN_MODELS_$*)' \
 	  SYN_LIBS='$(SYN_LIBS)' SYN_SDC=$(SYN_SDC) SYN_FILELIST=$(FILELIST) \
 	  SYN_REPORTS=$(BUILD)/synth/$* SYN_CACHE=$(BUILD)/synth/cache SYN_THREADS=$(SYN_THREADS) \
 	  $(SYNTH_BLOCK) > $(BUILD)/synth/$*/synth.log 2>&1; status=$$?; \

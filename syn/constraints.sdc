@@ -3,43 +3,43 @@
 set clock_period 1739
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
-# Ports at the edge of the LLC leave a fifth of the period to the other side
+# A flop on the far side of a port between blocks sits behind the same clock
+# tree as ours, so those ports are timed on a virtual clock whose edge is the
+# edge at the registers. An output is then charged its real clock-to-output,
+# and an input gains nothing for the depth of our own tree.
+create_clock -name clk_registers -period $clock_period
+
+# Ports at the edge of the LLC
 set edge_delay [expr {0.2 * $clock_period}]
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
 set_input_delay $edge_delay -clock clk $data_inputs
 set_output_delay $edge_delay -clock clk [all_outputs]
 
-# A slice, the router and the monitor are synthesized apart. Ports between
-# them share the period half and half, where a fifth on each side would give
-# each block four fifths of the same cycle. SYN_INNER_PORTS lists these ports
-# for the block at hand.
-if {[info exists ::env(SYN_INNER_PORTS)]} {
-  set inner_delay [expr {0.5 * $clock_period}]
-  foreach pattern $::env(SYN_INNER_PORTS) {
-    foreach port [get_ports -quiet $pattern] {
-      if {[get_property $port direction] eq "input"} {
-        set_input_delay $inner_delay -clock clk $port
-      } else {
-        set_output_delay $inner_delay -clock clk $port
-      }
+# Ports between blocks, budgeted half and half
+proc delay_ports {pattern delay} {
+  foreach port [get_ports -quiet $pattern] {
+    if {[get_property $port direction] eq "input"} {
+      set_input_delay $delay -clock clk_registers $port
+    } else {
+      set_output_delay $delay -clock clk_registers $port
     }
   }
 }
 
-# Inner ports that the driving block feeds straight from flops (WDAT and
-# SRSP to the slices, the RDAT, RSP and SNP pending bits to the router, the
-# RSP and SNP grants to the slices, victim and error events to the monitor)
-# get a fifth of the period in the driver and four fifths in the receiver.
-# SYN_FLOP_PORTS lists them for the block at hand.
-if {[info exists ::env(SYN_FLOP_PORTS)]} {
-  foreach pattern $::env(SYN_FLOP_PORTS) {
-    foreach port [get_ports -quiet $pattern] {
-      if {[get_property $port direction] eq "input"} {
-        set_input_delay $edge_delay -clock clk $port
-      } else {
-        set_output_delay [expr {0.8 * $clock_period}] -clock clk $port
-      }
-    }
+if {[info exists ::env(SYN_INNER_PORTS)]} {
+  foreach pattern $::env(SYN_INNER_PORTS) {
+    delay_ports $pattern [expr {0.5 * $clock_period}]
+  }
+}
+
+# Ports between blocks, split where the driving block's output was measured
+# to be ready. The receiver gets that figure as its input delay, and the
+# driver the rest of the period as its output delay, so the two add up to
+# one period.
+if {[info exists ::env(SYN_PORT_FIGURES)]} {
+  foreach figure $::env(SYN_PORT_FIGURES) {
+    lassign [split $figure =] pattern delay
+    delay_ports $pattern $delay
   }
 }
 

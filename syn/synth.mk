@@ -18,16 +18,23 @@ SYN_MACROS := \
 SYN_LIBS := $(addprefix $(SYN_LIB_DIR)/,$(SYN_CELL_LIBS)) \
   $(addprefix $(SYN_LIB_DIR)/,$(addsuffix .lib,$(SYN_MACROS)))
 
-# Inner ports connect a block to the other blocks of the LLC rather than to
-# its edge; the constraints give them half the period on each side.
+# Ports between blocks are listed in SYN_INNER_PORTS and get half the period
+# on each side, unless SYN_PORT_FIGURES gives them a figure. A figure is where
+# the driving block's output was ready in its own run (the worst bit in its
+# ports.txt) plus 80 ps for the port buffer and the real load that the layout
+# estimate adds, rounded up to 10 ps. The receiver takes it as its input
+# delay and the driver the rest of the period as its output delay.
 
 # Units are named by the instance prefix of their endpoints. The tag pipe's
 # ECC correction, directory decision and victim choice hold no registers of
 # their own, so they are named by the stage registers they end at.
 
-# The full block is 16 slices, the router and the monitor. Slices differ only
-# in SLICE_INDEX, so one full-size slice is synthesized and timed for all 16.
-SYN_BLOCKS := slice router monitor
+# The LLC is 16 slices, the router and the monitor. Slices differ only in
+# SLICE_INDEX, which sets constants, so one full-size slice is synthesized
+# and timed for all 16.
+SYN_BLOCKS := slice router monitor llc
+comma := ,
+space := $(empty) $(empty)
 
 SYN_TOP_slice    := smn_slice
 SYN_PARAMS_slice := NUM_SLICES=16 SETS=2048 TRACKERS=48 SLICE_INDEX=0
@@ -47,10 +54,21 @@ SYN_UNITS_slice  := \
   wb_axi=u_wb_axi.* \
   event_merge=u_event_merge.*
 
-SYN_INNER_PORTS_slice := req_* wdat_* srsp_* rdat_* rsp_* snp_* cfg_i inject_i maint_* \
+SYN_INNER_PORTS_slice := \
+  req_valid_i req_i req_ready_o req_allowance_o \
+  wdat_valid_i wdat_i wdat_ready_o srsp_valid_i srsp_i srsp_ready_o \
+  rdat_pending_o rdat_grant_i rdat_valid_o rdat_o \
+  rsp_pending_o rsp_grant_i rsp_valid_o rsp_o \
+  snp_pending_o snp_grant_i snp_valid_o snp_o \
+  cfg_i inject_i maint_valid_i maint_i maint_ready_o maint_done_o \
   victim_event_o error_event_o init_done_o
-SYN_FLOP_PORTS_slice := wdat_i wdat_valid_i srsp_i srsp_valid_i rdat_pending_o rsp_pending_o \
-  rsp_grant_i snp_pending_o snp_grant_i victim_event_o error_event_o
+SYN_PORT_FIGURES_slice := \
+  req_i=250 req_valid_i=250 wdat_i=180 wdat_valid_i=230 srsp_i=180 srsp_valid_i=210 \
+  rsp_grant_i=220 snp_grant_i=210 rdat_grant_i=870 cfg_i=440 inject_i=440 maint_valid_i=530 \
+  maint_i=460 req_ready_o=1269 req_allowance_o=1549 rdat_pending_o=1489 rdat_valid_o=1529 \
+  rdat_o=1379 rsp_pending_o=1549 rsp_valid_o=1549 rsp_o=1549 snp_pending_o=1549 \
+  snp_valid_o=1549 snp_o=1549 maint_ready_o=1269 maint_done_o=1479 victim_event_o=1549 \
+  error_event_o=1549 init_done_o=1319
 
 SYN_TOP_router    := smn_router
 SYN_PARAMS_router := NUM_SLICES=16
@@ -63,9 +81,22 @@ SYN_UNITS_router  := \
   rsp=u_rsp.* \
   snp=u_snp.*
 
-SYN_INNER_PORTS_router := slice_* init_done_i
-SYN_FLOP_PORTS_router := slice_wdat_o slice_wdat_valid_o slice_srsp_o slice_srsp_valid_o \
-  slice_rdat_pending_i slice_rsp_pending_i slice_rsp_grant_o slice_snp_pending_i slice_snp_grant_o
+SYN_INNER_PORTS_router := \
+  slice_req_valid_o slice_req_o slice_req_ready_i slice_req_allowance_i \
+  slice_wdat_valid_o slice_wdat_o slice_wdat_ready_i \
+  slice_srsp_valid_o slice_srsp_o slice_srsp_ready_i \
+  slice_rdat_pending_i slice_rdat_grant_o slice_rdat_valid_i slice_rdat_i \
+  slice_rsp_pending_i slice_rsp_grant_o slice_rsp_valid_i slice_rsp_i \
+  slice_snp_pending_i slice_snp_grant_o slice_snp_valid_i slice_snp_i \
+  init_done_i
+SYN_PORT_FIGURES_router := \
+  slice_req_ready_i=470 slice_req_allowance_i=190 slice_rdat_pending_i=250 \
+  slice_rdat_valid_i=210 slice_rdat_i=360 slice_rsp_pending_i=190 slice_rsp_valid_i=190 \
+  slice_rsp_i=190 slice_snp_pending_i=190 slice_snp_valid_i=190 slice_snp_i=190 \
+  slice_wdat_ready_i=0 slice_srsp_ready_i=0 slice_req_o=1489 slice_req_valid_o=1489 \
+  slice_wdat_o=1559 slice_wdat_valid_o=1509 slice_srsp_o=1559 slice_srsp_valid_o=1529 \
+  slice_rsp_grant_o=1519 slice_snp_grant_o=1529 slice_rdat_grant_o=869 \
+  init_done_i=500
 
 SYN_TOP_monitor    := smn_monitor
 SYN_PARAMS_monitor := NUM_SLICES=16 SETS=2048 TRACKERS=48
@@ -73,5 +104,27 @@ SYN_UNITS_monitor  := \
   whole=* \
   counts=u_counts.* \
   errors=u_errors.*
-SYN_INNER_PORTS_monitor := cfg_o inject_o maint_* victim_event_i error_event_i init_done_i
-SYN_FLOP_PORTS_monitor := victim_event_i error_event_i
+SYN_INNER_PORTS_monitor := \
+  cfg_o inject_o maint_valid_o maint_o maint_ready_i maint_done_i \
+  victim_event_i error_event_i init_done_i
+SYN_PORT_FIGURES_monitor := \
+  maint_ready_i=470 maint_done_i=260 victim_event_i=190 error_event_i=190 cfg_o=1299 \
+  inject_o=1299 maint_valid_o=1209 maint_o=1279 init_done_i=500
+
+# The whole LLC. Sixteen full slices do not fit the machine in one run, so
+# each slice is a black box with a timing model written from the slice run,
+# and the router and the monitor are synthesized in place around them.
+SYN_TOP_llc    := smn_llc_top
+SYN_PARAMS_llc := NUM_SLICES=16 SETS=2048 TRACKERS=48
+SYN_KEEP_llc   := smn_router smn_monitor
+SYN_BOXES_llc  := smn_slice
+SYN_MODELS_llc := $(BUILD)/synth/slice/smn_slice.lib
+SYN_UNITS_llc  := \
+  router=u_router/* \
+  monitor=u_monitor/*
+slice_pins = $(subst $(space),$(comma),$(addprefix g_slice*u_slice/,$(1)))
+SYN_CROSSINGS_llc := \
+  router_to_slices=$(call slice_pins,req_i* req_valid_i* wdat_i* wdat_valid_i* srsp_i* srsp_valid_i* rdat_grant_i* rsp_grant_i* snp_grant_i*) \
+  slices_to_router=$(call slice_pins,req_ready_o* req_allowance_o* rdat_*o* rsp_*o* snp_*o*) \
+  monitor_to_slices=$(call slice_pins,cfg_i* inject_i* maint_i* maint_valid_i*) \
+  slices_to_monitor=$(call slice_pins,maint_ready_o* maint_done_o* victim_event_o* error_event_o* init_done_o*)
