@@ -23,6 +23,7 @@ class Scoreboard:
         self.track_atomics = True
         self.data_errors = []
         self.snoop_log = []
+        self.stale_offers = []
         self.windows = {}
         self.counts = dict(reads=0, snoops=0, memory_reads=0, memory_writes=0, victims=0)
 
@@ -301,6 +302,23 @@ class Scoreboard:
         if self.env.ordered:
             self.env.model.stash_answer(line, core, accepted)
 
+    def stash_refused(self, core, txn):
+        """The answer to an accept that came after its offer had lapsed."""
+        where = f"core {core}: late stash accept of line {txn.line:#x}"
+        states = sorted({state.name for state in txn.beat_state.values()})
+        errors = sorted({error.name for error in txn.beat_err.values()})
+        if states != ["I"] or errors != [Err.PROTOCOL.name]:
+            self.fail(f"{where} answered with states {states} and errors {errors}, expected "
+                      "I and PROTOCOL on both beats")
+        if any(txn.beats.values()):
+            self.fail(f"{where} answered with data, expected zero beats")
+        if any(txn.stash_txn_ids):
+            self.fail(f"{where} answered with txn_id {txn.stash_txn_ids}, expected 0")
+        if txn.rsp_handle >> 6 & 1:
+            self.fail(f"{where} answered with handle {txn.rsp_handle:#x}, snoop bit set")
+        if self.env.ordered:
+            self.env.model.stash_lapsed(txn.line, core)
+
     def stash_received(self, core, txn):
         if txn.grant != Priv.E:
             self.fail(f"core {core}: stash of line {txn.line:#x} granted {txn.grant.name}, not E")
@@ -320,8 +338,14 @@ class Scoreboard:
         if kind != SnpKind.STASH and state == Priv.I and not writeback and not evict:
             self.fail(f"{kind.name} snoop to core {core} for line {line:#x}, which it neither "
                       "holds nor is evicting (core-valid bits are not exact)")
+        # An offer that lapsed while its SnpStash waited at the port may reach a core that
+        # has fetched the line since. It is declined, and only that case is let through.
         if kind == SnpKind.STASH and state != Priv.I:
-            self.fail(f"SnpStash to core {core} for line {line:#x}, which it holds in {state.name}")
+            installed = getattr(agent, "installed", {}).get(line)
+            if installed is None or installed <= fields.get("head_since", self.env.cycle):
+                self.fail(f"SnpStash to core {core} for line {line:#x}, which it holds in "
+                          f"{state.name}")
+            self.stale_offers.append((core, line))
         if kind == SnpKind.SHARED and state == Priv.S:
             self.fail(f"SnpShared to core {core} for line {line:#x}, which it holds in S "
                       "(it is not the owner)")
