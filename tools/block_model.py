@@ -10,6 +10,8 @@ ESTIMATE = re.compile(r"\[FLOW-040\] \d+ cells, \d+ of them registers, area ([\d
 PORT_GROUP = re.compile(r"^Ports (\S+) (inputs|outputs): (\d+)$")
 PORT_BITS = re.compile(r"^Bits (\S+) (\S+)$")
 INPUT_DELAY = re.compile(r"^\s*([-\d.]+)\s+[-\d.]+\s+input delay and latency$")
+# An input delay of 0 has no line of its own; the path then starts at the port at 0
+PORT_START = re.compile(r"^\s*[-\d.]+\s+([-\d.]+)\s+[v^]\s.*\(port\)")
 REQUIRED = re.compile(r"^\s*([-\d.]+)\s+required$")
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (\S+)")
 BIT = re.compile(r"^(\S+)\[(\d+)\]$")
@@ -32,6 +34,8 @@ def read_ports(path):
         elif (m := ENDPOINT.match(line)) and "end" not in group:
             group["end"] = m.group(1)
         elif (m := INPUT_DELAY.match(line)) and "delay" not in group:
+            group["delay"] = float(m.group(1))
+        elif (m := PORT_START.match(line)) and "delay" not in group and group["direction"] == "inputs":
             group["delay"] = float(m.group(1))
         elif (m := REQUIRED.match(line)) and "required" not in group:
             group["required"] = float(m.group(1))

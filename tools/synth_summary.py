@@ -20,6 +20,8 @@ EXIT = re.compile(r"^exit (\d+)$")
 PORT_GROUP = re.compile(r"^Ports (\S+) (inputs|outputs): (\d+)$")
 CROSSING = re.compile(r"^Crossing (\S+) \((\S+)\): (\d+) (?:nets|pins)$")
 INPUT_DELAY = re.compile(r"^\s*([-\d.]+)\s+[-\d.]+\s+input delay and latency$")
+# An input delay of 0 has no line of its own; the path then starts at the port at 0
+PORT_START = re.compile(r"^\s*[-\d.]+\s+([-\d.]+)\s+[v^]\s.*\(port\)")
 PORT_BITS = re.compile(r"^Bits (\S+) (\S+)$")
 NO_PATH = "no path is found"
 PORT_ARRIVAL = re.compile(r"^\s*([-\d.]+)\s+arrival at \S+ \(port\)$")
@@ -123,6 +125,8 @@ def port_figures(folder):
         elif (m := STARTPOINT.match(line)) and "start" not in group:
             group["start"] = m.group(1)
         elif (m := INPUT_DELAY.match(line)) and "delay" not in group:
+            group["delay"] = float(m.group(1))
+        elif (m := PORT_START.match(line)) and "delay" not in group and group["direction"] == "inputs":
             group["delay"] = float(m.group(1))
         elif (m := PORT_ARRIVAL.match(line)) and "arrival" not in group:
             group["arrival"] = float(m.group(1))
