@@ -17,6 +17,7 @@ ENDPOINT = re.compile(r"^Endpoint (\S+), slack (\S+)")
 STARTPOINT = re.compile(r"^Startpoint (\S+),")
 MACRO = re.compile(r"^\s*(\d+)\s+([\d.]+)\s+(fake\S+)$")
 EXIT = re.compile(r"^exit (\d+)$")
+ESTIMATE_PATH = re.compile(r"^Path from \S+ to \S+: starts at .*, slack ([-\d.]+)$")
 PORT_GROUP = re.compile(r"^Ports (\S+) (inputs|outputs): (\d+)$")
 CROSSING = re.compile(r"^Crossing (\S+) \((\S+)\): (\d+) (?:nets|pins)$")
 INPUT_DELAY = re.compile(r"^\s*([-\d.]+)\s+[-\d.]+\s+input delay and latency$")
@@ -79,7 +80,13 @@ def block_figures(folder):
     figures["macros"] = macros
 
     read(folder, "memories.txt")
-    read(folder, "estimate.txt")
+
+    # The note rounds to whole ps; a listed path of the estimate can be a
+    # fraction under zero where the note says met, and the lower one counts
+    listed = [float(m.group(1)) for m in map(ESTIMATE_PATH.match, read(folder, "estimate.txt")) if m]
+    if not listed:
+        raise ReportError(f"{folder}/estimate.txt: no path")
+    figures["estimated_slack"] = min(figures["estimated_slack"], min(listed))
     read(folder, "paths.txt")
     read(folder, "netlist.v")
 
@@ -202,7 +209,7 @@ def main():
             f"  cells {block['cells']}, registers {block['registers']}, "
             f"area {block['area']:.1f} um2",
             f"  macros {macros or 'none'}",
-            f"  estimated slack after repair {block['estimated_slack']:+.0f} ps "
+            f"  estimated slack after repair {block['estimated_slack']:+.1f} ps "
             f"at {block['period']:.0f} ps",
             f"  latest path {block['latest_path'][0]} -> {block['latest_path'][1]}",
             f"  worst slack before repair {block['unrepaired_slack']:+.1f} ps, "
@@ -248,7 +255,7 @@ def main():
             f"{holder['registers'] + count * boxed['registers']}, area "
             f"{holder['area']:.1f} um2 (the boxes count with the {boxed['block']}'s own area)",
             f"  macros {', '.join(f'{n} {name}' for name, n in sorted(macros.items())) or 'none'}",
-            f"  estimated slack after repair {worst:+.0f} ps at {args.period:.0f} ps",
+            f"  estimated slack after repair {worst:+.1f} ps at {args.period:.0f} ps",
             "",
         ]
 
