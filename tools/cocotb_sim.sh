@@ -15,8 +15,9 @@ extra=()
 if [ -n "${SMN_SIM_CACHE:-}" ]; then
   extra+=(--cache "$SMN_SIM_CACHE")
 fi
-# Sequential state and RAM contents start from random values with this seed
-if [ -n "${SMN_RANDOM_INIT_SEED:-}" ]; then
-  extra+=(-initreg "random:$SMN_RANDOM_INIT_SEED")
+# Random two-state start of the named module, drawn from the seed. We use the
+# two-state option because -initreg sets only UDP tables and leaves RTL flops X.
+if [ -n "${SMN_RANDOM_START_SEED:-}" ]; then
+  extra+=("--two-state=random:$SMN_RANDOM_START_SEED" --two-state-module "${SMN_RANDOM_START_MODULE:?no module for the random start}")
 fi
 exec poppy sim "${extra[@]}" --timescale 1ns/1ps -vpi "$(cocotb-config --lib-name-path vpi icarus)" --top "$toplevel" "$@"
