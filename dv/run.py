@@ -23,6 +23,10 @@ HARNESS_LIST = DV / "harness" / "harness.f"
 # Property checkers of the formal proofs, bound into the RTL they check
 CHECK_LIST = ROOT / "formal" / "checks.f"
 TOPLEVEL = "smn_tb_top"
+DESIGN_TOP = "smn_llc_top"
+# Suffix of a test's run from a random two-state start
+RANDOM_START = "@random"
+STARTS = {"x": [""], "random": [RANDOM_START], "both": ["", RANDOM_START]}
 GROUPS = {
     "model": ["model"],
     "directed": ["test_flows", "test_races", "test_reset", "test_registers", "test_victim",
@@ -113,8 +117,8 @@ def assertion_summary(log):
     return ": " + "; ".join(f"{key} (x{count})" for key, count in sorted(counts.items()))
 
 
-def run_cocotb(module, test, parameters, build_root, timeout):
-    build = build_root / f"{module}.{test}"
+def run_cocotb(module, test, parameters, build_root, timeout, variant=""):
+    build = build_root / f"{module}.{test}{variant}"
     shutil.rmtree(build, ignore_errors=True)
     build.mkdir(parents=True)
     try:
@@ -128,8 +132,11 @@ def run_cocotb(module, test, parameters, build_root, timeout):
     seed = zlib.crc32(f"{module}.{test}".encode()) & 0x7FFFFFFF
     env.setdefault("COCOTB_RANDOM_SEED", str(seed))
     env["SMN_SEED"] = env.get("SMN_SEED", str(seed))
-    # the simulator wrapper starts sequential state from random values with this seed
+    # seed of the coverage model's random start
     env.setdefault("SMN_RANDOM_INIT_SEED", str(seed))
+    if variant == RANDOM_START:
+        env["SMN_RANDOM_START_SEED"] = str(seed)
+        env["SMN_RANDOM_START_MODULE"] = DESIGN_TOP
     for key, value in parameters.items():
         env[f"SMN_{key}"] = str(value)
     simulator = os.environ.get("SMN_COCOTB_SIM", str(ROOT / "tools" / "cocotb_sim.sh"))
@@ -146,6 +153,7 @@ def run_cocotb(module, test, parameters, build_root, timeout):
         except OSError as error:
             return "fail", f"could not start the simulator: {error}", 0.0
     elapsed = time.monotonic() - start
+    (build / "elapsed.txt").write_text(f"{elapsed:.1f}\n")
     results = build / "results.xml"
     if not results.exists():
         return "fail", f"no results file (exit {result.returncode}, see {build / 'log.txt'})", elapsed
@@ -173,6 +181,32 @@ def run_cocotb(module, test, parameters, build_root, timeout):
         return "fail", (f"simulator exited {result.returncode} after the checks passed"
                         f"{assertion_summary(build / 'log.txt')}"), elapsed
     return outcome[0], outcome[1], elapsed
+
+
+def known_issue(issues, name, exact=False):
+    """Reason a run is listed for. A test's line also covers its random-start run."""
+    names = [name, name.split(".")[-1]]
+    if not exact and name.endswith(RANDOM_START):
+        base = name[:-len(RANDOM_START)]
+        names += [base, base.split(".")[-1]]
+    for each in names:
+        if each in issues:
+            return issues[each]
+    return None
+
+
+def longest_first(jobs, build_root):
+    """Start the tests that took longest last time first, so the long tail runs side by side."""
+    def last_time(job):
+        module, test = job[0], job[1]
+        if test is None:
+            return 0.0
+        record = build_root / f"{module}.{test}" / "elapsed.txt"
+        try:
+            return float(record.read_text())
+        except (OSError, ValueError):
+            return float(job[3] or 0)
+    return sorted(jobs, key=last_time, reverse=True)
 
 
 def run_model(build_root, timeout):
@@ -236,6 +270,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=600, help="seconds per test")
     parser.add_argument("--build", default=os.environ.get("SMN_BUILD", str(ROOT / "build" / "dv")))
     parser.add_argument("--units", action="store_true", help="also run dv/unit/*/run.sh")
+    parser.add_argument("--start", choices=sorted(STARTS), default="both",
+                        help="start state of the top-level tests: X, random two-state, or both")
     parser.add_argument("--list", action="store_true")
     args = parser.parse_args()
 
@@ -254,13 +290,13 @@ def main():
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {}
-        for module, test, parameters, timeout in jobs:
-            name = module if test is None else f"{module}.{test}"
+        for module, test, parameters, timeout in longest_first(jobs, build_root):
             if test is None:
-                futures[pool.submit(run_model, build_root, args.timeout)] = name
-            else:
+                futures[pool.submit(run_model, build_root, args.timeout)] = module
+                continue
+            for variant in STARTS[args.start]:
                 futures[pool.submit(run_cocotb, module, test, parameters, build_root,
-                                    timeout or args.timeout)] = name
+                                    timeout or args.timeout, variant)] = f"{module}.{test}{variant}"
         for script in units:
             futures[pool.submit(run_unit, script, build_root, args.timeout * 2)] = \
                 f"unit.{script.parent.name}"
@@ -284,11 +320,10 @@ def main():
     passed = failed = known = 0
     for name in sorted(results):
         status, detail, _ = results[name]
-        short = name.split(".")[-1]
-        listed = issues.get(name) or issues.get(short)
+        listed = known_issue(issues, name)
         if status == "pass":
             passed += 1
-            if listed is not None:
+            if listed is not None and known_issue(issues, name, exact=True) is not None:
                 print(f"listed as a known issue but passes, remove it: {name}")
         elif listed is not None:
             known += 1
