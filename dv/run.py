@@ -33,7 +33,7 @@ GROUPS = {
                  "test_errors", "test_model_cases", "test_robust", "test_maintenance",
                  "test_atomics", "test_stash", "test_stash_review", "test_clean", "test_counts",
                  "test_attacks", "test_coverage_victim", "test_coverage_writeback",
-                 "test_coverage_counts"],
+                 "test_coverage_counts", "test_coverage_lock_table"],
     "random": ["test_random"],
     "perf": ["test_performance", "test_mixes"],
     "full": ["test_full_size"],
