@@ -169,9 +169,10 @@ class Scoreboard:
         self.fail(f"{txn.describe()}: returned old value {txn.data_word:#x}, the line holds "
                   f"{current:#x}")
 
-    def accept_loss(self, line):
-        """The cache may lose this line's data (a failed victim write): memory's copy is latest."""
-        self.golden[line] = self.env.memory.store.line(line)
+    def accept_loss(self, line, survivor=None):
+        """The cache may lose this line's data (a failed victim write): memory's copy is latest,
+        or survivor where the test knows which older copy the cache writes back instead."""
+        self.golden[line] = self.env.memory.store.line(line) if survivor is None else survivor
         self.history.setdefault(line, []).append((self.env.cycle, self.golden[line]))
 
     def forget_private_data(self):
