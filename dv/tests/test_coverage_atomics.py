@@ -24,7 +24,8 @@ async def test_atomics_behind_slow_readers(dut):
     owned = {core: [line for set_index in range(100 + 2 * core, 102 + 2 * core)
                     for line in env.lines_in_set(SLICE, set_index, LINES_PER_CORE // 2)]
              for core in ATOMIC_CORES}
-    cold = [line for set_index in range(140, 148) for line in env.lines_in_set(SLICE, set_index, 20)]
+    cold = [line for set_index in range(140, 148)
+            for line in env.lines_in_set(SLICE, set_index, 20)]
     await warm(env, [line for lines in owned.values() for line in lines])
     for agent in env.agents:
         agent.ready_probability = 0.15

@@ -45,10 +45,12 @@ async def test_stray_answers_from_two_units(dut):
 
     status = await env.apb.read(regs.ERR_STATUS)
     lost = await env.apb.read(ERR_DROP_COUNT)
-    env.report("errors logged and counted after two units' bursts", f"valid {status & 1} lost {lost}")
+    env.report("errors logged and counted after two units' bursts",
+               f"valid {status & 1} lost {lost}")
     assert status & 1 and (status >> 4) & 0xF == KIND_PROTOCOL, f"RegErrStatus {status:#x}"
     assert status >> 8 & 1, "OVERFLOW clear after 48 errors"
-    assert lost == 2 * CYCLES - 1, f"{lost} of {2 * CYCLES - 1} errors beyond the logged one counted"
+    assert lost == 2 * CYCLES - 1, \
+        f"{lost} of {2 * CYCLES - 1} errors beyond the logged one were counted"
     info = await env.apb.read(regs.ERR_INFO)
     assert info & 0xF == SLICE, f"logged slice {info & 0xF}"
     await env.apb.write(regs.ERR_STATUS, 1)
