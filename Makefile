@@ -17,12 +17,12 @@ include syn/synth.mk
 
 all: lint elab test
 
-# What CI runs: lint, the elaboration check, the formal proofs and the tests
-# side by side, then the mutants of the units whose own tests pass. Each lint
-# build is one long single-threaded run, so the tests fill the other cores
-# meanwhile.
+# What CI runs: lint, the elaboration check, the formal proofs, the tests and
+# coverage side by side, then the mutants of the units whose own tests pass.
+# Each lint build is one long single-threaded run, so the tests and the
+# coverage model fill the other cores meanwhile.
 ci:
-	$(MAKE) -j8 lint elab formal test
+	$(MAKE) -j8 lint elab formal test coverage
 	$(MAKE) mutants
 
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
