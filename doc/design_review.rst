@@ -76,14 +76,18 @@ each run are in the README.
      - Data corruption
      - Misses in a set with an uncorrectable way complete with ErrTag and
        allocate nothing, until reset. Hits in the other ways go on.
-     - ``test_errors.test_tag_double_bit_blocks_misses``.
+     - ``test_errors.test_tag_double_bit_blocks_misses``, and
+       ``test_coverage_lock_table.test_waiter_ends_with_tag_error`` for a
+       request that waits on the line while the line's own way goes bad.
    * - R7
      - The OS reads a class's random-tier count, an event lands, and the OS
        writes the restore value. The event is in no count.
      - Lost count
      - A swap register exchanges the count atomically, that cycle's events
        included, and the window sequence number is readable.
-     - ``test_counts.test_swap_during_events``.
+     - ``test_counts.test_swap_during_events``, and
+       ``test_coverage_counts.test_crossing_during_swap`` for a crossing in
+       the cycle of a swap.
    * - R8
      - CleanInvalid's writeback gets SLVERR. The Comp goes out clean and the
        data is gone.
@@ -192,7 +196,9 @@ and run on the design.
        reset, so a late answer is always unexpected, dropped and logged.
      - ``test_robust.test_late_snoop_answer_after_timeout``,
        ``test_late_write_data_after_timeout`` and
-       ``test_late_comp_ack_after_timeout``.
+       ``test_late_comp_ack_after_timeout``, and
+       ``test_coverage_writeback_races.test_victim_snoop_times_out_between_beats``
+       for a victim's data beat that arrives after the timeout.
    * - S4
      - With a limit of 8 trackers per agent and a 4-entry slice input buffer,
        a core at its limit sends four more requests, which fill the buffer,
@@ -283,7 +289,7 @@ stand in the README's known issues, and T1 to T3 were written as tests.
        which the Scrub section did not say.
      - Specification
      - Fixed in the text.
-     - None yet
+     - ``test_coverage_scrub.test_scrub_step_over_uncorrectable_tag``
 
 Held under the cases tried: the tracker retirement bound with scrub steps,
 the scrub reach bounds, four RSP and SNP FIFO entries against the
