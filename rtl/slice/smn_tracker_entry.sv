@@ -241,6 +241,8 @@ module smn_tracker_entry
       .SLICE_INDEX(SLICE_INDEX),
       .INDEX      (INDEX)
   ) u_sequence (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
       .request_i           (request),
       .decision_i          (decision),
       .flags_i             (flags_q),

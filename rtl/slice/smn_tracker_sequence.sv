@@ -14,6 +14,10 @@ module smn_tracker_sequence
     parameter int unsigned SLICE_INDEX = 0,
     parameter int unsigned INDEX = 0
 ) (
+    // Clock and reset of the checks only
+    input logic clk_i,
+    input logic rst_ni,
+
     input tracker_request_t        request_i,
     input tracker_decision_t       decision_i,
     input tracker_flags_t          flags_i,
@@ -398,22 +402,12 @@ module smn_tracker_sequence
   // Checks
   // ---------------------------------------------------------------------
 
-`ifndef SYNTHESIS
-  always_comb begin
-    if (!$isunknown({in_flow_i, flags_i, dec})) begin
-      OfferAfterSnoops :
-      assert final (!(snoop_request_o && offer_valid_o))
-      else $error("stash offer before the tracker's own snoops");
-      DoneAsksNothing :
-      assert final (!done_o || !(snoop_request_o || mem_request_o || read_request_o
-          || write_request_o || commit_request_o || wb_request_o || record_request_o
-          || pass_complete_o))
-      else $error("flow done with a step still to ask for");
-      FillAfterVictimRead :
-      assert final (!(write_request_o && dec.miss && victim_read_needed && !flags.read_accepted))
-      else $error("fill asked for before the victim's read");
-    end
-  end
-`endif
+  // Checked only out of reset, because the flags mean nothing before it
+  `SMN_ASSERT(OfferAfterSnoops, !(snoop_request_o && offer_valid_o))
+  `SMN_ASSERT(
+      DoneAsksNothing,
+      !done_o || !(snoop_request_o || mem_request_o || read_request_o || write_request_o || commit_request_o || wb_request_o || record_request_o || pass_complete_o))
+  `SMN_ASSERT(FillAfterVictimRead,
+              !(write_request_o && dec.miss && victim_read_needed && !flags.read_accepted))
 
 endmodule
