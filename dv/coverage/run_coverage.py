@@ -525,6 +525,19 @@ def main():
         line_hit, line_total, arm_hit, arm_total = summarize(lines, arms, covers, out)
     print((build / "summary.txt").read_text())
     plan_hit, problems = check_plan(cover_plan, covers)
+    # A point listed in known_issues.txt as cover.<module>.<name> is reported, not failed
+    listed_points = {name[len("cover."):]: reason for name, reason in issues.items()
+                     if name.startswith("cover.")}
+    open_points = [point for point in cover_plan if point in listed_points]
+    for point in open_points:
+        print(f"known unhit cover point: {point}: {listed_points[point]}")
+    problems = [problem for problem in problems
+                if not any(problem == f"cover point not hit: {point} ({cover_plan[point]})"
+                           for point in open_points)]
+    for point in open_points:
+        if f"cover point not hit: {point} ({cover_plan[point]})" not in \
+                check_plan(cover_plan, covers)[1]:
+            print(f"listed as a known issue but hit here: cover.{point}")
     for problem in problems:
         print(problem)
 
