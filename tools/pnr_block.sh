@@ -1,0 +1,111 @@
+#!/usr/bin/env bash
+# One block of make pnr: gatesyn, the flow on laypnr, corner timing, eqcheck
+set -uo pipefail
+
+for name in PNR_BLOCK PNR_TOP PNR_OUT PNR_CONFIG_DIR PNR_CELL_LIBS FLOW_HOME; do
+  if [ -z "${!name:-}" ]; then
+    echo "pnr_block.sh: $name is not set" >&2
+    exit 3
+  fi
+done
+root=$(pwd -P)
+out=$(realpath -m "$PNR_OUT")
+config=$root/$PNR_CONFIG_DIR
+cores=${PNR_CORES:-3}
+libs=($PNR_CELL_LIBS ${PNR_MACRO_LIBS:-})
+steps=$out/steps.txt
+rm -rf "$out"
+mkdir -p "$out/synth"
+: > "$steps"
+
+record() {
+  echo "$1 $2" >> "$steps"
+}
+
+# Synthesis
+args=(--top "$PNR_TOP" --reset rst_ni --same-polarity --threads "$cores")
+for parameter in ${PNR_PARAMS:-}; do
+  args+=(-G "$parameter")
+done
+for library in "${libs[@]}"; do
+  args+=(--lib "$library")
+done
+for pattern in ${PNR_DONT_USE:-}; do
+  args+=(--dont-use "$pattern")
+done
+gatesyn "${args[@]}" --sdc "$config/$PNR_BLOCK/constraint.sdc" \
+  --stages "$out/synth/stages" -o "$out/synth/netlist.v" \
+  -f rtl/smn_llc.f -f rtl/common/macros/macros.f > "$out/synth/synth.log" 2>&1
+status=$?
+record synthesis $status
+if [ $status -ne 0 ]; then
+  tail -n 20 "$out/synth/synth.log"
+  exit 1
+fi
+
+# Layout by the stock flow, with laypnr in place of openroad
+flow=(make -f "$FLOW_HOME/Makefile"
+  DESIGN_CONFIG="$config/$PNR_BLOCK/config.mk"
+  PNR_CONFIG_DIR="$config"
+  WORK_HOME="$out/flow"
+  SYNTH_NETLIST_FILES="$out/synth/netlist.v"
+  OPENROAD_EXE="$(command -v laypnr)"
+  NUM_CORES="$cores")
+"${flow[@]}" > "$out/flow.log" 2>&1
+status=$?
+record layout $status
+if [ $status -ne 0 ]; then
+  tail -n 30 "$out/flow.log"
+  exit 1
+fi
+
+# Slack at each corner and unrouted nets; the run target pipes through tee,
+# so its exit says nothing and the report itself is checked later
+"${flow[@]}" run RUN_SCRIPT="$config/signoff.tcl" SIGNOFF_REPORT="$out/signoff.txt" \
+  > "$out/signoff.log" 2>&1
+record signoff $?
+results=$(ls -d "$out"/flow/results/*/*/base 2>/dev/null | head -n 1)
+
+# Equivalence of the routed netlist with the RTL, macros as boxes. eqcheck
+# refuses inputs in its working folder, so they go one folder below.
+equivalence=$out/equivalence
+mkdir -p "$equivalence/in"
+ref=(--top "$PNR_TOP")
+for parameter in ${PNR_PARAMS:-}; do
+  ref+=(-G "$parameter")
+done
+for library in "${libs[@]}"; do
+  ref+=(--lib "$library")
+done
+gatesyn ref "${ref[@]}" -o "$equivalence/in/ref.v" --findings "$equivalence/in/findings.txt" \
+  -f rtl/smn_llc.f > "$equivalence/ref.log" 2>&1
+status=$?
+if [ $status -ne 0 ] || [ -z "$results" ] || [ ! -s "$results/6_final.v" ]; then
+  record equivalence "not-run-$status"
+  exit 1
+fi
+cp "$results/6_final.v" "$equivalence/in/net.v"
+cp -r "$out/synth/stages" "$equivalence/in/stages"
+{
+  echo "input_paths:"
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  echo "verilog_design1_top: '$PNR_TOP'"
+  echo "verilog_design2_top: '$PNR_TOP'"
+  printf "liberty_files: [%s]\n" "$(printf "'%s', " "${libs[@]}" | sed 's/, $//')"
+  echo "mode: replace"
+  echo "golden_x: free"
+  echo "coarse_cells: true"
+  echo "clock: ['clk_i']"
+  echo "hints: ['in/stages']"
+  echo "report_json: 'report.json'"
+  echo "budget_wall_s: ${PNR_EQUIVALENCE_SECONDS:-3600}"
+  echo "threads: $cores"
+} > "$equivalence/job.yaml"
+(cd "$equivalence" && eqcheck --config job.yaml > eqcheck.log 2>&1)
+status=$?
+record equivalence $status
+tail -n 1 "$equivalence/eqcheck.log"
+
+grep -qv " 0$" "$steps" && exit 1
+exit 0
