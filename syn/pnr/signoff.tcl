@@ -1,0 +1,58 @@
+# Corner timing and route completeness of a finished layout
+
+proc need {name} {
+  if {![info exists ::env($name)] || $::env($name) eq ""} {
+    puts stderr "signoff.tcl: $name is not set"
+    exit 3
+  }
+  return $::env($name)
+}
+
+set results [need RESULTS_DIR]
+set out [need SIGNOFF_REPORT]
+set corners [need CORNERS]
+
+# Libraries per corner, then the design as the flow left it
+define_corners {*}$corners
+foreach corner $corners {
+  foreach library [need [string toupper $corner]_LIB_FILES] {
+    read_liberty -corner $corner $library
+  }
+}
+read_db $results/6_final.odb
+read_sdc $results/6_final.sdc
+set_propagated_clock [all_clocks]
+foreach corner $corners {
+  read_spef -corner $corner $results/6_final.spef
+}
+
+set report [open $out w]
+
+# Slack at each corner
+foreach corner $corners {
+  foreach {check flag} {setup -max hold -min} {
+    set slack [worst_slack $flag -corner $corner]
+    puts $report [format "slack %s %s %.2f" $corner $check $slack]
+  }
+}
+
+# Nets with two or more pins and no wire
+set block [ord::get_db_block]
+set unrouted 0
+set signal_nets 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ni {SIGNAL CLOCK RESET}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $report "nets $signal_nets"
+puts $report "unrouted $unrouted"
+close $report
