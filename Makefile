@@ -82,5 +82,35 @@ synth-%:
 	  echo "exit $$status" >> $(BUILD)/synth/$*/synth.log; \
 	  if [ $$status -ne 0 ]; then tail -n 20 $(BUILD)/synth/$*/synth.log; exit 1; fi
 
+# Layout of each block, then the gate-level runs of the reduced top and the
+# figures. Blocks run one after another because each layout is heavy; a
+# failed block does not stop the others, but fails the target. Not in CI.
+include syn/pnr/blocks.mk
+include tools/pnr.mk
+
+.PHONY: pnr pnr-gates
+
+pnr:
+	@status=0; \
+	for block in $(PNR_BLOCKS); do $(MAKE) --no-print-directory pnr-$$block || status=1; done; \
+	$(MAKE) --no-print-directory pnr-gates || status=1; \
+	python3 syn/pnr/check_layout.py --out $(BUILD)/pnr/summary.txt --gates $(BUILD)/pnr/gates \
+	  $(addprefix $(BUILD)/pnr/,$(PNR_BLOCKS)) || status=1; \
+	exit $$status
+
+pnr-%:
+	@echo "layout, $* block"
+	@PNR_BLOCK=$* PNR_TOP='$(PNR_TOP_$*)' PNR_PARAMS='$(PNR_PARAMS_$*)' \
+	  PNR_OUT=$(BUILD)/pnr/$* PNR_CONFIG_DIR=$(PNR_CONFIG_DIR) PNR_CORES=$(PNR_CORES) \
+	  PNR_CELL_LIBS='$(PNR_CELL_LIBS)' PNR_MACRO_LIBS='$(PNR_MACRO_LIBS)' \
+	  PNR_DONT_USE='$(PNR_DONT_USE)' $(PNR_BLOCK_RUN)
+
+pnr-gates:
+	@echo "gate-level runs of the reduced top"
+	@PNR_OUT=$(BUILD)/pnr/gates PNR_CORES=$(PNR_CORES) PNR_GATES_PARAMS='$(PNR_GATES_PARAMS)' \
+	  PNR_GATES_SDC=$(PNR_GATES_SDC) PNR_GATES_TEST=$(PNR_GATES_TEST) \
+	  PNR_CELL_LIBS='$(PNR_CELL_LIBS)' PNR_MACRO_LIBS='$(PNR_MACRO_LIBS)' \
+	  PNR_DONT_USE='$(PNR_DONT_USE)' PNR_CELL_MODELS='$(PNR_CELL_MODELS)' $(PNR_GATES_RUN)
+
 clean:
 	rm -rf $(BUILD)
