@@ -14,13 +14,27 @@ config=$root/$PNR_CONFIG_DIR
 cores=${PNR_CORES:-3}
 libs=($PNR_CELL_LIBS ${PNR_MACRO_LIBS:-})
 steps=$out/steps.txt
-rm -rf "$out"
-mkdir -p "$out/synth"
-: > "$steps"
 
 record() {
   echo "$1 $2" >> "$steps"
 }
+
+# With PNR_RESUME=1 a run that was stopped keeps its netlist and the flow
+# goes on from its last finished stage. The flow's make would redo every
+# stage after a new copy of the netlist, so the copy is marked as old.
+flow_keep=()
+if [ "${PNR_RESUME:-0}" = 1 ] && grep -qx "synthesis 0" "$steps" 2>/dev/null; then
+  echo "synthesis 0" > "$steps"
+  rm -rf "$out/equivalence" "$out/signoff.txt"
+  for kept in "$out"/flow/results/*/*/base/1_2_yosys.v "$out"/flow/results/*/*/base/1_2_yosys.sdc; do
+    [ -e "$kept" ] && flow_keep+=(-o "$kept")
+  done
+else
+  rm -rf "$out"
+  mkdir -p "$out/synth"
+  : > "$steps"
+  synthesize=1
+fi
 
 # Synthesis
 args=(--top "$PNR_TOP" --reset rst_ni --same-polarity --threads "$cores")
@@ -33,14 +47,16 @@ done
 for pattern in ${PNR_DONT_USE:-}; do
   args+=(--dont-use "$pattern")
 done
-gatesyn "${args[@]}" --sdc "$config/$PNR_BLOCK/constraint.sdc" \
-  --stages "$out/synth/stages" -o "$out/synth/netlist.v" \
-  -f rtl/smn_llc.f -f rtl/common/macros/macros.f > "$out/synth/synth.log" 2>&1
-status=$?
-record synthesis $status
-if [ $status -ne 0 ]; then
-  tail -n 20 "$out/synth/synth.log"
-  exit 1
+if [ -n "${synthesize:-}" ]; then
+  gatesyn "${args[@]}" --sdc "$config/$PNR_BLOCK/constraint.sdc" \
+    --stages "$out/synth/stages" -o "$out/synth/netlist.v" \
+    -f rtl/smn_llc.f -f rtl/common/macros/macros.f > "$out/synth/synth.log" 2>&1
+  status=$?
+  record synthesis $status
+  if [ $status -ne 0 ]; then
+    tail -n 20 "$out/synth/synth.log"
+    exit 1
+  fi
 fi
 
 # Layout by the stock flow, with laypnr in place of openroad
@@ -51,7 +67,7 @@ flow=(make -f "$FLOW_HOME/Makefile"
   SYNTH_NETLIST_FILES="$out/synth/netlist.v"
   OPENROAD_EXE="$(command -v laypnr)"
   NUM_CORES="$cores")
-"${flow[@]}" > "$out/flow.log" 2>&1
+"${flow[@]}" "${flow_keep[@]}" >> "$out/flow.log" 2>&1
 status=$?
 record layout $status
 if [ $status -ne 0 ]; then
