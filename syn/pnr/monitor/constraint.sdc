@@ -5,8 +5,8 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 
 # Ports are timed against a virtual clock as late as our own tree, as in
 # the router and the slice. The monitor's first layout measured its tree at
-# 167 to 171 ps.
-set tree_latency 170
+# 132 to 159 ps.
+set tree_latency 145
 set_clock_latency $tree_latency [get_clocks clk]
 create_clock -name clk_ports -period $clock_period
 set_clock_latency -source $tree_latency [get_clocks clk_ports]
