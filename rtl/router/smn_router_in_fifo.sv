@@ -186,7 +186,7 @@ module smn_router_in_fifo
     slice_entry_t [BodyDepth-1:0] body_q;
     logic [BodyPtrW-1:0] body_read_q, body_write;
     logic [BodyCountW-1:0] body_count_q, body_count_ready, body_count_stalled;
-    logic head_valid_q, head_load, body_empty, body_pop, body_push;
+    logic head_valid_q, head_load, body_empty, body_pop;
 
     always_comb begin
       lane_entry.data = '0;
@@ -200,7 +200,6 @@ module smn_router_in_fifo
     assign body_write = BodyPtrW'((32'(body_read_q) + 32'(body_count_q)) % BodyDepth);
     assign head_load  = !head_valid_q || slice_ready_i[s];
     assign body_pop   = head_load && !body_empty;
-    assign body_push  = lane_valid_q[s] && !(head_load && body_empty);
 
     // The ready comes late from the slice, so the body's count is formed
     // for both of its values and the ready only selects one
