@@ -6,16 +6,17 @@ module smn_snoop_engine_equiv
 #(
     parameter int unsigned TRACKERS = 2
 ) (
-    input logic           clk_i,
-    input logic           rst_ni,
-    input slice_cfg_t     cfg_i,
-    input logic           request_valid_i,
-    input snoop_request_t request_i,
-    input grant_t         snp_grant_i,
-    input logic           srsp_valid_i,
-    input slice_srsp_t    srsp_i,
-    input logic           wdat_valid_i,
-    input slice_wdat_t    wdat_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input slice_cfg_t                    cfg_i,
+    input logic                          request_valid_i,
+    input snoop_request_t                request_i,
+    input grant_t                        snp_grant_i,
+    input logic                          srsp_valid_i,
+    input slice_srsp_t                   srsp_i,
+    input logic                          wdat_valid_i,
+    input slice_wdat_t                   wdat_i,
+    input snp_taken_t     [NumCores-1:0] snp_taken_i
 );
 
   logic started_q = 1'b0;
@@ -38,6 +39,8 @@ module smn_snoop_engine_equiv
     logic                     wb_data_valid;
     wb_data_t                 wb_data;
     core_vec_t [TRACKERS-1:0] owed_cores;
+    logic                     late_accept_valid;
+    tracker_id_t              late_accept_tracker;
     error_event_t             error_event;
   } outputs_t;
 
@@ -62,11 +65,14 @@ module smn_snoop_engine_equiv
       .srsp_i               (srsp_i),
       .wdat_valid_i         (wdat_valid_i),
       .wdat_i               (wdat_i),
+      .snp_taken_i          (snp_taken_i),
       .linebuf_write_valid_o(original.linebuf_write_valid),
       .linebuf_write_o      (original.linebuf_write),
       .wb_data_valid_o      (original.wb_data_valid),
       .wb_data_o            (original.wb_data),
       .owed_cores_o         (original.owed_cores),
+      .late_accept_valid_o  (original.late_accept_valid),
+      .late_accept_tracker_o(original.late_accept_tracker),
       .error_event_o        (original.error_event)
   );
 
@@ -89,11 +95,14 @@ module smn_snoop_engine_equiv
       .srsp_i               (srsp_i),
       .wdat_valid_i         (wdat_valid_i),
       .wdat_i               (wdat_i),
+      .snp_taken_i          (snp_taken_i),
       .linebuf_write_valid_o(mutated.linebuf_write_valid),
       .linebuf_write_o      (mutated.linebuf_write),
       .wb_data_valid_o      (mutated.wb_data_valid),
       .wb_data_o            (mutated.wb_data),
       .owed_cores_o         (mutated.owed_cores),
+      .late_accept_valid_o  (mutated.late_accept_valid),
+      .late_accept_tracker_o(mutated.late_accept_tracker),
       .error_event_o        (mutated.error_event)
   );
 
@@ -105,8 +114,11 @@ module smn_snoop_engine_equiv
       original.snp_valid == mutated.snp_valid &&
       original.linebuf_write_valid == mutated.linebuf_write_valid &&
       original.wb_data_valid == mutated.wb_data_valid &&
-      original.owed_cores == mutated.owed_cores && original.error_event == mutated.error_event;
+      original.owed_cores == mutated.owed_cores && original.error_event == mutated.error_event &&
+      original.late_accept_valid == mutated.late_accept_valid;
   assign same_payload = (!original.done_valid || original.done == mutated.done) &&
+      (!original.late_accept_valid ||
+       original.late_accept_tracker == mutated.late_accept_tracker) &&
       (!original.snp_valid || original.snp == mutated.snp) &&
       (!original.linebuf_write_valid || original.linebuf_write == mutated.linebuf_write) &&
       (!original.wb_data_valid || original.wb_data == mutated.wb_data);
@@ -146,6 +158,7 @@ module smn_snoop_engine_equiv
       u_original.snp_pointer_q == u_mutated.snp_pointer_q &&
       u_original.done_valid_q == u_mutated.done_valid_q &&
       u_original.done_q == u_mutated.done_q &&
+      u_original.taken_q == u_mutated.taken_q &&
       u_original.u_done_arb.mask_q == u_mutated.u_done_arb.mask_q &&
       u_original.u_error_record.first_q == u_mutated.u_error_record.first_q &&
       u_original.u_error_record.second_q == u_mutated.u_error_record.second_q &&
