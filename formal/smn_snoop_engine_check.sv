@@ -28,6 +28,7 @@ module smn_snoop_engine_check
     input slice_srsp_t                   srsp_i,
     input logic                          wdat_valid_i,
     input slice_wdat_t                   wdat_i,
+    input snp_taken_t     [NumCores-1:0] snp_taken_i,
     input logic                          linebuf_write_valid_o,
     input linebuf_write_t                linebuf_write_o,
     input logic                          wb_data_valid_o,
@@ -79,12 +80,14 @@ module smn_snoop_engine_check
   core_vec_t   [TRACKERS-1:0]           answered_q;
   core_vec_t   [TRACKERS-1:0]           late_q;
   core_vec_t   [TRACKERS-1:0]           asked_q;
+  core_vec_t   [TRACKERS-1:0]           flight_q;
   logic        [TRACKERS-1:0][AgeW-1:0] age_q;
   logic        [TRACKERS-1:0][    15:0] limit_q;
 
   core_vec_t   [TRACKERS-1:0]           sent_now;
   core_vec_t   [TRACKERS-1:0]           answer_now;
   logic        [TRACKERS-1:0]           done_now;
+  core_vec_t   [TRACKERS-1:0]           taken_now;
 
   for (genvar t = 0; t < TRACKERS; t++) begin : g_slot
     logic kind_fits;
@@ -95,6 +98,20 @@ module smn_snoop_engine_check
     assign answer_now[t] = (answer && 32'(answer_slot) == t && open_q[t] && kind_fits)
         ? sent_now[t] & ~answered_q[t] & (core_vec_t'(1) << answer_core) : '0;
     assign done_now[t] = done_valid_o && 32'(done_o.tracker) == t;
+
+    for (genvar c = 0; c < NumCores; c++) begin : g_taken
+      assign taken_now[t][c] = snp_taken_i[c].valid && 32'(snp_taken_i[c].tracker) == t;
+    end
+
+    // SNPs on their way to a core, from snp_valid_o to the handshake at the port
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        flight_q[t] <= '0;
+      end else begin
+        flight_q[t] <= (flight_q[t] & ~taken_now[t])
+            | ((snp_valid_o && 32'(snp_slot) == t) ? core_vec_t'(1) << snp_core : '0);
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -127,6 +144,10 @@ module smn_snoop_engine_check
         answered_q[t] <= answered_q[t] | answer_now[t];
         if (open_q[t] && quiet && age_q[t] != '1) begin
           age_q[t] <= age_q[t] + 1'b1;
+        end
+        // A SnpStash waits afresh for its answer once its target takes it
+        if (open_q[t] && kind_q[t] == SnpStash && (taken_now[t] & flight_q[t]) != '0) begin
+          age_q[t] <= '0;
         end
         if (timeout_i > limit_q[t]) begin
           limit_q[t] <= timeout_i;
@@ -176,18 +197,38 @@ module smn_snoop_engine_check
     end
   end
 
-  // Environment: a tracker never asks a core that still owes its slot. The main proof also
-  // keeps clear of the cores we know to owe, which the engine may have lost from owed_cores_o.
+  // Environment: a tracker never asks a core that still owes its slot, and a core takes only
+  // the SNPs it was sent
 `ifdef FORMAL
   RequestAvoidsOwed :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       !request_valid_i || (request_i.cores & owed_cores_o[take_slot]) == '0);
-`ifdef OWED_APART
-  RequestAvoidsLate :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !request_valid_i || (request_i.cores & late_q[take_slot]) == '0);
+`ifdef DATA_AFTER_SNP
+  // Cores send snoop data only for a snoop they were sent. The engine takes a beat from any
+  // snooped core, so a stray beat from a core still queued would be counted as owed.
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_data_sent
+    core_vec_t asked;
+
+    assign asked = sent_q[t] | asked_q[t];
+
+    DataAfterSnp :
+    assume property (@(posedge clk_i) disable iff (!rst_ni)
+        !(wdat_valid_i && wdat_i.wdat.handle.snoop && 32'(wdat_i.wdat.handle.tracker) == t) ||
+        asked[wdat_i.agent[CoreW-1:0]]);
+  end
 `endif
 `endif
+
+  // A handshake is reported once for each SNP we sent, and never in the cycle it leaves
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_taken_sent
+`ifdef FORMAL
+    TakenOnlySent :
+    assume property (@(posedge clk_i) disable iff (!rst_ni) (taken_now[t] & ~flight_q[t]) == '0);
+`else
+    TakenOnlySent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (taken_now[t] & ~flight_q[t]) == '0);
+`endif
+  end
 
   // A slot takes one request at a time
   RequestOnClosedSlot :
@@ -241,19 +282,20 @@ module smn_snoop_engine_check
     NoLateAnswerTaken :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (answer_now[t] & late_q[t]) == '0);
 
-    // The main proof leaves these two out, and a task of its own proves each, because the
-    // engine as it stands fails them: a second timeout on the slot overwrites the cores still
-    // owing the first, and a core whose SNP never left is counted as owing
+    // Each of these two has a proof task of its own, to keep the main proof short. A SNP that
+    // leaves in the cycle of its timeout is owed from that cycle, hence sent_now.
 `ifndef SKIP_OWED_LATE
     LateAnswerOwed :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (late_q[t] & ~owed_cores_o[t]) == '0);
 `endif
 `ifndef SKIP_OWED_ASKED
     OwedOnlyAsked :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (owed_cores_o[t] & ~asked_q[t]) == '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (owed_cores_o[t] & ~(asked_q[t] | sent_now[t])) == '0);
 `endif
 
-    // Every wait ends within the timeout plus one turn of the done arbiter
+    // Every wait ends within the timeout plus one turn of the done arbiter, and a SnpStash
+    // starts its wait again when its target takes it
     WaitBounded :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !open_q[t] || limit_q[t] == '0 ||
@@ -292,6 +334,7 @@ bind smn_snoop_engine smn_snoop_engine_check #(
     .srsp_i               (srsp_i),
     .wdat_valid_i         (wdat_valid_i),
     .wdat_i               (wdat_i),
+    .snp_taken_i          (snp_taken_i),
     .linebuf_write_valid_o(linebuf_write_valid_o),
     .linebuf_write_o      (linebuf_write_o),
     .wb_data_valid_o      (wb_data_valid_o),

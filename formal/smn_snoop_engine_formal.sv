@@ -8,16 +8,17 @@ module smn_snoop_engine_formal
     parameter int unsigned CORES = 2,
     parameter int unsigned MAX_TIMEOUT = 4
 ) (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic           [15:0] timeout_i,
-    input logic                  request_valid_i,
-    input snoop_request_t        request_i,
-    input grant_t                snp_grant_i,
-    input logic                  srsp_valid_i,
-    input slice_srsp_t           srsp_i,
-    input logic                  wdat_valid_i,
-    input slice_wdat_t           wdat_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic           [        15:0] timeout_i,
+    input logic                          request_valid_i,
+    input snoop_request_t                request_i,
+    input grant_t                        snp_grant_i,
+    input logic                          srsp_valid_i,
+    input slice_srsp_t                   srsp_i,
+    input logic                          wdat_valid_i,
+    input slice_wdat_t                   wdat_i,
+    input snp_taken_t     [NumCores-1:0] snp_taken_i
 );
 
   logic started_q = 1'b0;
@@ -60,6 +61,8 @@ module smn_snoop_engine_formal
   wb_data_t                      wb_data;
   core_vec_t      [TRACKERS-1:0] owed_cores;
   error_event_t                  error_event;
+  logic                          late_accept_valid;
+  tracker_id_t                   late_accept_tracker;
 
   smn_snoop_engine #(
       .TRACKERS   (TRACKERS),
@@ -81,11 +84,14 @@ module smn_snoop_engine_formal
       .srsp_i               (srsp_i),
       .wdat_valid_i         (wdat_valid_i),
       .wdat_i               (wdat_i),
+      .snp_taken_i          (snp_taken_i),
       .linebuf_write_valid_o(linebuf_write_valid),
       .linebuf_write_o      (linebuf_write),
       .wb_data_valid_o      (wb_data_valid),
       .wb_data_o            (wb_data),
       .owed_cores_o         (owed_cores),
+      .late_accept_valid_o  (late_accept_valid),
+      .late_accept_tracker_o(late_accept_tracker),
       .error_event_o        (error_event)
   );
 
@@ -107,6 +113,7 @@ module smn_snoop_engine_formal
       .srsp_i               (srsp_i),
       .wdat_valid_i         (wdat_valid_i),
       .wdat_i               (wdat_i),
+      .snp_taken_i          (snp_taken_i),
       .linebuf_write_valid_o(linebuf_write_valid),
       .linebuf_write_o      (linebuf_write),
       .wb_data_valid_o      (wb_data_valid),
