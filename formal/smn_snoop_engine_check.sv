@@ -303,7 +303,11 @@ module smn_snoop_engine_check
   end
 
 `ifdef FORMAL
-  // The proof must reach a late answer and a slot closed by its timeout
+  // The proof must reach a late answer, a slot closed by its timeout and a SnpStash taken by
+  // its target
+  StashTaken :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      open_q[0] && kind_q[0] == SnpStash && (taken_now[0] & flight_q[0]) != '0);
   LateAnswerArrives :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       answer && answer_slot == '0 && late_q[0][answer_core]);
