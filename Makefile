@@ -41,8 +41,12 @@ elab-%:
 	@echo "elaboration check, $* build"
 	$(ELAB_CHECK) $(BUILD_$*) $(addprefix --ours ,$(shell cat $(MACROS))) -f $(FILELIST)
 
+# The coverage run starts every test from random values, so in CI the tests
+# here start from X only; START=both adds the random start in this simulator
+START ?= x
+
 test:
-	SMN_SIM_CACHE=$(abspath $(BUILD))/simcache python3 dv/run.py --build $(BUILD)/dv --units all
+	SMN_SIM_CACHE=$(abspath $(BUILD))/simcache python3 dv/run.py --start $(START) --build $(BUILD)/dv --units all
 
 coverage:
 	python3 dv/coverage/run_coverage.py --build $(BUILD) $(if $(JOBS),-j $(JOBS))
