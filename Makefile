@@ -17,13 +17,14 @@ include syn/synth.mk
 
 all: lint elab test
 
-# What CI runs: lint, the elaboration check, the formal proofs, the tests and
-# coverage side by side, then the mutants of the units whose own tests pass.
-# Each lint build is one long single-threaded run, so the tests and the
-# coverage model fill the other cores meanwhile.
+# What CI runs: lint, the elaboration check, the formal proofs and the tests
+# side by side, then coverage beside the mutants of the units whose own tests
+# pass. Coverage waits for the tests because the full-size simulations, the
+# full-build lint and the coverage model's compile do not fit in memory at
+# once.
 ci:
-	$(MAKE) -j8 lint elab formal test coverage
-	$(MAKE) mutants
+	$(MAKE) -j8 lint elab formal test
+	$(MAKE) -j2 coverage mutants JOBS=6 MUTANTS="-j 2"
 
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
