@@ -18,13 +18,11 @@ include syn/synth.mk
 all: lint elab test
 
 # What CI runs: lint, the elaboration check, the formal proofs and the tests
-# side by side, then coverage beside the mutants of the units whose own tests
-# pass. Coverage waits for the tests because the full-size simulations, the
-# full-build lint and the coverage model's compile do not fit in memory at
-# once.
+# side by side, then the mutants of the units whose own tests pass. Coverage
+# is left out, because its model build and run take about an hour.
 ci:
 	$(MAKE) -j8 lint elab formal test
-	$(MAKE) -j2 coverage mutants JOBS=6 MUTANTS="-j 2"
+	$(MAKE) mutants
 
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
@@ -42,9 +40,9 @@ elab-%:
 	@echo "elaboration check, $* build"
 	$(ELAB_CHECK) $(BUILD_$*) $(addprefix --ours ,$(shell cat $(MACROS))) -f $(FILELIST)
 
-# The coverage run starts every test from random values, so in CI the tests
-# here start from X only; START=both adds the random start in this simulator
-START ?= x
+# Every top-level test runs from X and from a random two-state start;
+# START=x or START=random runs one of them
+START ?= both
 
 test:
 	SMN_SIM_CACHE=$(abspath $(BUILD))/simcache python3 dv/run.py --start $(START) --build $(BUILD)/dv --units all

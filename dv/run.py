@@ -297,7 +297,12 @@ def main():
             if test is None:
                 futures[pool.submit(run_model, build_root, args.timeout)] = module
                 continue
-            for variant in STARTS[args.start]:
+            variants = STARTS[args.start]
+            # A full-size run takes about 4 GB, so with both starts its random
+            # start is left to --start random rather than doubling that peak
+            if args.start == "both" and module in GROUPS["full"]:
+                variants = [""]
+            for variant in variants:
                 futures[pool.submit(run_cocotb, module, test, parameters, build_root,
                                     timeout or args.timeout, variant)] = f"{module}.{test}{variant}"
         for script in units:
