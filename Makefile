@@ -17,12 +17,14 @@ include syn/synth.mk
 
 all: lint elab test
 
-# What CI runs: lint, the elaboration check, the formal proofs and the tests
-# side by side, then the mutants of the units whose own tests pass. Coverage
-# is left out, because its model build and run take about an hour.
+# What CI runs: slang, the elaboration check, the formal proofs and the tests
+# side by side, then the Verilator lint beside the mutants of the units whose
+# own tests pass. The Verilator lint of the full build takes about 4 GB, as
+# does each full-size simulation, so the two are kept apart. Coverage is left
+# out, because its model build and run take about an hour.
 ci:
-	$(MAKE) -j8 lint elab formal test
-	$(MAKE) mutants
+	$(MAKE) -j8 lint-slang-FULL lint-slang-REDUCED elab formal test TEST_JOBS=6
+	$(MAKE) -j3 lint-verilator-FULL lint-verilator-REDUCED mutants
 
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
@@ -43,9 +45,11 @@ elab-%:
 # Every top-level test runs from X and from a random two-state start;
 # START=x or START=random runs one of them
 START ?= both
+TEST_JOBS ?= 8
 
 test:
-	SMN_SIM_CACHE=$(abspath $(BUILD))/simcache python3 dv/run.py --start $(START) --build $(BUILD)/dv --units all
+	SMN_SIM_CACHE=$(abspath $(BUILD))/simcache python3 dv/run.py -j $(TEST_JOBS) --start $(START) \
+	  --build $(BUILD)/dv --units all
 
 coverage:
 	python3 dv/coverage/run_coverage.py --build $(BUILD) $(if $(JOBS),-j $(JOBS))
