@@ -53,7 +53,7 @@ module smn_tracker_entry_check #(
   // A flow runs through to its release
   cover property (@(posedge clk_i) disable iff (!rst_ni) busy_q && release_issued_i);
 
-  // Long flows stay within reach of the cover task
+  // A flow of at least 30 cycles
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       busy_q && release_issued_i && cycles_q >= CountWidth'(30));
 
