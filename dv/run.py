@@ -35,7 +35,7 @@ GROUPS = {
                  "test_attacks", "test_coverage_victim", "test_coverage_writeback",
                  "test_coverage_counts", "test_coverage_lock_table",
                  "test_coverage_writeback_races", "test_coverage_atomics",
-                 "test_coverage_events", "test_coverage_scrub"],
+                 "test_coverage_events", "test_coverage_scrub", "test_coverage_banks"],
     "random": ["test_random"],
     "perf": ["test_performance", "test_mixes"],
     "full": ["test_full_size"],
