@@ -55,7 +55,7 @@ async def test_each_sink_on_its_own_bank(dut):
     assert all(len(group) >= 12 for group in groups), \
         f"lines per bank after the warm-up: {[len(group) for group in groups]}"
     watch, histogram = bank_watch(env)
-    rounds = 30
+    rounds = 20
     answered = []
 
     async def reader(core, share):
@@ -83,13 +83,13 @@ async def test_each_sink_on_its_own_bank(dut):
                 answered.append(await env.io.request(Op.CLEAN_SHARED, line))
 
     tasks = [cocotb.start_soon(reader(core, groups[0][core::6])) for core in range(6)
-             for _ in range(3)]
+             for _ in range(4)]
     tasks += [cocotb.start_soon(adder(6 + index % 4, line))
-              for index, line in enumerate(groups[1][:12])]
+              for index, line in enumerate(groups[1][:24])]
     tasks += [cocotb.start_soon(dirty(10 + index % 3, line, True))
-              for index, line in enumerate(groups[2][:12])]
+              for index, line in enumerate(groups[2][:24])]
     tasks += [cocotb.start_soon(dirty(13 + index % 3, line, False))
-              for index, line in enumerate(groups[3][:12])]
+              for index, line in enumerate(groups[3][:24])]
     for task in tasks:
         await task
     env.hooks.remove(watch)
