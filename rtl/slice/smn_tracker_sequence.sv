@@ -403,10 +403,14 @@ module smn_tracker_sequence
   // ---------------------------------------------------------------------
 
   // Checked only out of reset, because the flags mean nothing before it
+`ifndef SYNTHESIS
+  logic asks_any;
+  assign asks_any = snoop_request_o || mem_request_o || read_request_o || write_request_o
+      || commit_request_o || wb_request_o || record_request_o || pass_complete_o;
+`endif
+
   `SMN_ASSERT(OfferAfterSnoops, !(snoop_request_o && offer_valid_o))
-  `SMN_ASSERT(
-      DoneAsksNothing,
-      !done_o || !(snoop_request_o || mem_request_o || read_request_o || write_request_o || commit_request_o || wb_request_o || record_request_o || pass_complete_o))
+  `SMN_ASSERT(DoneAsksNothing, !done_o || !asks_any)
   `SMN_ASSERT(FillAfterVictimRead,
               !(write_request_o && dec.miss && victim_read_needed && !flags.read_accepted))
 
