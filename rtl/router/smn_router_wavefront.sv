@@ -156,7 +156,7 @@ module smn_router_wavefront #(
   end
 
   `SMN_ASSERT(ColumnOnce, second_q |-> $countones(~late_col_free) == $countones(final_granted))
-  `SMN_ASSERT(RotationInRange, rotation_q < IndexW'(N))
+  `SMN_ASSERT(RotationInRange, 32'(rotation_q) < N)
   `SMN_ASSERT(OriginalColumn, original_col_q[0] == rotation_q)
 
 endmodule
