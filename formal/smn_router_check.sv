@@ -7,35 +7,36 @@
 module smn_router_check
   import smn_pkg::*;
 #(
-    parameter int unsigned NUM_SLICES = 16
+    parameter int unsigned NUM_SLICES = 16,
+    parameter int unsigned NUM_AGENTS = NumAgents
 ) (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input logic                                init_done_i,
-    input logic        [        NumAgents-1:0] req_valid_i,
-    input req_t        [        NumAgents-1:0] req_i,
-    input logic        [        NumAgents-1:0] req_credit_o,
-    input logic        [        NumAgents-1:0] wdat_valid_i,
-    input logic        [        NumAgents-1:0] wdat_credit_o,
-    input logic        [         NumCores-1:0] srsp_valid_i,
-    input logic        [         NumCores-1:0] srsp_credit_o,
-    input logic        [       NUM_SLICES-1:0] slice_req_valid_o,
-    input slice_req_t  [       NUM_SLICES-1:0] slice_req_o,
-    input logic        [       NUM_SLICES-1:0] slice_req_ready_i,
-    input logic        [       NUM_SLICES-1:0] slice_wdat_valid_o,
-    input slice_wdat_t [       NUM_SLICES-1:0] slice_wdat_o,
-    input logic        [       NUM_SLICES-1:0] slice_wdat_ready_i,
-    input logic        [       NUM_SLICES-1:0] slice_srsp_valid_o,
-    input slice_srsp_t [       NUM_SLICES-1:0] slice_srsp_o,
-    input logic        [       NUM_SLICES-1:0] slice_srsp_ready_i,
-    input logic                                pick_first_i,
-    input logic                                pick_second_i,
-    input logic        [$clog2(NumAgents)-1:0] pick_agent_i
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic                                 init_done_i,
+    input logic        [        NUM_AGENTS-1:0] req_valid_i,
+    input req_t        [        NUM_AGENTS-1:0] req_i,
+    input logic        [        NUM_AGENTS-1:0] req_credit_o,
+    input logic        [        NUM_AGENTS-1:0] wdat_valid_i,
+    input logic        [        NUM_AGENTS-1:0] wdat_credit_o,
+    input logic        [        NUM_AGENTS-2:0] srsp_valid_i,
+    input logic        [        NUM_AGENTS-2:0] srsp_credit_o,
+    input logic        [        NUM_SLICES-1:0] slice_req_valid_o,
+    input slice_req_t  [        NUM_SLICES-1:0] slice_req_o,
+    input logic        [        NUM_SLICES-1:0] slice_req_ready_i,
+    input logic        [        NUM_SLICES-1:0] slice_wdat_valid_o,
+    input slice_wdat_t [        NUM_SLICES-1:0] slice_wdat_o,
+    input logic        [        NUM_SLICES-1:0] slice_wdat_ready_i,
+    input logic        [        NUM_SLICES-1:0] slice_srsp_valid_o,
+    input slice_srsp_t [        NUM_SLICES-1:0] slice_srsp_o,
+    input logic        [        NUM_SLICES-1:0] slice_srsp_ready_i,
+    input logic                                 pick_first_i,
+    input logic                                 pick_second_i,
+    input logic        [$clog2(NUM_AGENTS)-1:0] pick_agent_i
 );
 
   // Messages handed to the slices, by port
-  logic [NumAgents-1:0] req_out, wdat_out;
-  logic [NumCores-1:0] srsp_out;
+  logic [NUM_AGENTS-1:0] req_out, wdat_out;
+  logic [NUM_AGENTS-2:0] srsp_out;
 
   always_comb begin
     req_out  = '0;
@@ -56,7 +57,7 @@ module smn_router_check
 
   // Credits of every port
   smn_router_credit_check #(
-      .PORTS(NumAgents),
+      .PORTS(NUM_AGENTS),
       .DEPTH(ReqCredits)
   ) u_req_credits (
       .clk_i      (clk_i),
@@ -68,7 +69,7 @@ module smn_router_check
   );
 
   smn_router_credit_check #(
-      .PORTS(NumAgents),
+      .PORTS(NUM_AGENTS),
       .DEPTH(WdatCredits)
   ) u_wdat_credits (
       .clk_i      (clk_i),
@@ -80,7 +81,7 @@ module smn_router_check
   );
 
   smn_router_credit_check #(
-      .PORTS(NumCores),
+      .PORTS(NUM_AGENTS - 1),
       .DEPTH(SrspCredits)
   ) u_srsp_credits (
       .clk_i      (clk_i),
@@ -97,7 +98,7 @@ module smn_router_check
 `ifdef FORMAL
   logic pick_first;
   logic pick_second;
-  logic [$clog2(NumAgents)-1:0] pick_agent;
+  logic [$clog2(NUM_AGENTS)-1:0] pick_agent;
 
   assign pick_first  = pick_first_i;
   assign pick_second = pick_second_i;
@@ -108,12 +109,12 @@ module smn_router_check
 
   logic pick_first;
   logic pick_second;
-  logic [$clog2(NumAgents)-1:0] pick_agent;
+  logic [$clog2(NUM_AGENTS)-1:0] pick_agent;
 
   always_ff @(posedge clk_i) begin
     pick_first  <= ($urandom_range(7) == 0);
     pick_second <= ($urandom_range(1) == 0);
-    pick_agent  <= $clog2(NumAgents)'($urandom_range(NumAgents - 1));
+    pick_agent  <= $clog2(NUM_AGENTS)'($urandom_range(NUM_AGENTS - 1));
   end
 `endif
 
@@ -129,7 +130,7 @@ module smn_router_check
   req_t      arrival;
   logic first_out, second_out;
 
-  assign arrives = 32'(pick_agent) < NumAgents && req_valid_i[pick_agent];
+  assign arrives = 32'(pick_agent) < NUM_AGENTS && req_valid_i[pick_agent];
   assign arrival = req_i[pick_agent];
 
   always_comb begin
@@ -186,7 +187,8 @@ endmodule
 
 `ifndef FORMAL
 bind smn_router smn_router_check #(
-    .NUM_SLICES(NUM_SLICES)
+    .NUM_SLICES(NUM_SLICES),
+    .NUM_AGENTS(NUM_AGENTS)
 ) u_router_check (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),

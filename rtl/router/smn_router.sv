@@ -1,70 +1,78 @@
-// Router between the 17 agent ports and the slices
+// Router between the agent ports and the slices
 //
 // Six networks run side by side so that no message waits behind another
 // kind: REQ, WDAT and SRSP inbound with credits, RDAT, RSP and SNP outbound
 // with a pending, grant and stream handshake toward the slices and
 // valid/ready toward the agents. Requests go to the slice given by the hash
 // of their line address, and WDAT and SRSP to the slice named in the message.
+// The last agent is the I/O port, which has no SRSP or SNP channel. Agent
+// numbers inside the router are as wide as NUM_AGENTS needs, and the slice
+// side carries them in the package's wider fields.
 
 `include "smn_assert.svh"
 
 module smn_router
   import smn_pkg::*;
 #(
-    parameter int unsigned NUM_SLICES = 16
+    parameter int unsigned NUM_SLICES = 16,
+    parameter int unsigned NUM_AGENTS = NumAgents,
+    localparam int unsigned Cores = NUM_AGENTS - 1,
+    localparam int unsigned AgentBits = $clog2(NUM_AGENTS),
+    localparam int unsigned CoreBits = $clog2(Cores)
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic init_done_i,
 
     // Agent ports
-    input  logic  [NumAgents-1:0] req_valid_i,
-    input  req_t  [NumAgents-1:0] req_i,
-    output logic  [NumAgents-1:0] req_credit_o,
-    input  logic  [NumAgents-1:0] wdat_valid_i,
-    input  wdat_t [NumAgents-1:0] wdat_i,
-    output logic  [NumAgents-1:0] wdat_credit_o,
-    input  logic  [ NumCores-1:0] srsp_valid_i,
-    input  srsp_t [ NumCores-1:0] srsp_i,
-    output logic  [ NumCores-1:0] srsp_credit_o,
-    output logic  [NumAgents-1:0] rdat_valid_o,
-    output rdat_t [NumAgents-1:0] rdat_o,
-    input  logic  [NumAgents-1:0] rdat_ready_i,
-    output logic  [NumAgents-1:0] rsp_valid_o,
-    output rsp_t  [NumAgents-1:0] rsp_o,
-    input  logic  [NumAgents-1:0] rsp_ready_i,
-    output logic  [ NumCores-1:0] snp_valid_o,
-    output snp_t  [ NumCores-1:0] snp_o,
-    input  logic  [ NumCores-1:0] snp_ready_i,
+    input  logic  [NUM_AGENTS-1:0] req_valid_i,
+    input  req_t  [NUM_AGENTS-1:0] req_i,
+    output logic  [NUM_AGENTS-1:0] req_credit_o,
+    input  logic  [NUM_AGENTS-1:0] wdat_valid_i,
+    input  wdat_t [NUM_AGENTS-1:0] wdat_i,
+    output logic  [NUM_AGENTS-1:0] wdat_credit_o,
+    input  logic  [     Cores-1:0] srsp_valid_i,
+    input  srsp_t [     Cores-1:0] srsp_i,
+    output logic  [     Cores-1:0] srsp_credit_o,
+    output logic  [NUM_AGENTS-1:0] rdat_valid_o,
+    output rdat_t [NUM_AGENTS-1:0] rdat_o,
+    input  logic  [NUM_AGENTS-1:0] rdat_ready_i,
+    output logic  [NUM_AGENTS-1:0] rsp_valid_o,
+    output rsp_t  [NUM_AGENTS-1:0] rsp_o,
+    input  logic  [NUM_AGENTS-1:0] rsp_ready_i,
+    output logic  [     Cores-1:0] snp_valid_o,
+    output snp_t  [     Cores-1:0] snp_o,
+    input  logic  [     Cores-1:0] snp_ready_i,
 
     // Slices
-    output logic        [NUM_SLICES-1:0]                                slice_req_valid_o,
-    output slice_req_t  [NUM_SLICES-1:0]                                slice_req_o,
-    input  logic        [NUM_SLICES-1:0]                                slice_req_ready_i,
-    input  logic        [NUM_SLICES-1:0][NumAgents-1:0][AllowanceW-1:0] slice_req_allowance_i,
-    output logic        [NUM_SLICES-1:0]                                slice_wdat_valid_o,
-    output slice_wdat_t [NUM_SLICES-1:0]                                slice_wdat_o,
-    input  logic        [NUM_SLICES-1:0]                                slice_wdat_ready_i,
-    output logic        [NUM_SLICES-1:0]                                slice_srsp_valid_o,
-    output slice_srsp_t [NUM_SLICES-1:0]                                slice_srsp_o,
-    input  logic        [NUM_SLICES-1:0]                                slice_srsp_ready_i,
-    input  agent_vec_t  [NUM_SLICES-1:0]                                slice_rdat_pending_i,
-    output grant_t      [NUM_SLICES-1:0]                                slice_rdat_grant_o,
-    input  logic        [NUM_SLICES-1:0]                                slice_rdat_valid_i,
-    input  slice_rdat_t [NUM_SLICES-1:0]                                slice_rdat_i,
-    input  agent_vec_t  [NUM_SLICES-1:0]                                slice_rsp_pending_i,
-    output grant_t      [NUM_SLICES-1:0]                                slice_rsp_grant_o,
-    input  logic        [NUM_SLICES-1:0]                                slice_rsp_valid_i,
-    input  slice_rsp_t  [NUM_SLICES-1:0]                                slice_rsp_i,
-    input  core_vec_t   [NUM_SLICES-1:0]                                slice_snp_pending_i,
-    output grant_t      [NUM_SLICES-1:0]                                slice_snp_grant_o,
-    input  logic        [NUM_SLICES-1:0]                                slice_snp_valid_i,
-    input  slice_snp_t  [NUM_SLICES-1:0]                                slice_snp_i
+    output logic        [NUM_SLICES-1:0]                                 slice_req_valid_o,
+    output slice_req_t  [NUM_SLICES-1:0]                                 slice_req_o,
+    input  logic        [NUM_SLICES-1:0]                                 slice_req_ready_i,
+    input  logic        [NUM_SLICES-1:0][NUM_AGENTS-1:0][AllowanceW-1:0] slice_req_allowance_i,
+    output logic        [NUM_SLICES-1:0]                                 slice_wdat_valid_o,
+    output slice_wdat_t [NUM_SLICES-1:0]                                 slice_wdat_o,
+    input  logic        [NUM_SLICES-1:0]                                 slice_wdat_ready_i,
+    output logic        [NUM_SLICES-1:0]                                 slice_srsp_valid_o,
+    output slice_srsp_t [NUM_SLICES-1:0]                                 slice_srsp_o,
+    input  logic        [NUM_SLICES-1:0]                                 slice_srsp_ready_i,
+    input  logic        [NUM_SLICES-1:0][NUM_AGENTS-1:0]                 slice_rdat_pending_i,
+    output grant_t      [NUM_SLICES-1:0]                                 slice_rdat_grant_o,
+    input  logic        [NUM_SLICES-1:0]                                 slice_rdat_valid_i,
+    input  slice_rdat_t [NUM_SLICES-1:0]                                 slice_rdat_i,
+    input  logic        [NUM_SLICES-1:0][NUM_AGENTS-1:0]                 slice_rsp_pending_i,
+    output grant_t      [NUM_SLICES-1:0]                                 slice_rsp_grant_o,
+    input  logic        [NUM_SLICES-1:0]                                 slice_rsp_valid_i,
+    input  slice_rsp_t  [NUM_SLICES-1:0]                                 slice_rsp_i,
+    input  logic        [NUM_SLICES-1:0][     Cores-1:0]                 slice_snp_pending_i,
+    output grant_t      [NUM_SLICES-1:0]                                 slice_snp_grant_o,
+    input  logic        [NUM_SLICES-1:0]                                 slice_snp_valid_i,
+    input  slice_snp_t  [NUM_SLICES-1:0]                                 slice_snp_i
 );
 
   // REQ
   smn_router_req #(
-      .NUM_SLICES(NUM_SLICES)
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_AGENTS(NUM_AGENTS)
   ) u_req (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -79,18 +87,18 @@ module smn_router
   );
 
   // WDAT
-  slice_id_t [NumAgents-1:0] wdat_slice;
-  logic [NumAgents-1:0] wdat_drop;
+  slice_id_t [NUM_AGENTS-1:0] wdat_slice;
+  logic [NUM_AGENTS-1:0] wdat_drop;
   wdat_t [NUM_SLICES-1:0] wdat_out;
-  logic [NUM_SLICES-1:0][$clog2(NumAgents)-1:0] wdat_port;
+  logic [NUM_SLICES-1:0][AgentBits-1:0] wdat_port;
 
-  for (genvar a = 0; a < NumAgents; a++) begin : g_wdat_slice
+  for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_wdat_slice
     assign wdat_slice[a] = wdat_i[a].slice;
   end
 
   smn_router_in_fifo #(
       .T         (wdat_t),
-      .NUM_PORTS (NumAgents),
+      .NUM_PORTS (NUM_AGENTS),
       .NUM_SLICES(NUM_SLICES),
       .DEPTH     (WdatCredits)
   ) u_wdat (
@@ -114,18 +122,18 @@ module smn_router
   end
 
   // SRSP
-  slice_id_t [NumCores-1:0] srsp_slice;
-  logic [NumCores-1:0] srsp_drop;
+  slice_id_t [Cores-1:0] srsp_slice;
+  logic [Cores-1:0] srsp_drop;
   srsp_t [NUM_SLICES-1:0] srsp_out;
-  logic [NUM_SLICES-1:0][$clog2(NumCores)-1:0] srsp_port;
+  logic [NUM_SLICES-1:0][CoreBits-1:0] srsp_port;
 
-  for (genvar c = 0; c < NumCores; c++) begin : g_srsp_slice
+  for (genvar c = 0; c < Cores; c++) begin : g_srsp_slice
     assign srsp_slice[c] = srsp_i[c].slice;
   end
 
   smn_router_in_fifo #(
       .T         (srsp_t),
-      .NUM_PORTS (NumCores),
+      .NUM_PORTS (Cores),
       .NUM_SLICES(NUM_SLICES),
       .DEPTH     (SrspCredits)
   ) u_srsp (
@@ -150,7 +158,8 @@ module smn_router
 
   // RDAT
   smn_router_rdat #(
-      .NUM_SLICES(NUM_SLICES)
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_AGENTS(NUM_AGENTS)
   ) u_rdat (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -174,7 +183,7 @@ module smn_router
 
   smn_router_out #(
       .T         (rsp_t),
-      .NUM_DESTS (NumAgents),
+      .NUM_DESTS (NUM_AGENTS),
       .NUM_SLICES(NUM_SLICES)
   ) u_rsp (
       .clk_i        (clk_i),
@@ -200,7 +209,7 @@ module smn_router
 
   smn_router_out #(
       .T         (snp_t),
-      .NUM_DESTS (NumCores),
+      .NUM_DESTS (Cores),
       .NUM_SLICES(NUM_SLICES)
   ) u_snp (
       .clk_i        (clk_i),
@@ -219,6 +228,7 @@ module smn_router
   `SMN_ASSERT_INIT(
       SlicesFitMessages,
       NUM_SLICES >= 1 && NUM_SLICES <= MaxSlices && (NUM_SLICES & (NUM_SLICES - 1)) == 0)
+  `SMN_ASSERT_INIT(AgentsFitMessages, NUM_AGENTS >= 3 && NUM_AGENTS <= NumAgents)
   `SMN_ASSERT_KNOWN(InitDoneKnown, init_done_i)
   `SMN_ASSERT(NoWdatDrop, wdat_drop == '0)
   `SMN_ASSERT(NoSrspDrop, srsp_drop == '0)

@@ -14,23 +14,24 @@ module smn_router_rdat
   import smn_pkg::*;
 #(
     parameter int unsigned NUM_SLICES = 16,
+    parameter int unsigned NUM_AGENTS = NumAgents,
     localparam int unsigned OutDepth = 5,
     localparam int unsigned RoomW = $clog2(OutDepth + 1),
-    localparam int unsigned ColW = $clog2(NumAgents)
+    localparam int unsigned ColW = $clog2(NUM_AGENTS)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Slices
-    input  agent_vec_t  [NUM_SLICES-1:0] pending_i,
-    output grant_t      [NUM_SLICES-1:0] grant_o,
-    input  logic        [NUM_SLICES-1:0] slice_valid_i,
-    input  slice_rdat_t [NUM_SLICES-1:0] slice_rdat_i,
+    input  logic        [NUM_SLICES-1:0][NUM_AGENTS-1:0] pending_i,
+    output grant_t      [NUM_SLICES-1:0]                 grant_o,
+    input  logic        [NUM_SLICES-1:0]                 slice_valid_i,
+    input  slice_rdat_t [NUM_SLICES-1:0]                 slice_rdat_i,
 
     // Agents
-    output logic  [NumAgents-1:0] rdat_valid_o,
-    output rdat_t [NumAgents-1:0] rdat_o,
-    input  logic  [NumAgents-1:0] rdat_ready_i
+    output logic  [NUM_AGENTS-1:0] rdat_valid_o,
+    output rdat_t [NUM_AGENTS-1:0] rdat_o,
+    input  logic  [NUM_AGENTS-1:0] rdat_ready_i
 );
 
   typedef enum logic [1:0] {
@@ -39,27 +40,27 @@ module smn_router_rdat
     StreamBeat1 = 2'd2
   } stream_e;
 
-  logic [NumAgents-1:0][RoomW-1:0] room_q, room_d;
-  logic [NumAgents-1:0] dest_pop;
-  logic [NumAgents-1:0] short_line;
+  logic [NUM_AGENTS-1:0][RoomW-1:0] room_q, room_d;
+  logic [NUM_AGENTS-1:0] dest_pop;
+  logic [NUM_AGENTS-1:0] short_line;
 
   // Requests: a whole line must fit in the agent's FIFO. The compare is
   // registered because the first wavefront stage needs all of its cycle.
-  logic [NumAgents-1:0] line_room_q;
-  logic [NUM_SLICES-1:0][NumAgents-1:0] request;
+  logic [NUM_AGENTS-1:0] line_room_q;
+  logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] request;
   logic [NUM_SLICES-1:0] slice_grant;
   logic [NUM_SLICES-1:0][ColW-1:0] slice_grant_col;
   logic wavefront_first;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_request
-    for (genvar a = 0; a < NumAgents; a++) begin : g_agent
+    for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_agent
       assign request[s][a] = pending_i[s][a] && line_room_q[a];
     end
   end
 
   smn_router_wavefront #(
       .ROWS(NUM_SLICES),
-      .COLS(NumAgents)
+      .COLS(NUM_AGENTS)
   ) u_wavefront (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -75,13 +76,13 @@ module smn_router_rdat
   end
 
   // Per agent: which slice was granted
-  logic [NumAgents-1:0] dest_granted;
-  logic [NumAgents-1:0][NUM_SLICES-1:0] dest_source;
+  logic [NUM_AGENTS-1:0] dest_granted;
+  logic [NUM_AGENTS-1:0][NUM_SLICES-1:0] dest_source;
 
   always_comb begin
     dest_granted = '0;
     dest_source  = '0;
-    for (int unsigned a = 0; a < NumAgents; a++) begin
+    for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
         dest_source[a][s] = slice_grant[s] && (slice_grant_col[s] == ColW'(a));
         dest_granted[a] |= dest_source[a][s];
@@ -90,10 +91,10 @@ module smn_router_rdat
   end
 
   // Streams into the agent FIFOs
-  stream_e [NumAgents-1:0] stream_q, stream_d;
-  logic [NumAgents-1:0][NUM_SLICES-1:0] source_q;
+  stream_e [NUM_AGENTS-1:0] stream_q, stream_d;
+  logic [NUM_AGENTS-1:0][NUM_SLICES-1:0] source_q;
 
-  for (genvar a = 0; a < NumAgents; a++) begin : g_dest
+  for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_dest
     rdat_t arriving;
     logic arriving_valid;
     agent_id_t arriving_agent;
@@ -169,17 +170,17 @@ module smn_router_rdat
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stream_q    <= {NumAgents{StreamIdle}};
+      stream_q    <= {NUM_AGENTS{StreamIdle}};
       source_q    <= '0;
-      room_q      <= {NumAgents{RoomW'(OutDepth)}};
+      room_q      <= {NUM_AGENTS{RoomW'(OutDepth)}};
       line_room_q <= '1;
     end else begin
       stream_q <= stream_d;
       room_q   <= room_d;
-      for (int unsigned a = 0; a < NumAgents; a++) begin
+      for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
         line_room_q[a] <= room_d[a] >= RoomW'(BeatsPerLine);
       end
-      for (int unsigned a = 0; a < NumAgents; a++) begin
+      for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
         if (dest_granted[a]) begin
           source_q[a] <= dest_source[a];
         end
@@ -192,13 +193,13 @@ module smn_router_rdat
 
   always_comb begin
     streaming = '0;
-    for (int unsigned a = 0; a < NumAgents; a++) begin
+    for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
       streaming |= (stream_q[a] != StreamIdle) ? source_q[a] : '0;
     end
   end
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_check
-    `SMN_ASSERT(GrantPending, grant_o[s].valid |-> pending_i[s][grant_o[s].agent])
+    `SMN_ASSERT(GrantPending, grant_o[s].valid |-> pending_i[s][slice_grant_col[s]])
     `SMN_ASSERT(SendOnlyWhenGranted, slice_valid_i[s] |-> streaming[s])
     `SMN_ASSERT_VALID_KNOWN(SliceDataKnown, slice_valid_i[s], slice_rdat_i[s])
   end

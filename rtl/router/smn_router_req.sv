@@ -17,6 +17,8 @@ module smn_router_req
   import smn_pkg::*;
 #(
     parameter int unsigned NUM_SLICES = 16,
+    parameter int unsigned NUM_AGENTS = NumAgents,
+    localparam int unsigned AgentBits = $clog2(NUM_AGENTS),
     localparam int unsigned Planes = 2,
     localparam int unsigned SliceFifoDepth = 4,
     localparam int unsigned SliceBits = $clog2(NUM_SLICES),
@@ -27,36 +29,36 @@ module smn_router_req
     input logic init_done_i,
 
     // Agents
-    input  logic [NumAgents-1:0] req_valid_i,
-    input  req_t [NumAgents-1:0] req_i,
-    output logic [NumAgents-1:0] req_credit_o,
+    input  logic [NUM_AGENTS-1:0] req_valid_i,
+    input  req_t [NUM_AGENTS-1:0] req_i,
+    output logic [NUM_AGENTS-1:0] req_credit_o,
 
     // Slices
-    output logic       [NUM_SLICES-1:0]                                slice_valid_o,
-    output slice_req_t [NUM_SLICES-1:0]                                slice_req_o,
-    input  logic       [NUM_SLICES-1:0]                                slice_ready_i,
-    input  logic       [NUM_SLICES-1:0][NumAgents-1:0][AllowanceW-1:0] slice_allowance_i
+    output logic       [NUM_SLICES-1:0]                                 slice_valid_o,
+    output slice_req_t [NUM_SLICES-1:0]                                 slice_req_o,
+    input  logic       [NUM_SLICES-1:0]                                 slice_ready_i,
+    input  logic       [NUM_SLICES-1:0][NUM_AGENTS-1:0][AllowanceW-1:0] slice_allowance_i
 );
 
-  function automatic int unsigned flight_total(logic [NumAgents-1:0][AllowanceW-1:0] counts);
+  function automatic int unsigned flight_total(logic [NUM_AGENTS-1:0][AllowanceW-1:0] counts);
     int unsigned total;
     total = 0;
-    for (int unsigned a = 0; a < NumAgents; a++) begin
+    for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
       total += 32'(counts[a]);
     end
     return total;
   endfunction
 
   // Ports
-  logic [NumAgents-1:0][Planes-1:0] offer_live;
-  logic [NumAgents-1:0][Planes-1:0][NUM_SLICES-1:0] offer_slice;
-  logic [NumAgents-1:0][Planes-1:0] port_grant;
-  req_t [NumAgents-1:0][Planes-1:0] port_transfer;
+  logic [NUM_AGENTS-1:0][Planes-1:0] offer_live;
+  logic [NUM_AGENTS-1:0][Planes-1:0][NUM_SLICES-1:0] offer_slice;
+  logic [NUM_AGENTS-1:0][Planes-1:0] port_grant;
+  req_t [NUM_AGENTS-1:0][Planes-1:0] port_transfer;
   logic [NUM_SLICES-1:0] slice_open;
-  logic [NUM_SLICES-1:0][NumAgents-1:0] room_one_q;
-  logic [NUM_SLICES-1:0][NumAgents-1:0] room_two_q;
+  logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] room_one_q;
+  logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] room_two_q;
 
-  for (genvar a = 0; a < NumAgents; a++) begin : g_port
+  for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_port
     logic [NUM_SLICES-1:0] port_room_one, port_room_two;
 
     for (genvar s = 0; s < NUM_SLICES; s++) begin : g_room
@@ -84,9 +86,9 @@ module smn_router_req
   end
 
   // Slice grants, one per plane, limited by room in the slice FIFO
-  logic [NUM_SLICES-1:0][Planes-1:0][NumAgents-1:0] plane_request;
-  logic [NUM_SLICES-1:0][Planes-1:0][NumAgents-1:0] plane_winner;
-  logic [NUM_SLICES-1:0][Planes-1:0][$clog2(NumAgents)-1:0] plane_winner_index;
+  logic [NUM_SLICES-1:0][Planes-1:0][NUM_AGENTS-1:0] plane_request;
+  logic [NUM_SLICES-1:0][Planes-1:0][NUM_AGENTS-1:0] plane_winner;
+  logic [NUM_SLICES-1:0][Planes-1:0][AgentBits-1:0] plane_winner_index;
   logic [NUM_SLICES-1:0][Planes-1:0] plane_any;
   logic [NUM_SLICES-1:0][Planes-1:0] plane_grant;
   logic [NUM_SLICES-1:0][AvailW-1:0] avail_q, avail_d;
@@ -96,13 +98,13 @@ module smn_router_req
     for (genvar p = 0; p < Planes; p++) begin : g_plane
       // Plane 0 asks for a free place in the request itself, so its winner
       // is already a grant and the port's credit count does not wait for it
-      for (genvar a = 0; a < NumAgents; a++) begin : g_request
+      for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_request
         assign plane_request[s][p][a] = offer_live[a][p] && offer_slice[a][p][s]
             && room_one_q[s][a] && ((p != 0) || slice_open[s]);
       end
 
       smn_rr_arb #(
-          .N(NumAgents)
+          .N(NUM_AGENTS)
       ) u_arb (
           .clk_i        (clk_i),
           .rst_ni       (rst_ni),
@@ -126,7 +128,7 @@ module smn_router_req
 
   always_comb begin
     port_grant = '0;
-    for (int unsigned a = 0; a < NumAgents; a++) begin
+    for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
       for (int unsigned p = 0; p < Planes; p++) begin
         for (int unsigned s = 0; s < NUM_SLICES; s++) begin
           port_grant[a][p] |= plane_grant[s][p] && plane_winner[s][p][a];
@@ -142,17 +144,17 @@ module smn_router_req
   // the pop and the two never overlap or leave a gap.
   typedef logic [AllowanceW-1:0] allowance_t;
 
-  allowance_t [NUM_SLICES-1:0][NumAgents-1:0] flight_q;
-  allowance_t [NUM_SLICES-1:0][NumAgents-1:0] flight_d;
-  logic [NUM_SLICES-1:0][NumAgents-1:0] granted;
-  logic [NUM_SLICES-1:0][NumAgents-1:0] room_one_d;
-  logic [NUM_SLICES-1:0][NumAgents-1:0] room_two_d;
+  allowance_t [NUM_SLICES-1:0][NUM_AGENTS-1:0] flight_q;
+  allowance_t [NUM_SLICES-1:0][NUM_AGENTS-1:0] flight_d;
+  logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] granted;
+  logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] room_one_d;
+  logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] room_two_d;
   logic [NUM_SLICES-1:0] popped_q;
-  agent_id_t [NUM_SLICES-1:0] popped_agent_q;
-  logic [NUM_SLICES-1:0][NumAgents-1:0] offered;
+  logic [NUM_SLICES-1:0][AgentBits-1:0] popped_agent_q;
+  logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] offered;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_flight
-    for (genvar a = 0; a < NumAgents; a++) begin : g_agent
+    for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_agent
       logic leave;
       logic [AllowanceW:0] base, allowance;
 
@@ -160,7 +162,7 @@ module smn_router_req
           || (offer_live[a][1] && offer_slice[a][1][s]);
       assign granted[s][a] = (plane_grant[s][0] && plane_winner[s][0][a])
           || (plane_grant[s][1] && plane_winner[s][1][a]);
-      assign leave = popped_q[s] && (popped_agent_q[s] == agent_id_t'(a));
+      assign leave = popped_q[s] && (popped_agent_q[s] == AgentBits'(a));
       assign base = {1'b0, flight_q[s][a]} - (AllowanceW + 1)'(leave);
       assign allowance = {1'b0, slice_allowance_i[s][a]};
 
@@ -190,7 +192,7 @@ module smn_router_req
       popped_q   <= slice_pop;
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
         if (slice_pop[s]) begin
-          popped_agent_q[s] <= slice_req_o[s].agent;
+          popped_agent_q[s] <= slice_req_o[s].agent[AgentBits-1:0];
         end
       end
     end
@@ -198,8 +200,8 @@ module smn_router_req
 
   // Crossbar selects for the next cycle
   logic [NUM_SLICES-1:0][Planes-1:0] lane_valid_q;
-  logic [NUM_SLICES-1:0][Planes-1:0][NumAgents-1:0] lane_select_q;
-  agent_id_t [NUM_SLICES-1:0][Planes-1:0] lane_agent_q;
+  logic [NUM_SLICES-1:0][Planes-1:0][NUM_AGENTS-1:0] lane_select_q;
+  logic [NUM_SLICES-1:0][Planes-1:0][AgentBits-1:0] lane_agent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -214,7 +216,7 @@ module smn_router_req
         for (int unsigned p = 0; p < Planes; p++) begin
           if (plane_grant[s][p]) begin
             lane_select_q[s][p] <= plane_winner[s][p];
-            lane_agent_q[s][p]  <= agent_id_t'(plane_winner_index[s][p]);
+            lane_agent_q[s][p]  <= plane_winner_index[s][p];
           end
         end
       end
@@ -238,10 +240,10 @@ module smn_router_req
     always_comb begin
       for (int unsigned p = 0; p < Planes; p++) begin
         lane_data[p].req = '0;
-        for (int unsigned a = 0; a < NumAgents; a++) begin
+        for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
           lane_data[p].req |= lane_select_q[s][p][a] ? port_transfer[a][p] : '0;
         end
-        lane_data[p].agent = lane_agent_q[s][p];
+        lane_data[p].agent = agent_id_t'(lane_agent_q[s][p]);
       end
     end
 

@@ -118,7 +118,8 @@ module smn_llc_top
   assign init_done_all = &slice_init_done;
 
   smn_router #(
-      .NUM_SLICES(NUM_SLICES)
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_AGENTS(NumAgents)
   ) u_router (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
