@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Router unit tests: each line is name, slices, seed, test, cycles
+# Router unit tests: each line is name, slices, agents, seed, test, cycles
 set -u
 
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)"
@@ -14,22 +14,28 @@ if [ ! -x tools/sim.sh ]; then
 fi
 
 tests=(
-  "random_4       4 1 random        4000"
-  "random_16     16 2 random        4000"
-  "reset_4        4 3 reset         3000"
-  "reset_16      16 4 reset         3000"
-  "latency_4      4 5 latency       100"
-  "latency_16    16 6 latency       100"
-  "saturate_req  16 7 saturate_req  10000"
-  "saturate_rdat 16 8 saturate_rdat 10000"
-  "stall_4        4 9 stall         4000"
-  "stall_16      16 10 stall        4000"
+  "random_4           4 17  1 random        4000"
+  "random_16         16 17  2 random        4000"
+  "reset_4            4 17  3 reset         3000"
+  "reset_16          16 17  4 reset         3000"
+  "latency_4          4 17  5 latency       100"
+  "latency_16        16 17  6 latency       100"
+  "saturate_req      16 17  7 saturate_req  10000"
+  "saturate_rdat     16 17  8 saturate_rdat 10000"
+  "stall_4            4 17  9 stall         4000"
+  "stall_16          16 17 10 stall         4000"
+  "random_4x4         4  4 11 random        4000"
+  "reset_4x4          4  4 12 reset         3000"
+  "latency_4x4        4  4 13 latency       100"
+  "stall_4x4          4  4 14 stall         4000"
+  "saturate_req_4x4   4  4 15 saturate_req  10000"
+  "saturate_rdat_4x4  4  4 16 saturate_rdat 10000"
 )
 
 run_one() {
-  local name=$1 slices=$2 seed=$3 test=$4 cycles=$5
+  local name=$1 slices=$2 agents=$3 seed=$4 test=$5 cycles=$6
   timeout 300 tools/sim.sh -Irtl/common -f dv/unit/router/router_tb.f --top tb_router \
-    --seed "$seed" -G "NUM_SLICES=$slices" "+TEST=$test" "+CYCLES=$cycles" \
+    --seed "$seed" -G "NUM_SLICES=$slices" -G "NUM_AGENTS=$agents" "+TEST=$test" "+CYCLES=$cycles" \
     > "$work/$name.log" 2>&1
   echo $? > "$work/$name.rc"
 }
@@ -48,7 +54,7 @@ wait
 passed=0
 failed=0
 for line in "${tests[@]}"; do
-  read -r name slices seed test cycles <<< "$line"
+  read -r name slices agents seed test cycles <<< "$line"
   rc=$(cat "$work/$name.rc" 2> /dev/null || echo 1)
   grep -E "saturation|latency,|Delivered|Stall at" "$work/$name.log" | sed "s/^/  $name: /"
   if [ "$rc" = "0" ] && grep -q "^TEST $test PASS" "$work/$name.log"; then

@@ -5,6 +5,14 @@ module tb_router;
   import smn_pkg::*;
 
   parameter int unsigned NUM_SLICES = 16;
+  parameter int unsigned NUM_AGENTS = NumAgents;
+
+  localparam int unsigned Cores = NUM_AGENTS - 1;
+
+  // Ports the directed tests watch, kept on cores at every size
+  localparam int unsigned LatencyAgent = (Cores > 3) ? 3 : 1;
+  localparam int unsigned LatencyCore = (Cores > 5) ? 5 : Cores - 1;
+  localparam int unsigned StalledCore = (Cores > 5) ? 5 : 0;
 
   localparam int unsigned SliceBits = $clog2(NUM_SLICES);
   localparam int unsigned RespLines = 32;
@@ -70,50 +78,51 @@ module tb_router;
   // DUT
   // ---------------------------------------------------------------------
 
-  logic        [ NumAgents-1:0]                                req_valid;
-  req_t        [ NumAgents-1:0]                                req;
-  logic        [ NumAgents-1:0]                                req_credit;
-  logic        [ NumAgents-1:0]                                wdat_valid;
-  wdat_t       [ NumAgents-1:0]                                wdat;
-  logic        [ NumAgents-1:0]                                wdat_credit;
-  logic        [  NumCores-1:0]                                srsp_valid;
-  srsp_t       [  NumCores-1:0]                                srsp;
-  logic        [  NumCores-1:0]                                srsp_credit;
-  logic        [ NumAgents-1:0]                                rdat_valid;
-  rdat_t       [ NumAgents-1:0]                                rdat;
-  logic        [ NumAgents-1:0]                                rdat_ready;
-  logic        [ NumAgents-1:0]                                rsp_valid;
-  rsp_t        [ NumAgents-1:0]                                rsp;
-  logic        [ NumAgents-1:0]                                rsp_ready;
-  logic        [  NumCores-1:0]                                snp_valid;
-  snp_t        [  NumCores-1:0]                                snp;
-  logic        [  NumCores-1:0]                                snp_ready;
+  logic        [NUM_AGENTS-1:0]                                 req_valid;
+  req_t        [NUM_AGENTS-1:0]                                 req;
+  logic        [NUM_AGENTS-1:0]                                 req_credit;
+  logic        [NUM_AGENTS-1:0]                                 wdat_valid;
+  wdat_t       [NUM_AGENTS-1:0]                                 wdat;
+  logic        [NUM_AGENTS-1:0]                                 wdat_credit;
+  logic        [     Cores-1:0]                                 srsp_valid;
+  srsp_t       [     Cores-1:0]                                 srsp;
+  logic        [     Cores-1:0]                                 srsp_credit;
+  logic        [NUM_AGENTS-1:0]                                 rdat_valid;
+  rdat_t       [NUM_AGENTS-1:0]                                 rdat;
+  logic        [NUM_AGENTS-1:0]                                 rdat_ready;
+  logic        [NUM_AGENTS-1:0]                                 rsp_valid;
+  rsp_t        [NUM_AGENTS-1:0]                                 rsp;
+  logic        [NUM_AGENTS-1:0]                                 rsp_ready;
+  logic        [     Cores-1:0]                                 snp_valid;
+  snp_t        [     Cores-1:0]                                 snp;
+  logic        [     Cores-1:0]                                 snp_ready;
 
-  logic        [NUM_SLICES-1:0]                                slice_req_valid;
-  slice_req_t  [NUM_SLICES-1:0]                                slice_req;
-  logic        [NUM_SLICES-1:0]                                slice_req_ready;
-  logic        [NUM_SLICES-1:0][NumAgents-1:0][AllowanceW-1:0] slice_req_allowance;
-  logic        [NUM_SLICES-1:0]                                slice_wdat_valid;
-  slice_wdat_t [NUM_SLICES-1:0]                                slice_wdat;
-  logic        [NUM_SLICES-1:0]                                slice_wdat_ready;
-  logic        [NUM_SLICES-1:0]                                slice_srsp_valid;
-  slice_srsp_t [NUM_SLICES-1:0]                                slice_srsp;
-  logic        [NUM_SLICES-1:0]                                slice_srsp_ready;
-  agent_vec_t  [NUM_SLICES-1:0]                                slice_rdat_pending;
-  grant_t      [NUM_SLICES-1:0]                                slice_rdat_grant;
-  logic        [NUM_SLICES-1:0]                                slice_rdat_valid;
-  slice_rdat_t [NUM_SLICES-1:0]                                slice_rdat;
-  agent_vec_t  [NUM_SLICES-1:0]                                slice_rsp_pending;
-  grant_t      [NUM_SLICES-1:0]                                slice_rsp_grant;
-  logic        [NUM_SLICES-1:0]                                slice_rsp_valid;
-  slice_rsp_t  [NUM_SLICES-1:0]                                slice_rsp;
-  core_vec_t   [NUM_SLICES-1:0]                                slice_snp_pending;
-  grant_t      [NUM_SLICES-1:0]                                slice_snp_grant;
-  logic        [NUM_SLICES-1:0]                                slice_snp_valid;
-  slice_snp_t  [NUM_SLICES-1:0]                                slice_snp;
+  logic        [NUM_SLICES-1:0]                                 slice_req_valid;
+  slice_req_t  [NUM_SLICES-1:0]                                 slice_req;
+  logic        [NUM_SLICES-1:0]                                 slice_req_ready;
+  logic        [NUM_SLICES-1:0][NUM_AGENTS-1:0][AllowanceW-1:0] slice_req_allowance;
+  logic        [NUM_SLICES-1:0]                                 slice_wdat_valid;
+  slice_wdat_t [NUM_SLICES-1:0]                                 slice_wdat;
+  logic        [NUM_SLICES-1:0]                                 slice_wdat_ready;
+  logic        [NUM_SLICES-1:0]                                 slice_srsp_valid;
+  slice_srsp_t [NUM_SLICES-1:0]                                 slice_srsp;
+  logic        [NUM_SLICES-1:0]                                 slice_srsp_ready;
+  logic        [NUM_SLICES-1:0][NUM_AGENTS-1:0]                 slice_rdat_pending;
+  grant_t      [NUM_SLICES-1:0]                                 slice_rdat_grant;
+  logic        [NUM_SLICES-1:0]                                 slice_rdat_valid;
+  slice_rdat_t [NUM_SLICES-1:0]                                 slice_rdat;
+  logic        [NUM_SLICES-1:0][NUM_AGENTS-1:0]                 slice_rsp_pending;
+  grant_t      [NUM_SLICES-1:0]                                 slice_rsp_grant;
+  logic        [NUM_SLICES-1:0]                                 slice_rsp_valid;
+  slice_rsp_t  [NUM_SLICES-1:0]                                 slice_rsp;
+  logic        [NUM_SLICES-1:0][     Cores-1:0]                 slice_snp_pending;
+  grant_t      [NUM_SLICES-1:0]                                 slice_snp_grant;
+  logic        [NUM_SLICES-1:0]                                 slice_snp_valid;
+  slice_snp_t  [NUM_SLICES-1:0]                                 slice_snp;
 
   smn_router #(
-      .NUM_SLICES(NUM_SLICES)
+      .NUM_SLICES(NUM_SLICES),
+      .NUM_AGENTS(NUM_AGENTS)
   ) dut (
       .clk_i                (clk),
       .rst_ni               (rst_n),
@@ -180,18 +189,18 @@ module tb_router;
   endfunction
 
   // In order per source and destination
-  req_t exp_req[NumAgents][NUM_SLICES][$];
-  int unsigned exp_req_sent[NumAgents][NUM_SLICES][$];
-  wdat_t exp_wdat[NumAgents][NUM_SLICES][$];
-  srsp_t exp_srsp[NumCores][NUM_SLICES][$];
-  rdat_t exp_rdat[NUM_SLICES][NumAgents][$];
-  rsp_t exp_rsp[NUM_SLICES][NumAgents][$];
-  snp_t exp_snp[NUM_SLICES][NumCores][$];
+  req_t exp_req[NUM_AGENTS][NUM_SLICES][$];
+  int unsigned exp_req_sent[NUM_AGENTS][NUM_SLICES][$];
+  wdat_t exp_wdat[NUM_AGENTS][NUM_SLICES][$];
+  srsp_t exp_srsp[Cores][NUM_SLICES][$];
+  rdat_t exp_rdat[NUM_SLICES][NUM_AGENTS][$];
+  rsp_t exp_rsp[NUM_SLICES][NUM_AGENTS][$];
+  snp_t exp_snp[NUM_SLICES][Cores][$];
 
   // Counters for the figures
-  int unsigned sent_req[NumAgents];
+  int unsigned sent_req[NUM_AGENTS];
   int unsigned got_req[NUM_SLICES];
-  int unsigned got_rdat_beats[NumAgents];
+  int unsigned got_rdat_beats[NUM_AGENTS];
   int unsigned serial;
   int unsigned total_wdat, total_srsp, total_rsp, total_snp;
 
@@ -199,11 +208,11 @@ module tb_router;
   // Agents: credits and inbound traffic
   // ---------------------------------------------------------------------
 
-  int held_req[NumAgents];
-  bit inject_req[NumAgents];
-  req_t inject_value[NumAgents];
-  int held_wdat[NumAgents];
-  int held_srsp[NumCores];
+  int held_req[NUM_AGENTS];
+  bit inject_req[NUM_AGENTS];
+  req_t inject_value[NUM_AGENTS];
+  int held_wdat[NUM_AGENTS];
+  int held_srsp[Cores];
   logic init_done_q;
 
   function automatic req_t random_req(int unsigned agent);
@@ -234,17 +243,17 @@ module tb_router;
       req_valid  <= '0;
       wdat_valid <= '0;
       srsp_valid <= '0;
-      for (int a = 0; a < NumAgents; a++) begin
+      for (int a = 0; a < NUM_AGENTS; a++) begin
         held_req[a]  = 0;
         held_wdat[a] = 0;
       end
-      for (int c = 0; c < NumCores; c++) begin
+      for (int c = 0; c < Cores; c++) begin
         held_srsp[c] = 0;
       end
     end else begin
       // Credits seen in this cycle are usable from the next
-      for (int a = 0; a < NumAgents; a++) begin
-        if (req_credit[a] || wdat_credit[a] || (a < NumCores && srsp_credit[a])) begin
+      for (int a = 0; a < NUM_AGENTS; a++) begin
+        if (req_credit[a] || wdat_credit[a] || (a < Cores && srsp_credit[a])) begin
           if (!init_done_q) begin
             fail($sformatf("agent %0d got a credit before initialization was done", a));
           end
@@ -258,7 +267,7 @@ module tb_router;
           fail($sformatf("agent %0d holds %0d WDAT credits", a, held_wdat[a]));
         end
       end
-      for (int c = 0; c < NumCores; c++) begin
+      for (int c = 0; c < Cores; c++) begin
         held_srsp[c] += srsp_credit[c];
         if (held_srsp[c] > int'(SrspCredits)) begin
           fail($sformatf("core %0d holds %0d SRSP credits", c, held_srsp[c]));
@@ -266,10 +275,10 @@ module tb_router;
       end
 
       // New transfers
-      for (int a = 0; a < NumAgents; a++) begin
+      for (int a = 0; a < NUM_AGENTS; a++) begin
         bit may_send;
         bit stalled;
-        may_send = traffic_on && (a < NumCores || io_traffic);
+        may_send = traffic_on && (a < Cores || io_traffic);
         stalled  = (a == stalled_agent);
 
         req_valid[a] <= 1'b0;
@@ -304,7 +313,7 @@ module tb_router;
           exp_wdat[a][w.slice].push_back(w);
         end
 
-        if (a < NumCores) begin
+        if (a < Cores) begin
           srsp_valid[a] <= 1'b0;
           if (may_send && held_srsp[a] > 0 && chance(srsp_rate)) begin
             srsp_t r;
@@ -335,7 +344,7 @@ module tb_router;
   // allowance left is an error, because it could sit in the buffer and keep
   // other agents out.
   int unsigned slice_buffer[NUM_SLICES][$];
-  int busy[NUM_SLICES][NumAgents];
+  int busy[NUM_SLICES][NUM_AGENTS];
   int unsigned retire_agent[NUM_SLICES][$];
   longint retire_due[NUM_SLICES][$];
   int unsigned stall_waits, stall_worst_wait;
@@ -372,7 +381,7 @@ module tb_router;
           int a;
           a = int'(slice_req[s].agent);
           got_req[s]++;
-          if (a >= NumAgents) begin
+          if (a >= NUM_AGENTS) begin
             fail($sformatf("slice %0d got a request from agent %0d", s, a));
           end else if (exp_req[a][s].size() == 0) begin
             fail($sformatf("slice %0d got an unexpected request from agent %0d", s, a));
@@ -433,7 +442,7 @@ module tb_router;
           stall_peak_trackers = busy[s][stalled_agent];
         end
 
-        for (int a = 0; a < NumAgents; a++) begin
+        for (int a = 0; a < NUM_AGENTS; a++) begin
           int left;
           left = int'(tracker_limit) - busy[s][a] - buffered(s, a);
           if (left < 0) left = 0;
@@ -444,7 +453,7 @@ module tb_router;
         if (slice_wdat_valid[s] && slice_wdat_ready[s]) begin
           int a;
           a = int'(slice_wdat[s].agent);
-          if (a >= NumAgents || exp_wdat[a][s].size() == 0) begin
+          if (a >= NUM_AGENTS || exp_wdat[a][s].size() == 0) begin
             fail($sformatf("slice %0d got unexpected WDAT from agent %0d", s, a));
           end else if (exp_wdat[a][s][0] != slice_wdat[s].wdat) begin
             fail($sformatf("slice %0d got WDAT out of order from agent %0d", s, a));
@@ -479,13 +488,13 @@ module tb_router;
   // ---------------------------------------------------------------------
 
   // Lines waiting per slice and agent, each a message of one or two beats
-  rdat_t rdat_queue[NUM_SLICES][NumAgents][$];
+  rdat_t rdat_queue[NUM_SLICES][NUM_AGENTS][$];
   int unsigned rdat_lines[NUM_SLICES];
-  rsp_t rsp_queue[NUM_SLICES][NumAgents][$];
+  rsp_t rsp_queue[NUM_SLICES][NUM_AGENTS][$];
   int unsigned rsp_count[NUM_SLICES];
-  snp_t snp_queue[NUM_SLICES][NumCores][$];
+  snp_t snp_queue[NUM_SLICES][Cores][$];
   int unsigned snp_count[NUM_SLICES];
-  int unsigned snp_withdrawn_at[NUM_SLICES][NumCores];
+  int unsigned snp_withdrawn_at[NUM_SLICES][Cores];
   int unsigned total_withdrawn, total_stale_grants;
 
   // Stream state: 0 idle, 1 beat 0 out, 2 beat 1 out
@@ -495,7 +504,7 @@ module tb_router;
 
   function automatic int unsigned random_dest(int unsigned dests);
     if (saturate_rdat) begin
-      return $urandom_range(NumCores - 1, 0);
+      return $urandom_range(Cores - 1, 0);
     end
     return $urandom_range(dests - 1, 0);
   endfunction
@@ -520,7 +529,7 @@ module tb_router;
         grant_now = slice_rdat_grant[s].valid;
         d = slice_rdat_grant[s].agent;
         if (grant_now) begin
-          if (d >= NumAgents || rdat_queue[s][d].size() == 0) begin
+          if (d >= NUM_AGENTS || rdat_queue[s][d].size() == 0) begin
             fail($sformatf("RDAT grant to slice %0d for agent %0d with nothing pending", s, d));
             grant_now = 0;
           end else if (rdat_stream[s] == 1) begin
@@ -556,7 +565,7 @@ module tb_router;
         slice_rsp_valid[s] <= 1'b0;
         if (slice_rsp_grant[s].valid) begin
           d = slice_rsp_grant[s].agent;
-          if (d >= NumAgents || rsp_queue[s][d].size() == 0) begin
+          if (d >= NUM_AGENTS || rsp_queue[s][d].size() == 0) begin
             fail($sformatf("RSP grant to slice %0d for agent %0d with nothing pending", s, d));
           end else begin
             slice_rsp_t out;
@@ -572,11 +581,10 @@ module tb_router;
         slice_snp_valid[s] <= 1'b0;
         if (slice_snp_grant[s].valid) begin
           d = slice_snp_grant[s].agent;
-          if (d < NumCores && snp_queue[s][d].size() == 0 && snp_withdrawn_at[s][d] + 1 == cycle)
-          begin
+          if (d < Cores && snp_queue[s][d].size() == 0 && snp_withdrawn_at[s][d] + 1 == cycle) begin
             // Granted on the pending bit of the cycle it was withdrawn in
             total_stale_grants++;
-          end else if (d >= NumCores || snp_queue[s][d].size() == 0) begin
+          end else if (d >= Cores || snp_queue[s][d].size() == 0) begin
             fail($sformatf("SNP grant to slice %0d for core %0d with nothing pending", s, d));
           end else begin
             slice_snp_t out;
@@ -592,7 +600,7 @@ module tb_router;
         // A snoop can be withdrawn, as when its slot gives up. The router
         // may still grant it on the stale pending bit, and then gets nothing.
         if (traffic_on && chance(snp_withdraw_rate)) begin
-          d = $urandom_range(NumCores - 1, 0);
+          d = $urandom_range(Cores - 1, 0);
           if (snp_queue[s][d].size() != 0) begin
             void'(snp_queue[s][d].pop_back());
             snp_count[s]--;
@@ -606,7 +614,7 @@ module tb_router;
             rdat_rate
         ))) begin
           rdat_t line;
-          d = random_dest(NumAgents);
+          d = random_dest(NUM_AGENTS);
           line.data = {8{$urandom()}};
           line.beat = 1'b0;
           line.last = atomic_lines && chance(10);
@@ -624,7 +632,7 @@ module tb_router;
         end
         if (traffic_on && rsp_count[s] < RspSlots && chance(rsp_rate)) begin
           rsp_t r;
-          d = random_dest(NumAgents);
+          d = random_dest(NUM_AGENTS);
           r.kind = rsp_kind_e'($urandom_range(1, 0));
           r.txn_id = txn_id_t'($urandom());
           r.slice = slice_id_t'(s);
@@ -636,7 +644,7 @@ module tb_router;
         end
         if (traffic_on && snp_count[s] < SnoopSlots && chance(snp_rate)) begin
           snp_t n;
-          d = $urandom_range(NumCores - 1, 0);
+          d = $urandom_range(Cores - 1, 0);
           n.kind = snp_kind_e'($urandom_range(2, 0));
           n.line_addr = {$urandom(), 8'($urandom())};
           n.slice = slice_id_t'(s);
@@ -646,10 +654,10 @@ module tb_router;
         end
 
         // Pending reflects this cycle's grant and the new messages
-        for (int a = 0; a < NumAgents; a++) begin
+        for (int a = 0; a < NUM_AGENTS; a++) begin
           slice_rdat_pending[s][a] <= (rdat_queue[s][a].size() != 0);
           slice_rsp_pending[s][a]  <= (rsp_queue[s][a].size() != 0);
-          if (a < NumCores) begin
+          if (a < Cores) begin
             slice_snp_pending[s][a] <= (snp_queue[s][a].size() != 0);
           end
         end
@@ -662,20 +670,20 @@ module tb_router;
   // ---------------------------------------------------------------------
 
   // Beat 1 that must follow an accepted beat 0 with no other beat between
-  bit rdat_mid_line [NumAgents];
-  bit rdat_beat1_due[NumAgents];
+  bit rdat_mid_line [NUM_AGENTS];
+  bit rdat_beat1_due[NUM_AGENTS];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rdat_ready <= '0;
       rsp_ready  <= '0;
       snp_ready  <= '0;
-      for (int a = 0; a < NumAgents; a++) begin
+      for (int a = 0; a < NUM_AGENTS; a++) begin
         rdat_mid_line[a]  = 0;
         rdat_beat1_due[a] = 0;
       end
     end else begin
-      for (int a = 0; a < NumAgents; a++) begin
+      for (int a = 0; a < NUM_AGENTS; a++) begin
         if (rdat_beat1_due[a] && !rdat_valid[a]) begin
           fail($sformatf("agent %0d: beat 1 did not follow beat 0", a));
         end
@@ -715,7 +723,7 @@ module tb_router;
           end
         end
 
-        if (a < NumCores && snp_valid[a] && snp_ready[a]) begin
+        if (a < Cores && snp_valid[a] && snp_ready[a]) begin
           int s;
           s = int'(snp[a].slice);
           if (s >= NUM_SLICES || exp_snp[s][a].size() == 0 || exp_snp[s][a][0] != snp[a]) begin
@@ -728,7 +736,7 @@ module tb_router;
 
         rdat_ready[a] <= chance(agent_ready_rate);
         rsp_ready[a]  <= chance(agent_ready_rate);
-        if (a < NumCores) begin
+        if (a < Cores) begin
           snp_ready[a] <= chance(agent_ready_rate);
         end
       end
@@ -748,7 +756,7 @@ module tb_router;
   endtask
 
   task automatic reset_models();
-    for (int a = 0; a < NumAgents; a++) begin
+    for (int a = 0; a < NUM_AGENTS; a++) begin
       for (int s = 0; s < NUM_SLICES; s++) begin
         exp_req[a][s].delete();
         exp_req_sent[a][s].delete();
@@ -758,7 +766,7 @@ module tb_router;
         exp_rsp[s][a].delete();
         rdat_queue[s][a].delete();
         rsp_queue[s][a].delete();
-        if (a < NumCores) begin
+        if (a < Cores) begin
           exp_srsp[a][s].delete();
           exp_snp[s][a].delete();
           snp_queue[s][a].delete();
@@ -800,10 +808,10 @@ module tb_router;
       @(posedge clk);
       for (int s = 0; s < NUM_SLICES; s++) begin
         left += rdat_lines[s] + rsp_count[s] + snp_count[s];
-        for (int a = 0; a < NumAgents; a++) begin
+        for (int a = 0; a < NUM_AGENTS; a++) begin
           left += exp_req[a][s].size() + exp_wdat[a][s].size() + exp_rdat[s][a].size()
               + exp_rsp[s][a].size();
-          if (a < NumCores) begin
+          if (a < Cores) begin
             left += exp_srsp[a][s].size() + exp_snp[s][a].size();
           end
         end
@@ -818,13 +826,13 @@ module tb_router;
   // Credits come back to the full depth once the ports are empty
   task automatic check_credits_returned();
     wait_cycles(2 * ReqCredits + 4);
-    for (int a = 0; a < NumAgents; a++) begin
+    for (int a = 0; a < NUM_AGENTS; a++) begin
       if (held_req[a] != int'(ReqCredits) || held_wdat[a] != int'(WdatCredits)) begin
         fail($sformatf(
              "agent %0d holds %0d REQ and %0d WDAT credits when idle", a, held_req[a], held_wdat[a]
              ));
       end
-      if (a < NumCores && held_srsp[a] != int'(SrspCredits)) begin
+      if (a < Cores && held_srsp[a] != int'(SrspCredits)) begin
         fail($sformatf("core %0d holds %0d SRSP credits when idle", a, held_srsp[a]));
       end
     end
@@ -890,11 +898,11 @@ module tb_router;
     tracker_limit = $urandom_range(6, 2);
     hold_min = 1;
     hold_max = 12;
-    // About 0.4 requests a cycle toward the focus slice from the others
-    req_rate = (NUM_SLICES >= 16) ? 15 : 8;
+    // About 0.4 requests a cycle toward the focus slice from the others at 16 cores
+    req_rate = ((NUM_SLICES >= 16) ? 15 : 8) * NumCores / Cores;
     focus_slice = $urandom_range(NUM_SLICES - 1, 0);
     focus_percent = 10;
-    stalled_agent = 5;
+    stalled_agent = StalledCore;
     slice_ready_rate = 90;
     issue_rate = 90;
     stall_waits = 0;
@@ -908,7 +916,7 @@ module tb_router;
     traffic_on = 0;
     for (int unsigned k = 0; k < 400; k++) begin
       others_left = 0;
-      for (int a = 0; a < NumAgents; a++) begin
+      for (int a = 0; a < NUM_AGENTS; a++) begin
         if (a != stalled_agent) others_left += exp_req[a][focus_slice].size();
       end
       if (others_left == 0) break;
@@ -977,10 +985,10 @@ module tb_router;
 
     // REQ: from the cycle the port sees valid to the cycle the slice does
     @(negedge clk);
-    inject_value[3] = random_req(3);
-    inject_req[3] = 1;
-    target = expected_slice(inject_value[3].addr);
-    while (!req_valid[3]) begin
+    inject_value[LatencyAgent] = random_req(LatencyAgent);
+    inject_req[LatencyAgent] = 1;
+    target = expected_slice(inject_value[LatencyAgent].addr);
+    while (!req_valid[LatencyAgent]) begin
       @(negedge clk);
     end
     sent_at = cycle;
@@ -1001,14 +1009,14 @@ module tb_router;
       line = '0;
       line.slice = slice_id_t'(NUM_SLICES - 1);
       line.data = 256'hABCD;
-      rdat_queue[NUM_SLICES-1][5].push_back(line);
+      rdat_queue[NUM_SLICES-1][LatencyCore].push_back(line);
       rdat_lines[NUM_SLICES-1]++;
     end
-    while (!slice_rdat_pending[NUM_SLICES-1][5]) begin
+    while (!slice_rdat_pending[NUM_SLICES-1][LatencyCore]) begin
       @(negedge clk);
     end
     sent_at = cycle;
-    while (!rdat_valid[5]) begin
+    while (!rdat_valid[LatencyCore]) begin
       @(negedge clk);
     end
     seen_at = cycle;
@@ -1022,7 +1030,7 @@ module tb_router;
   // Saturation: every core sends whenever it holds a credit, uniform over slices
   task automatic test_saturate_req();
     int unsigned window;
-    int unsigned start_count[NumAgents];
+    int unsigned start_count[NUM_AGENTS];
     real worst, rate;
     set_random_traffic();
     wdat_rate = 0;
@@ -1041,20 +1049,20 @@ module tb_router;
     start(10);
     traffic_on = 1;
     wait_cycles(500);
-    for (int a = 0; a < NumAgents; a++) begin
+    for (int a = 0; a < NUM_AGENTS; a++) begin
       start_count[a] = sent_req[a];
     end
     window = traffic_cycles;
     wait_cycles(window);
     worst = 1.0;
-    for (int a = 0; a < NumCores; a++) begin
+    for (int a = 0; a < Cores; a++) begin
       rate = real'(sent_req[a] - start_count[a]) / real'(window);
       if (rate < worst) begin
         worst = rate;
       end
     end
     $display("REQ saturation: lowest core %.3f requests a cycle over %0d cycles", worst, window);
-    for (int a = 0; a < NumCores; a++) begin
+    for (int a = 0; a < Cores; a++) begin
       $display("  core %2d: %.3f", a, real'(sent_req[a] - start_count[a]) / real'(window));
     end
     if (worst < 0.9) begin
@@ -1066,7 +1074,7 @@ module tb_router;
   // Saturation: every slice keeps its response queue full, uniform over cores
   task automatic test_saturate_rdat();
     int unsigned window;
-    int unsigned start_count[NumAgents];
+    int unsigned start_count[NUM_AGENTS];
     real worst, rate;
     set_random_traffic();
     req_rate = 0;
@@ -1081,20 +1089,20 @@ module tb_router;
     start(10);
     traffic_on = 1;
     wait_cycles(500);
-    for (int a = 0; a < NumAgents; a++) begin
+    for (int a = 0; a < NUM_AGENTS; a++) begin
       start_count[a] = got_rdat_beats[a];
     end
     window = traffic_cycles;
     wait_cycles(window);
     worst = 1.0;
-    for (int a = 0; a < NumCores; a++) begin
+    for (int a = 0; a < Cores; a++) begin
       rate = real'(got_rdat_beats[a] - start_count[a]) / real'(window);
       if (rate < worst) begin
         worst = rate;
       end
     end
     $display("RDAT saturation: lowest core %.3f beats a cycle over %0d cycles", worst, window);
-    for (int a = 0; a < NumCores; a++) begin
+    for (int a = 0; a < Cores; a++) begin
       $display("  core %2d: %.3f", a, real'(got_rdat_beats[a] - start_count[a]) / real'(window));
     end
     if (worst < 0.9) begin
@@ -1148,14 +1156,15 @@ module tb_router;
       requests = 0;
       beats = 0;
       for (int s = 0; s < NUM_SLICES; s++) requests += got_req[s];
-      for (int a = 0; a < NumAgents; a++) beats += got_rdat_beats[a];
+      for (int a = 0; a < NUM_AGENTS; a++) beats += got_rdat_beats[a];
       $display("Delivered: %0d REQ, %0d WDAT, %0d SRSP, %0d RDAT beats, %0d RSP, %0d SNP",
                requests, total_wdat, total_srsp, beats, total_rsp, total_snp);
       $display("Withdrawn: %0d SNP, %0d of them granted on a stale pending bit", total_withdrawn,
                total_stale_grants);
     end
     if (errors == 0) begin
-      $display("TEST %s PASS (%0d slices, %0d cycles)", test_name, NUM_SLICES, cycle);
+      $display("TEST %s PASS (%0d agents, %0d slices, %0d cycles)", test_name, NUM_AGENTS,
+               NUM_SLICES, cycle);
       $finish;
     end else begin
       $display("TEST %s FAIL (%0d errors)", test_name, errors);
