@@ -55,7 +55,8 @@ Units
      - Ports, parameters and wiring.
    * - ``smn_router``
      - 1
-     - Six networks between 17 ports and the slices, credits, slice hash.
+     - Six networks between the agent ports (17 in the LLC) and the slices,
+       credits, slice hash.
    * - ``smn_slice``
      - per slice
      - Wrapper for the units below.
@@ -594,6 +595,13 @@ Router
 The router has six separate networks, so responses never wait behind
 requests.
 
+The agent count is a parameter of ``smn_router`` (``NUM_AGENTS``), like the
+slice count. The LLC top sets it to the package's 17, and the layout and the
+router testbench also build a router of 4 agents by 4 slices. The last agent
+is always the I/O port, so there are ``NUM_AGENTS - 1`` SRSP and SNP ports.
+Agent numbers inside the router are as wide as the count needs, and the
+messages to and from the slices carry them in the package's 5-bit field.
+
 REQ
 ---
 
@@ -652,9 +660,10 @@ A line holds its slice and its agent for two cycles, so RDAT grants are made
 in two-cycle frames by a wavefront allocator. The request matrix has a bit
 for every slice with a whole line queued for an agent whose five-beat output
 FIFO has room for two beats. In the first cycle of a frame the allocator
-samples the matrix, pads it to 17 by 17 and rotates its columns so that the
-diagonal with top priority comes first. It then visits the 17 wrapped
-diagonals in order, eleven in the first cycle and six in the second, and a
+samples the matrix, pads it to a square (17 by 17 in the LLC) and rotates
+its columns so that the diagonal with top priority comes first. It then
+visits the wrapped diagonals in order, two thirds of them in the first cycle
+(eleven of 17) and the rest in the second, and a
 cell wins when its slice and its agent are both still free. Whether an
 agent's FIFO has room for a whole line is registered a cycle ahead, because
 the first stage needs all of its cycle. The result is a maximal matching, so no
