@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write a Liberty timing model of a synthesized block from its ports.txt."""
+"""Write a Liberty timing model of a synthesized block from the port times its own run measured."""
 
 import argparse
 import re
@@ -13,6 +13,7 @@ INPUT_DELAY = re.compile(r"^\s*([-\d.]+)\s+[-\d.]+\s+input delay and latency$")
 # An input delay of 0 has no line of its own; the path then starts at the port at 0
 PORT_START = re.compile(r"^\s*[-\d.]+\s+([-\d.]+)\s+[v^]\s.*\(port\)")
 REQUIRED = re.compile(r"^\s*([-\d.]+)\s+required$")
+ARRIVAL = re.compile(r"^\s*([-\d.]+)\s+arrival at \S+ \(port\)$")
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (\S+)")
 BIT = re.compile(r"^(\S+)\[(\d+)\]$")
 NO_PATH = "no path is found"
@@ -33,21 +34,26 @@ def read_ports(path):
             group["untimed"] = True
         elif (m := ENDPOINT.match(line)) and "end" not in group:
             group["end"] = m.group(1)
+            group["slack"] = float(m.group(2))
         elif (m := INPUT_DELAY.match(line)) and "delay" not in group:
             group["delay"] = float(m.group(1))
         elif (m := PORT_START.match(line)) and "delay" not in group and group["direction"] == "inputs":
             group["delay"] = float(m.group(1))
         elif (m := REQUIRED.match(line)) and "required" not in group:
             group["required"] = float(m.group(1))
+        elif (m := ARRIVAL.match(line)) and "arrival" not in group:
+            group["arrival"] = float(m.group(1))
     for group in groups:
         if "bits" not in group:
             raise ValueError(f"{path}: {group['name']} has no Bits line")
         if group.get("untimed"):
             continue
+        if "slack" not in group:
+            raise ValueError(f"{path}: {group['name']} has no slack")
         if group["direction"] == "inputs" and "delay" not in group:
             raise ValueError(f"{path}: {group['name']} has no input delay")
-        if group["direction"] == "outputs" and "required" not in group:
-            raise ValueError(f"{path}: {group['name']} has no required time")
+        if group["direction"] == "outputs" and ("required" not in group or "arrival" not in group):
+            raise ValueError(f"{path}: {group['name']} has no required or arrival time")
         # An input whose worst path ends at an output would need a
         # combinational arc, which this model does not write
         if group["direction"] == "inputs" and "/" not in group.get("end", "/"):
@@ -59,13 +65,25 @@ def scalar(name, value):
     return f'{name} (scalar) {{ values ("{value:.1f}"); }}'
 
 
-def pin_text(group, period, indent):
+def port_times(group, margin):
+    """Latest input arrival or earliest output time that the block's own run supports.
+
+    The port report is taken before repair, and repair can add up to about
+    the margin to a path, so only slack beyond the margin is given away. The
+    budget the block met after repair (its input delay, or its output's
+    required time) always holds.
+    """
+    if group["direction"] == "inputs":
+        return group["delay"] + max(0.0, group["slack"] - margin)
+    return min(group["required"], group["arrival"] + margin)
+
+
+def pin_text(group, period, margin, indent):
     lines = [f"direction : {'input' if group['direction'] == 'inputs' else 'output'};"]
     if group["direction"] == "inputs":
         lines.append("capacitance : 0.6;")
         if not group.get("untimed"):
-            # The block was shown to meet its clock with this input delay
-            setup = period - group["delay"]
+            setup = period - port_times(group, margin)
             lines += [
                 "timing () {",
                 '  related_pin : "clk_i";',
@@ -75,8 +93,7 @@ def pin_text(group, period, indent):
                 "}",
             ]
     elif not group.get("untimed"):
-        # The block was shown to have each output ready by this time
-        ready = group["required"]
+        ready = port_times(group, margin)
         lines += [
             "timing () {",
             '  related_pin : "clk_i";',
@@ -97,6 +114,10 @@ def main():
     parser.add_argument("--log", type=Path, required=True)
     parser.add_argument("--ports", type=Path, required=True)
     parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("--margin", type=float, required=True,
+                        help="ps that repair may add to a port path after the port report")
+    parser.add_argument("--table", type=Path,
+                        help="also write each port's figure and budget as a text table")
     args = parser.parse_args()
 
     try:
@@ -157,10 +178,21 @@ def main():
             text.append(f"      bus_type : bus_{group['width']};")
         else:
             text.append(f"    pin ({group['name']}) {{")
-        text += pin_text(group, args.period, "      ")
+        text += pin_text(group, args.period, args.margin, "      ")
         text.append("    }")
     text += ["  }", "}"]
     args.out.write_text("\n".join(text) + "\n")
+
+    if args.table:
+        rows = [f"{'port':<24} {'direction':<9} {'budget':>7} {'model':>7}"]
+        for group in groups:
+            if group.get("untimed"):
+                rows.append(f"{group['name']:<24} {group['direction']:<9} {'none':>7} {'none':>7}")
+                continue
+            budget = group["delay"] if group["direction"] == "inputs" else group["required"]
+            rows.append(f"{group['name']:<24} {group['direction']:<9} {budget:7.0f} "
+                        f"{port_times(group, args.margin):7.0f}")
+        args.table.write_text("\n".join(rows) + "\n")
     return 0
 
 
