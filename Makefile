@@ -78,12 +78,14 @@ synth: $(addprefix synth-,$(SYN_BLOCKS))
 	$(SYNTH_SUMMARY) --period $(SYN_PERIOD) --out $(BUILD)/synth/summary.txt \
 	  --boxes llc:slice:16 $(addprefix $(BUILD)/synth/,$(SYN_BLOCKS))
 
-# The whole LLC reads the slice through the timing model of the slice run
+# The whole LLC reads the slice through a timing model written from the port
+# times of the slice run of the same make synth
 synth-llc: synth-slice-model
 
 synth-slice-model: synth-slice
 	$(BLOCK_MODEL) --cell smn_slice --period $(SYN_PERIOD) --log $(BUILD)/synth/slice/synth.log \
-	  --ports $(BUILD)/synth/slice/ports.txt --out $(BUILD)/synth/slice/smn_slice.lib
+	  --ports $(BUILD)/synth/slice/ports.txt --margin $(SYN_PORT_MARGIN) \
+	  --out $(BUILD)/synth/slice/smn_slice.lib --table $(BUILD)/synth/slice/model_ports.txt
 
 synth-%:
 	@echo "synthesis, $* block"

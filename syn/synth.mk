@@ -19,11 +19,17 @@ SYN_LIBS := $(addprefix $(SYN_LIB_DIR)/,$(SYN_CELL_LIBS)) \
   $(addprefix $(SYN_LIB_DIR)/,$(addsuffix .lib,$(SYN_MACROS)))
 
 # Ports between blocks are listed in SYN_INNER_PORTS and get half the period
-# on each side, unless SYN_PORT_FIGURES gives them a figure. A figure is where
-# the driving block's output was ready in its own run (the worst bit in its
-# ports.txt) plus 80 ps for the port buffer and the real load that the layout
-# estimate adds, rounded up to 10 ps. The receiver takes it as its input
-# delay and the driver the rest of the period as its output delay.
+# on each side, unless SYN_PORT_FIGURES gives them a split. The splits are
+# budgets for the block runs, so that each block closes its own side: the
+# receiver takes the split as its input delay and the driver the rest of the
+# period as its output delay. The whole-LLC run does not use them. It times
+# the router and the monitor in place and reads the slice through a model
+# of the port times that the slice run of the same make synth measured.
+#
+# SYN_PORT_MARGIN is what repair can add to a port path after the port
+# report (the port buffer and the real load, 65 ps on the paths we checked).
+# The model gives away only the slice's port slack beyond it.
+SYN_PORT_MARGIN := 80
 
 # Units are named by the instance prefix of their endpoints. The tag pipe's
 # ECC correction, directory decision and victim choice hold no registers of
