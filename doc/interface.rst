@@ -1872,7 +1872,8 @@ Indexed registers are 4 bytes apart: *s* is a slice (0 to
      - RegErrInject
      - RW
      - 0
-     - ``SLICE`` [3:0], ``KIND`` [6:4]. A write arms one injection
+     - ``SLICE`` [3:0], ``KIND`` [6:4], ``BIT`` [14:8], ``WORD`` [17:16],
+       ``BEAT`` [18]. A write arms one injection
    * - 0x0700
      - RegIrqStatus
      - RO, W1C
@@ -2241,38 +2242,140 @@ KIND Error                Fields filled in
 Kinds 1 (tag corrected) and 3 (data corrected) are never logged. Fields that
 do not apply to a kind read as zero.
 
-RegErrInject arms one injection in slice ``SLICE`` with ``KIND``:
+RegErrInject arms one injection in slice ``SLICE`` with ``KIND``. The
+injection inverts bit ``BIT`` of one stored code word. A two-bit kind also
+inverts the next bit up, or bit 0 when ``BIT`` is the last bit of the word.
 
 ==== ================ ==================================================================
 KIND Injection        Effect
 ==== ================ ==================================================================
 0    none             Nothing is armed
-1    tag, single bit  The next tag row write in the slice that holds a valid way flips
-                      one bit of the lowest-numbered valid way's codeword. The next pass
-                      that reads the set corrects it and counts it
+1    tag, one bit     The next tag row write in the slice that holds a valid way inverts
+                      bit ``BIT`` of the lowest-numbered valid way's code word. A way
+                      with an uncorrectable tag is not a candidate. The next pass that
+                      reads the set corrects the way, rewrites the row and counts one
 2    tag, two bits    As kind 1 with two bits. The way becomes uncorrectable, with the
                       effects given in `Errors`_
 3    data, two bits   The next line write into the slice's data array, other than a scrub
-                      rewrite, flips two bits of beat 0. A later read of the line
-                      reports ErrData on beat 0
-4    data, one bit    As kind 3 with one bit. Every later read of the line corrects beat 0
-                      and counts it in RegDataCorrCount, until the line is rewritten by a
-                      write or by a scrub step
+                      rewrite, stores word ``WORD`` of beat ``BEAT`` with two bits
+                      inverted. Later reads of the line find that beat uncorrectable
+4    data, one bit    As kind 3 with one bit. Later reads correct the beat and count it
 5-7  reserved         Invalid value
 ==== ================ ==================================================================
+
+``BIT`` must be below the width of the code word, which is 72 for the data
+kinds and ``TagCodeW`` (below) for the tag kinds. Kind 0 takes any ``BIT``.
+``WORD`` and ``BEAT`` only apply to the data kinds. The tag kinds and kind 0
+keep them and read them back, but do not use them.
 
 A write whose access phase completes in cycle *C* arms the slice from cycle
 ``C + 2`` on, within ``ConfigDelay`` cycles like a configuration write, and
 the injection applies to the first matching write from then on. Kinds 1 and
 2 form the tag group and kinds 3 and 4 the data group. A tag injection and a
 data injection can be armed at the same time, and a second arm of the same
-group before the first has fired replaces it. A write with ``SLICE`` at or
-above ``NUM_SLICES`` or with ``KIND`` 5 to 7 is answered with ``PSLVERR``,
-arms nothing and leaves the register as it was. Otherwise the register reads
-back the last value written.
+group before the first has fired replaces it, fields included. A write is
+answered with ``PSLVERR``, arms nothing and leaves the register as it was
+when ``SLICE`` is at or above ``NUM_SLICES``, when ``KIND`` is 5 to 7, or when
+``BIT`` is not below the width of the kind's code word. Otherwise the
+register reads back the last value written, with the unused bits as zero.
+When several line writes of the slice are in flight at the arm, which of
+them takes the injection is free, so software and tests arm a data injection
+while the slice is quiet and then make the write they want.
+
+Note that ``BIT``, ``WORD`` and ``BEAT`` at zero select data bit 0 of the
+first word of beat 0, so kind 3 with only ``SLICE`` and ``KIND`` set inverts
+bits 0 and 1 of line byte 0, and a read returns them inverted. Software that
+wants the data bits left intact selects a check bit (``BIT`` 64 to 71). For the
+tag kinds, ``BIT`` 0 is bit 0 of the RRPV.
+
+Code words
+~~~~~~~~~~
+
+A data beat is stored as four SECDED(72,64) words. Word *w* holds beat bits
+``64w + 63`` to ``64w`` in its bits 63:0, so bit *b* of the word is bit
+``b % 8`` of line byte ``32 * BEAT + 8 * w + b / 8``, and its eight check bits
+are bits 71:64. For example, kind 3 with ``BIT`` 5, ``WORD`` 1 and ``BEAT`` 1
+inverts bits 5 and 6 of line byte 40.
+
+A way's tag code word holds the directory entry in its low bits and the check
+bits above them. The stored tag is the top ``TagW`` bits of the line address,
+``TagW = 40 - log2(NUM_SLICES) - log2(SETS)``, so the entry has
+``EntryW = TagW + 29`` bits. There are 7 check bits when ``EntryW`` is at most
+57 and 8 otherwise, and ``TagCodeW = EntryW`` plus the check bits. The full
+build (16 slices, 2,048 sets) has ``TagW`` 25 and ``TagCodeW`` 61, and the
+reduced build (4 slices, 256 sets) has ``TagW`` 30 and ``TagCodeW`` 67.
+
+=============================== ===============================================
+Bits                            Content
+=============================== ===============================================
+1:0                             RRPV
+5:2                             class
+9:6                             owner
+10                              owner valid
+26:11                           core_valid, bit ``11 + core``
+28:27                           state (0 Invalid, 1 Clean, 2 Dirty)
+``EntryW - 1`` to 29            tag, line address bits 39 to ``40 - TagW``
+``TagCodeW - 1`` to ``EntryW``  check bits
+=============================== ===============================================
+
+Every single-bit error of a code word is corrected and every two-bit error is
+detected, wherever the bits lie. The position therefore only decides which
+data bits an uncorrectable data beat carries inverted. For the tag kinds it
+changes nothing that can be seen outside the slice.
+
+Injected data errors
+~~~~~~~~~~~~~~~~~~~~
+
+A data injection changes only the array's copy of the line. The write that
+stores it is unaffected: a fill or an owner's data that also answers a
+request is sent as written, with no error, and nothing is counted. The error
+stays until a later line write replaces the line, or, for one bit, until a
+scrub step rewrites it. A line write always replaces both beats, so a
+WriteBackDirty, an owner's data, a WriteStash, a fill or an atomic's result
+removes the error without counting or logging it. A Clean line that is
+evicted or invalidated is not read, so its error goes with it unseen.
+
+In the table, *counted* means one added to RegDataCorrCount for the beat on
+every read that meets it, and *logged* means an error of kind 4 with
+``SLICE``, ``SET`` and ``WAY`` of the line and ``BEAT`` of the beat. A logged
+error follows the log rules above, so it sets ``VALID`` (and with it the
+error interrupt, when enabled) only if the log was clear. The stored
+data bits of a two-bit beat are the written data with each inverted bit below
+64 still inverted. The other beat of the line is read as usual.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - Reader of the line
+     - One bit
+     - Two bits
+   * - Read for an agent: a hit, or a tracker's read of the array's copy
+     - Corrected and counted. The RDAT beat carries the written data without
+       an error. The line keeps the error
+     - Logged. The RDAT beat carries ErrData and the stored data bits. The
+       grant, the state and the directory are as for good data, and the line
+       keeps the error
+   * - Atomic on a hit without data from an owner
+     - Corrected and counted, and the operation is performed on the written
+       data. Its result line replaces the line
+     - Logged. The operation is not performed, nothing is written, and the
+       RDAT beat carries ErrData (see `Atomic`_)
+   * - Scrub step
+     - Counted. The corrected line is written back, and later reads count
+       nothing
+     - Logged. The line is left as it is
+   * - Memory write of the array's copy: victim eviction, CleanShared,
+       CleanInvalid and flush steps, for a Dirty line with no data from an
+       owner
+     - Corrected and counted. Memory receives the written data
+     - Logged. Memory receives the stored data bits, and the AXI write shows
+       no error. No Comp, flush status or other response reports it. A line
+       that stays in the cache (CleanShared and a range CleanShared) keeps
+       the error
 
 For example, software that wants to see the scrubber at work writes
-RegErrInject with ``SLICE`` 2 and ``KIND`` 4, and then lets an agent read a
+RegErrInject with ``SLICE`` 2, ``KIND`` 4 and ``BIT`` 64, and then lets an agent read a
 line of slice 2 that misses. The fill is the next line write in slice 2, so
 that line now holds one flipped bit. The miss itself counts nothing, because
 its data comes from memory. Each later read of the line adds one to
@@ -2416,7 +2519,7 @@ Errors
      - Counted
      - No
    * - Correctable data error
-     - Corrected on the way out. Rewritten by scrub
+     - Corrected on the way out. Rewritten by scrub or replaced by a line write
      - None
      - Counted
      - No
@@ -2430,7 +2533,8 @@ Errors
      - Error
    * - Uncorrectable data error
      - The beat is sent with the error flag. The grant and the directory are
-       as for good data
+       as for good data. A memory write of the line takes the stored data
+       bits (see `Injected data errors`_)
      - RDAT beat with ErrData
      - Slice, set, way, beat
      - Error

@@ -172,11 +172,26 @@
 #define SMN_ERR_INJECT_SLICE_MASK  0x0000000Fu
 #define SMN_ERR_INJECT_KIND_SHIFT  4u
 #define SMN_ERR_INJECT_KIND_MASK   0x00000070u
+#define SMN_ERR_INJECT_BIT_SHIFT   8u
+#define SMN_ERR_INJECT_BIT_MASK    0x00007F00u
+#define SMN_ERR_INJECT_WORD_SHIFT  16u
+#define SMN_ERR_INJECT_WORD_MASK   0x00030000u
+#define SMN_ERR_INJECT_BEAT_SHIFT  18u
+#define SMN_ERR_INJECT_BEAT_MASK   0x00040000u
 #define SMN_INJECT_NONE            0u
 #define SMN_INJECT_TAG_SINGLE      1u
 #define SMN_INJECT_TAG_DOUBLE      2u
 #define SMN_INJECT_DATA_DOUBLE     3u
 #define SMN_INJECT_DATA_SINGLE     4u
+
+/* Code word widths for BIT. A data word is 64 data bits and 8 check bits. A
+   tag word depends on the build through log2 of the slice and set counts. */
+#define SMN_DATA_CODE_BITS         72u
+#define SMN_DATA_CHECK_FIRST_BIT   64u
+#define SMN_TAG_ENTRY_BITS(slice_bits, set_bits) (69u - (slice_bits) - (set_bits))
+#define SMN_TAG_CODE_BITS(slice_bits, set_bits)                \
+  (SMN_TAG_ENTRY_BITS(slice_bits, set_bits) +                  \
+   ((SMN_TAG_ENTRY_BITS(slice_bits, set_bits) <= 57u) ? 7u : 8u))
 
 /* Interrupts */
 #define SMN_REG_IRQ_STATUS         0x0700u
