@@ -500,14 +500,18 @@ Read beats are decoded in the sink stage. Correctable errors are corrected on
 the way out and counted once per beat, whichever sink the beat goes to.
 Uncorrectable beats carry their error flag.
 
-Error injection flips check bits of word 0 of beat 0, one bit for a one-bit
-injection and two for a two-bit one, and never data bits. A tracker write
-that also answers the request takes its response from the data bits of its
-write queue entry, so the answer stays clean, while every later read through
-the decoder corrects or flags the beat. The data arm is one flag and one kind
-bit per slice, set by the monitor's arm pulse and cleared by the next
-accepted write that stores a line. A scrub rewrite blocks tracker writes in
-its cycle, so it never takes the arm.
+Error injection can invert any bit of any word of a line write. The data
+arm decodes ``BIT`` into a 72-bit mask when the monitor's pulse arrives, and
+keeps it with ``WORD`` and ``BEAT`` until the next accepted write that
+stores a line. That write enters its bank's write queue with clean code and
+the mask beside it, and the bank inverts the masked bits of the chosen word
+only on their way into the RAM's input register. We keep the queue entry
+clean because a tracker write that also answers the request takes its
+response from the data bits of that entry, so the answer stays clean even
+when data bits were chosen, while every later read through the decoder
+corrects or flags the beat. The mask comes from flops, so the RAM write path
+gains one XOR. A scrub rewrite blocks tracker writes in its cycle and never
+takes the arm.
 
 Every bank registers the RAM request, address and write data before the
 macros, because one address drives all 64 macros of a bank, and the RAM's
@@ -760,9 +764,12 @@ corrected counts and RegErrDropCount take two stages, a sum over the slices
 and then a saturating add. A software write replaces the count in the second
 stage, and the increment waiting there is lost.
 
-An error injection write sends a one-cycle arm to the named slice in the
-next cycle. The tag pipe and the data array controller each hold their own
-arm until the next row or line write they can apply it to.
+An error injection write sends a one-cycle arm with the kind, bit, word and
+beat to the named slice in the next cycle. The tag pipe and the data array
+controller each decode the bit into their own mask at the arm and hold it
+until the next row or line write they can apply it to. The tag pipe applies
+the mask to the lowest-numbered valid way of the row at T5, after the check
+bits have been corrected for the RRPV changes.
 
 Flush engine
 ------------

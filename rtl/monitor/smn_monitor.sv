@@ -55,6 +55,7 @@ module smn_monitor
   localparam int unsigned CfgStages = ConfigDelay - 1 - SliceInputStages;
   localparam int unsigned LimitMax = TRACKERS - 2;
   localparam int unsigned SliceIdxW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
+  localparam int unsigned TagCodeW = tag_code_width(NUM_SLICES, SETS);
 
   // ---------------------------------------------------------------------
   // APB phases and address decode
@@ -83,8 +84,7 @@ module smn_monitor
   logic [15:0] timeout_q;
   logic scrub_enable_q;
   logic [15:0] scrub_interval_q;
-  logic [3:0] inject_slice_q;
-  inject_kind_e inject_kind_q;
+  err_inject_reg_t inject_q;
   logic irq_enable_error_q;
   logic [NumCores-1:0] irq_enable_core_q;
   logic init_done_all_q;
@@ -138,14 +138,32 @@ module smn_monitor
 
   logic mapped, read_only, bad_value;
   target_e target;
+  // Only the checked fields of a written injection are read in the setup phase
+  /* verilator lint_off UNUSEDSIGNAL */
+  err_inject_reg_t inject_write_value;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic inject_bit_bad;
   count_reg_e count_reg;
   flush_reg_e flush_reg;
   logic [4:0] element;
   logic [ApbDataW-1:0] read_value;
   logic [13:0] caused_offset, received_offset;
 
-  assign caused_offset   = word - RegCausedCount[15:2];
+  assign caused_offset = word - RegCausedCount[15:2];
   assign received_offset = word - RegReceivedCount[15:2];
+
+  // The injected bit must lie in the kind's code word
+  assign inject_write_value = err_inject_reg_t'(pwdata_i);
+
+  always_comb begin
+    case (inject_kind_e'(inject_write_value.kind))
+      InjectTagSingle, InjectTagDouble:
+      inject_bit_bad = 32'(inject_write_value.bit_index) >= TagCodeW;
+      InjectDataSingle, InjectDataDouble:
+      inject_bit_bad = 32'(inject_write_value.bit_index) >= DataCodeW;
+      default: inject_bit_bad = 1'b0;
+    endcase
+  end
 
   always_comb begin
     mapped = 1'b0;
@@ -331,8 +349,9 @@ module smn_monitor
       end else if (paddr_i == RegErrInject) begin
         mapped = 1'b1;
         target = TargetInject;
-        bad_value = (32'(pwdata_i[3:0]) >= NUM_SLICES) || (pwdata_i[6:4] > 3'(InjectDataSingle));
-        read_value = {25'b0, inject_kind_q, inject_slice_q};
+        bad_value = (32'(inject_write_value.slice) >= NUM_SLICES)
+            || (inject_write_value.kind > 3'(InjectDataSingle)) || inject_bit_bad;
+        read_value = inject_q;
       end else if (paddr_i == RegIrqStatus) begin
         mapped = 1'b1;
         target = TargetCounts;
@@ -397,6 +416,15 @@ module smn_monitor
   assign pslverr_o = slverr_q;
 
   // Access phase: the write lands at the end of it
+  err_inject_reg_t written_inject;
+
+  always_comb begin
+    written_inject = err_inject_reg_t'(wdata_q);
+    written_inject.unused_high = '0;
+    written_inject.unused_15 = 1'b0;
+    written_inject.unused_7 = 1'b0;
+  end
+
   logic write;
   logic [3:0] write_index;
   logic [SliceIdxW-1:0] write_slice;
@@ -416,8 +444,7 @@ module smn_monitor
       timeout_q <= TimeoutReset;
       scrub_enable_q <= 1'b0;
       scrub_interval_q <= 16'h00FF;
-      inject_slice_q <= '0;
-      inject_kind_q <= InjectNone;
+      inject_q <= '0;
       irq_enable_error_q <= 1'b0;
       irq_enable_core_q <= '0;
       init_done_all_q <= 1'b0;
@@ -443,8 +470,7 @@ module smn_monitor
             scrub_interval_q <= wdata_q[31:16];
           end
           TargetInject: begin
-            inject_slice_q <= wdata_q[3:0];
-            inject_kind_q  <= inject_kind_e'(wdata_q[6:4]);
+            inject_q <= written_inject;
           end
           TargetIrqEnable: begin
             irq_enable_core_q  <= wdata_q[NumCores-1:0];
@@ -558,9 +584,12 @@ module smn_monitor
       inject_o <= '0;
     end else begin
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        inject_o[s].kind <= inject_kind_e'(wdata_q[6:4]);
-        inject_o[s].arm <= inject_write && (wdata_q[3:0] == 4'(s))
-            && (inject_kind_e'(wdata_q[6:4]) != InjectNone);
+        inject_o[s].kind <= inject_kind_e'(written_inject.kind);
+        inject_o[s].bit_index <= written_inject.bit_index;
+        inject_o[s].word <= written_inject.word;
+        inject_o[s].beat <= written_inject.beat;
+        inject_o[s].arm <= inject_write && (written_inject.slice == slice_id_t'(s))
+            && (inject_kind_e'(written_inject.kind) != InjectNone);
       end
     end
   end
@@ -669,7 +698,9 @@ module smn_monitor
   `SMN_ASSERT(SetupThenAccess, setup |=> access)
   `SMN_ASSERT(StableInAccess, access |-> $stable(paddr_i) && $stable(pwrite_i) && $stable(pwdata_i))
   `SMN_ASSERT(ErrorOnlyInAccess, pslverr_o |-> access)
-  `SMN_ASSERT(InjectKindDefined, inject_kind_q <= InjectDataSingle)
+  `SMN_ASSERT(InjectKindDefined, inject_q.kind <= 3'(InjectDataSingle))
+  `SMN_ASSERT(InjectUnusedZero,
+              inject_q.unused_high == '0 && inject_q.unused_15 == 1'b0 && inject_q.unused_7 == 1'b0)
   `SMN_ASSERT_INIT(DelayFits, ConfigDelay >= 2 + SliceInputStages)
   `SMN_ASSERT_INIT(SlicesFit, NUM_SLICES <= MaxSlices)
 

@@ -338,9 +338,26 @@ package smn_pkg;
     InjectDataSingle = 3'd4
   } inject_kind_e;
 
+  // Code word widths an injection can address. The tag entry keeps the line
+  // address bits above the slice and set bits and 29 bits of directory state.
+  localparam int unsigned DataWordW = 64;
+  localparam int unsigned DataCodeW = 72;
+  localparam int unsigned InjectBitW = 7;
+
+  function automatic int unsigned tag_code_width(int unsigned num_slices, int unsigned sets);
+    int unsigned slice_bits;
+    int unsigned entry_bits;
+    slice_bits = (num_slices > 1) ? unsigned'($clog2(num_slices)) : 0;
+    entry_bits = LineAddrW - slice_bits - unsigned'($clog2(sets)) + 29;
+    return entry_bits + ((entry_bits <= 57) ? 7 : 8);
+  endfunction
+
   typedef struct packed {
-    inject_kind_e kind;
-    logic         arm;
+    inject_kind_e          kind;
+    logic [InjectBitW-1:0] bit_index;
+    logic [1:0]            word;
+    logic                  beat;
+    logic                  arm;
   } slice_inject_t;
 
   // ---------------------------------------------------------------------

@@ -70,23 +70,11 @@ package smn_reg_pkg;
     logic         beat;
     logic [1:0]   word;
     logic         unused_15;
-    logic [6:0]   bit_index;
+    logic [InjectBitW-1:0] bit_index;
     logic         unused_7;
     logic [2:0]   kind;
     slice_id_t    slice;
   } err_inject_reg_t;
-
-  localparam int unsigned DataCodeW = 72;
-
-  // Width of a way's tag code word: the entry keeps the line address bits above
-  // the slice and set bits, 29 bits of directory state and 7 or 8 check bits
-  function automatic int unsigned tag_code_width(int unsigned num_slices, int unsigned sets);
-    int unsigned slice_bits;
-    int unsigned entry_bits;
-    slice_bits = (num_slices > 1) ? unsigned'($clog2(num_slices)) : 0;
-    entry_bits = LineAddrW - slice_bits - unsigned'($clog2(sets)) + 29;
-    return entry_bits + ((entry_bits <= 57) ? 7 : 8);
-  endfunction
 
   // Slice mode fields
   localparam int unsigned SliceModeSecureBit = 0;

@@ -205,6 +205,13 @@ package smn_slice_pkg;
     DestScrub      = 2'd3   // corrected and written back, no other sink
   } data_dest_e;
 
+  // Bits an injection inverts in one word of a line write's array copy
+  typedef struct packed {
+    logic [DataCodeW-1:0] mask;
+    logic [1:0]           word;
+    logic                 beat;
+  } data_flip_t;
+
   // Header of the RDAT beats that a read or write produces
   typedef struct packed {
     agent_id_t   agent;

@@ -20,7 +20,8 @@ module smn_data_bank
     parameter int unsigned WRITE_WAIT_LIMIT = 2,
     parameter int unsigned BEAT_CODE_W = 288,
     localparam int unsigned HitCountW = $clog2(HIT_DEPTH + 1),
-    localparam int unsigned WordW = 64
+    localparam int unsigned WordW = 64,
+    localparam int unsigned Words = BEAT_CODE_W / DataCodeW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -42,6 +43,7 @@ module smn_data_bank
     input  logic                                    write_respond_i,
     input  logic                                    write_error_i,
     input  logic       [      1:0][BEAT_CODE_W-1:0] write_code_i,
+    input  data_flip_t                              write_flip_i,
     input  logic       [WordW-1:0]                  write_old_value_i,
     output logic                                    write_full_o,
     output logic       [      1:0][BEAT_CODE_W-1:0] write_head_code_o,
@@ -136,6 +138,7 @@ module smn_data_bank
   logic       [WRITE_DEPTH-1:0]                                  write_respond_q;
   logic       [WRITE_DEPTH-1:0]                                  write_error_q;
   logic       [WRITE_DEPTH-1:0][           1:0][BEAT_CODE_W-1:0] write_code_q;
+  data_flip_t [WRITE_DEPTH-1:0]                                  write_flip_q;
   logic       [WRITE_DEPTH-1:0][     WordW-1:0]                  write_old_value_q;
   logic       [WRITE_DEPTH-1:0][ HitCountW-1:0]                  older_hits_q;
   logic       [WRITE_DEPTH-1:0][ReadCountW-1:0]                  older_reads_q;
@@ -187,6 +190,7 @@ module smn_data_bank
       write_respond_q[write_tail_q] <= write_respond_i;
       write_error_q[write_tail_q] <= write_error_i;
       write_code_q[write_tail_q] <= write_code_i;
+      write_flip_q[write_tail_q] <= write_flip_i;
       write_old_value_q[write_tail_q] <= write_old_value_i;
     end
   end
@@ -310,10 +314,12 @@ module smn_data_bank
   assign done_tracker_o = done_tracker_q;
 
   // RAM
-  logic                   ram_req;
-  logic                   ram_we;
-  logic [     LineRowW:0] ram_addr;
-  logic [BEAT_CODE_W-1:0] ram_wdata;
+  logic                         ram_req;
+  logic                         ram_we;
+  logic       [     LineRowW:0] ram_addr;
+  logic       [BEAT_CODE_W-1:0] ram_wdata;
+  logic       [BEAT_CODE_W-1:0] ram_flip;
+  data_flip_t                   head_flip;
 
   always_comb begin
     ram_req = 1'b0;
@@ -329,6 +335,15 @@ module smn_data_bank
       ram_req = !pick_write || write_array;
       ram_we  = pick_write;
     end
+  end
+
+  // Injected bits go into the array copy only. The mask comes from flops, so the RAM's data
+  // register sees one more XOR and nothing else.
+  assign head_flip = write_flip_q[write_head_q];
+
+  for (genvar word = 0; word < Words; word++) begin : g_flip
+    assign ram_flip[word*DataCodeW+:DataCodeW] =
+        (head_flip.word == 2'(word) && head_flip.beat == busy_q) ? head_flip.mask : '0;
   end
 
   // The access is registered before it reaches the macros, because one address drives every
@@ -351,7 +366,7 @@ module smn_data_bank
   always_ff @(posedge clk_i) begin
     if (ram_req) begin
       ram_addr_q  <= ram_addr;
-      ram_wdata_q <= ram_wdata;
+      ram_wdata_q <= ram_wdata ^ ram_flip;
     end
   end
 
@@ -373,6 +388,7 @@ module smn_data_bank
   `SMN_ASSERT(ReadNoOverflow, read_push_i |-> !read_full_o)
   `SMN_ASSERT(WriteNoOverflow, write_push_i |-> !write_full_o)
   `SMN_ASSERT(WriteRespondsOrWrites, write_push_i |-> write_array_i || write_respond_i)
+  `SMN_ASSERT(FlipOnlyOnWrites, write_push_i && write_flip_i.mask != '0 |-> write_array_i)
   `SMN_ASSERT(NoIssueWhileBusy, busy_q |-> !issue_o)
   `SMN_ASSERT(OneSinkRequest, $onehot0(sink_request_o))
   `SMN_ASSERT(OnePick, $onehot0({pick_hit, pick_read, pick_write}))

@@ -207,6 +207,7 @@ module smn_data_ctrl
   way_t                             scrub_way;
   tracker_id_t                      scrub_tracker;
   logic        [1:0][BeatCodeW-1:0] write_code;
+  data_flip_t                       write_flip;
   data_read_t                       write_info;
   logic write_array, write_respond, write_error;
   logic [WordW-1:0] write_old_value;
@@ -224,6 +225,7 @@ module smn_data_ctrl
       .scrub_way_i      (scrub_way),
       .scrub_tracker_i  (scrub_tracker),
       .write_code_o     (write_code),
+      .write_flip_o     (write_flip),
       .write_info_o     (write_info),
       .write_array_o    (write_array),
       .write_respond_o  (write_respond),
@@ -277,6 +279,7 @@ module smn_data_ctrl
         .write_respond_i       (write_respond),
         .write_error_i         (write_error),
         .write_code_i          (write_code),
+        .write_flip_i          (write_flip),
         .write_old_value_i     (write_old_value),
         .write_full_o          (write_full[bank]),
         .write_head_code_o     (bank_head_code[bank]),

@@ -2,8 +2,8 @@
 //
 // The line of a tracker write, or the corrected line of a scrub rewrite, is
 // encoded as SECDED(72,64) words before it enters its bank's write queue. An
-// armed injection flips check bits of beat 0 word 0 of the next tracker write
-// that writes the array, one for a single error and two for a double.
+// armed injection gives the next tracker write that writes the array a mask of
+// the bits to invert in one word, which the bank applies on its way into the RAM.
 
 `include "smn_assert.svh"
 
@@ -36,6 +36,7 @@ module smn_data_encode
     input tracker_id_t scrub_tracker_i,
 
     output logic       [      1:0][BeatCodeW-1:0] write_code_o,
+    output data_flip_t                            write_flip_o,
     output data_read_t                            write_info_o,
     output logic                                  write_array_o,
     output logic                                  write_respond_o,
@@ -43,17 +44,13 @@ module smn_data_encode
     output logic       [WordW-1:0]                write_old_value_o
 );
 
-  // Injection flips check bits rather than data bits. The array then holds the error, while a
-  // responding write, which answers from the data bits of its write queue entry, still returns
-  // clean data.
-  localparam int unsigned InjectBitLow = WordW;
-  localparam int unsigned InjectBitHigh = WordW + 1;
-
+  // The code in the write queue stays clean and only its RAM write takes the flip, because a
+  // responding write answers from the data bits of its queue entry.
   logic                       inject_armed_q;
-  logic                       inject_double_q;
   logic                       inject_data_arm;
+  logic       [WordCodeW-1:0] inject_mask;
+  data_flip_t                 inject_flip_q;
   line_t                      encode_line;
-  logic  [1:0][BeatCodeW-1:0] encode_code;
 
   assign encode_line = scrub_push_i ? scrub_line_i : write_i.data;
 
@@ -63,16 +60,24 @@ module smn_data_encode
           .DATA_W(WordW)
       ) u_encode (
           .data_i(encode_line[beat*BeatW+word*WordW+:WordW]),
-          .code_o(encode_code[beat][word*WordCodeW+:WordCodeW])
+          .code_o(write_code_o[beat][word*WordCodeW+:WordCodeW])
       );
     end
   end
 
   always_comb begin
-    write_code_o = encode_code;
-    if (!scrub_push_i && inject_armed_q) begin
-      write_code_o[0][InjectBitLow]  = !encode_code[0][InjectBitLow];
-      write_code_o[0][InjectBitHigh] = encode_code[0][InjectBitHigh] ^ inject_double_q;
+    write_flip_o = inject_flip_q;
+    if (scrub_push_i || !inject_armed_q || !write_i.write) begin
+      write_flip_o.mask = '0;
+    end
+  end
+
+  // The bits are decoded at the arm. A two-bit error takes the next bit up, wrapping to bit 0.
+  always_comb begin
+    for (int unsigned i = 0; i < WordCodeW; i++) begin
+      inject_mask[i] = (InjectBitW'(i) == inject_i.bit_index)
+          || (inject_i.kind == InjectDataDouble
+              && InjectBitW'((i == 0) ? WordCodeW - 1 : i - 1) == inject_i.bit_index);
     end
   end
 
@@ -83,11 +88,11 @@ module smn_data_encode
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inject_armed_q  <= 1'b0;
-      inject_double_q <= 1'b0;
+      inject_armed_q <= 1'b0;
+      inject_flip_q  <= '0;
     end else if (inject_data_arm) begin
-      inject_armed_q  <= 1'b1;
-      inject_double_q <= (inject_i.kind == InjectDataDouble);
+      inject_armed_q <= 1'b1;
+      inject_flip_q  <= '{mask: inject_mask, word: inject_i.word, beat: inject_i.beat};
     end else if (write_accept_i && write_i.write) begin
       inject_armed_q <= 1'b0;
     end
@@ -118,8 +123,14 @@ module smn_data_encode
     end
   end
 
-  `SMN_ASSERT_KNOWN(ArmedKnown, {inject_armed_q, inject_double_q})
-  `SMN_COVER(InjectedSingle, inject_armed_q && !inject_double_q && write_accept_i && write_i.write)
-  `SMN_COVER(InjectedDouble, inject_armed_q && inject_double_q && write_accept_i && write_i.write)
+  logic inject_fires;
+  assign inject_fires = inject_armed_q && write_accept_i && write_i.write;
+
+  `SMN_ASSERT_KNOWN(ArmedKnown, {inject_armed_q, inject_flip_q})
+  `SMN_ASSERT(InjectBitInWord, inject_data_arm |-> 32'(inject_i.bit_index) < WordCodeW)
+  `SMN_ASSERT(InjectMaskWeight, inject_armed_q |-> $countones(inject_flip_q.mask) inside {1, 2})
+  `SMN_COVER(InjectedSingle, inject_fires && $onehot(inject_flip_q.mask))
+  `SMN_COVER(InjectedDouble, inject_fires && !$onehot(inject_flip_q.mask))
+  `SMN_COVER(InjectedDataBit, inject_fires && inject_flip_q.mask[WordW-1:0] != '0)
 
 endmodule

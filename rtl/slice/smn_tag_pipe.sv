@@ -761,6 +761,7 @@ module smn_tag_pipe
   `SMN_ASSERT_INIT(
       TagFits,
       TagW <= TagMaxW && SETS >= 128 && 2 ** SetBits == SETS && SetBits <= SetMaxW && NUM_SLICES <= MaxSlices && TRACKERS <= 2 ** TrackerIdW)
+  `SMN_ASSERT_INIT(CodeWidthAsInjected, CodeW == tag_code_width(NUM_SLICES, SETS))
   `SMN_ASSERT_KNOWN(PassValidKnown, pass_valid_i)
   `SMN_ASSERT(MarkedPassRefused,
               t4_valid_q && t4_lookup && t4_pass_q.illegal && !t4_line_park_q |-> t4_error_q)

@@ -4,7 +4,8 @@
 // Without one the fill is dropped and the pass replays, otherwise we merge the
 // fill and the aged RRPVs into the row read in T4. The check bits encoded in
 // T4 are corrected in the ECC stage for the RRPV changes made since. An armed
-// tag error is injected into the first valid way of the next row written.
+// tag error inverts the chosen bits of the first valid way of the next row
+// written.
 
 `include "smn_assert.svh"
 
@@ -19,7 +20,10 @@ module smn_tag_write
 ) (
     input logic          clk_i,
     input logic          rst_ni,
+    // The word and beat of an injection are for the data array
+    /* verilator lint_off UNUSEDSIGNAL */
     input slice_inject_t inject_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // T5 registers
     input logic                                      valid_i,
@@ -80,12 +84,15 @@ module smn_tag_write
   end
 
   // Error injection
-  inject_kind_e inject_q;
-  way_mask_t    inject_candidates;
-  way_mask_t    inject_onehot;
-  way_t         inject_way;
-  logic         inject_found;
-  logic         inject_now;
+  inject_kind_e             inject_q;
+  logic         [CodeW-1:0] inject_flip_q;
+  logic         [CodeW-1:0] inject_flip;
+  way_mask_t                inject_candidates;
+  way_mask_t                inject_onehot;
+  way_t                     inject_way;
+  logic                     inject_found;
+  logic                     inject_now;
+  logic                     inject_tag_arm;
 
   for (genvar w = 0; w < Ways; w++) begin : g_inject
     assign inject_candidates[w] = !raw_i[w] && write_row[w].state != LlcInvalid;
@@ -107,18 +114,31 @@ module smn_tag_write
     write_flip_o = '0;
     if (inject_now) begin
       for (int unsigned w = 0; w < Ways; w++) begin
-        write_flip_o[w][0] = inject_onehot[w];
-        write_flip_o[w][1] = inject_onehot[w] && (inject_q == InjectTagDouble);
+        write_flip_o[w] = inject_onehot[w] ? inject_flip_q : '0;
       end
+    end
+  end
+
+  assign inject_tag_arm = inject_i.arm
+      && (inject_i.kind == InjectTagSingle || inject_i.kind == InjectTagDouble);
+
+  // The bits are decoded at the arm, so the row write only selects a stored mask. A two-bit
+  // error takes the next bit up, wrapping to bit 0.
+  always_comb begin
+    for (int unsigned i = 0; i < CodeW; i++) begin
+      inject_flip[i] = (InjectBitW'(i) == inject_i.bit_index)
+          || (inject_i.kind == InjectTagDouble
+              && InjectBitW'((i == 0) ? CodeW - 1 : i - 1) == inject_i.bit_index);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inject_q <= InjectNone;
-    end else if (inject_i.arm
-        && (inject_i.kind == InjectTagSingle || inject_i.kind == InjectTagDouble)) begin
+      inject_flip_q <= '0;
+    end else if (inject_tag_arm) begin
       inject_q <= inject_i.kind;
+      inject_flip_q <= inject_flip;
     end else if (inject_now) begin
       inject_q <= InjectNone;
     end
@@ -165,6 +185,9 @@ module smn_tag_write
 
   // Assertions
   `SMN_ASSERT(InjectPickAgrees, !valid_i || !inject_found || inject_onehot[inject_way])
+  `SMN_ASSERT(InjectBitInWord, inject_tag_arm |-> 32'(inject_i.bit_index) < CodeW)
+  `SMN_ASSERT(InjectOneBit, inject_q == InjectTagSingle |-> $onehot(inject_flip_q))
+  `SMN_ASSERT(InjectTwoBits, inject_q == InjectTagDouble |-> $countones(inject_flip_q) == 2)
   `SMN_ASSERT(RawUnchanged,
               valid_i |-> (raw_i & ~fill_way_i) == raw_i && (raw_i & fill_way_i) == '0)
   `SMN_ASSERT(WbOnlyWhenFree, wb_alloc_valid_o |-> wb_free_i)

@@ -105,6 +105,7 @@ module tb_data_ctrl;
     int           kind;
     int           row;
     line_t        data;
+    line_t        stored;  // data bits as held in the array, what an uncorrectable beat carries
     int           status[2];
     rdat_header_t header;
     bit           got_beat0;
@@ -132,6 +133,7 @@ module tb_data_ctrl;
   int                      presented       [     Rows];
   int                      outstanding     [     Rows];
   int                      flips           [     Rows] [2] [4];
+  line_t                   data_flips      [     Rows];
   int                      pool            [ PoolRows];
 
   expect_t                 response_expect [int];
@@ -192,6 +194,20 @@ module tb_data_ctrl;
       if (flips[row][beat][word] == 1) status = 1;
     end
     return status;
+  endfunction
+
+  // A word with two flips comes out as stored, while the decoder corrects a word with one
+  function automatic line_t stored_line(int row);
+    line_t line;
+    line = model[row];
+    for (int beat = 0; beat < 2; beat++) begin
+      for (int word = 0; word < 4; word++) begin
+        if (flips[row][beat][word] >= 2) begin
+          line[beat*BeatW+word*WordW+:WordW] ^= data_flips[row][beat*BeatW+word*WordW+:WordW];
+        end
+      end
+    end
+    return line;
   endfunction
 
   function automatic beat_t beat_of(line_t line, int beat);
@@ -308,6 +324,7 @@ module tb_data_ctrl;
     expected.kind = KindResponse;
     expected.row = row;
     expected.data = model[row];
+    expected.stored = stored_line(row);
     expected.status[0] = beat_status(row, 0);
     expected.status[1] = beat_status(row, 1);
     expected.header = stage.op.header;
@@ -330,9 +347,17 @@ module tb_data_ctrl;
   int write_row_q;
   expect_t write_expect_q;
   int write_response_key_q;
-  inject_kind_e inject_queue[$];
-  inject_kind_e inject_next_write;
+  typedef struct packed {
+    inject_kind_e          kind;
+    logic [InjectBitW-1:0] bit_index;
+    logic [1:0]            word;
+    logic                  beat;
+  } injection_t;
+
+  injection_t inject_queue[$];
+  injection_t inject_next_write;
   int injected[inject_kind_e];
+  int injected_data_bits;
 
   task automatic make_read();
     int row, agent, txn, kind, key;
@@ -382,6 +407,7 @@ module tb_data_ctrl;
     expected.kind = kind;
     expected.row = row;
     expected.data = model[row];
+    expected.stored = stored_line(row);
     expected.status[0] = beat_status(row, 0);
     expected.status[1] = beat_status(row, 1);
     expected.header = op.header;
@@ -444,6 +470,7 @@ module tb_data_ctrl;
     expected.kind = KindWrite;
     expected.row = row;
     expected.data = op.data;
+    expected.stored = op.data;
     expected.status[0] = 0;
     expected.status[1] = 0;
     expected.header = op.header;
@@ -483,11 +510,24 @@ module tb_data_ctrl;
           flips[row][beat][word] = 0;
         end
       end
-      // The arm flips check bits of beat 0 word 0
-      if (inject_next_write != InjectNone) begin
-        flips[row][0][0]  = (inject_next_write == InjectDataDouble) ? 2 : 1;
-        injected[inject_next_write]++;
-        inject_next_write = InjectNone;
+      data_flips[row] = '0;
+      // The armed bit, and for two bits the next one up, of the chosen word
+      if (inject_next_write.kind != InjectNone) begin
+        int positions[$];
+        positions.push_back(int'(inject_next_write.bit_index));
+        if (inject_next_write.kind == InjectDataDouble) begin
+          positions.push_back((int'(inject_next_write.bit_index) + 1) % WordCodeW);
+        end
+        foreach (positions[index]) begin
+          if (positions[index] < WordW) begin
+            data_flips[row][int'(inject_next_write.beat)*BeatW+int'(inject_next_write.word)*WordW+
+                            positions[index]] = 1'b1;
+            injected_data_bits++;
+          end
+        end
+        flips[row][inject_next_write.beat][inject_next_write.word] = positions.size();
+        injected[inject_next_write.kind]++;
+        inject_next_write = '0;
       end
     end
     outstanding[row]++;
@@ -526,8 +566,10 @@ module tb_data_ctrl;
     first  = $urandom_range(WordCodeW - 1);
     second = (first + 1 + $urandom_range(WordCodeW - 2)) % WordCodeW;
     flip_bit(row, beat, word * WordCodeW + first);
+    if (first < WordW) data_flips[row][beat*BeatW+word*WordW+first] ^= 1'b1;
     if (count == 2) begin
       flip_bit(row, beat, word * WordCodeW + second);
+      if (second < WordW) data_flips[row][beat*BeatW+word*WordW+second] ^= 1'b1;
     end
     flips[row][beat][word] += count;
   endtask
@@ -609,7 +651,8 @@ module tb_data_ctrl;
     end else begin
       if (rdat.rdat.err !== ErrNone) fail("RDAT error flag on a good beat");
     end
-    if (expected.status[beat] != 2 && rdat.rdat.data !== beat_of(expected.data, beat)) begin
+    if (rdat.rdat.data !== beat_of((expected.status[beat] == 2) ? expected.stored : expected.data,
+                                   beat)) begin
       fail($sformatf("RDAT data, row %0d beat %0d", expected.row, beat));
     end
     if (beat == 1) begin
@@ -635,7 +678,8 @@ module tb_data_ctrl;
     expected = line_expect[key];
     if (beat != (line_seen.exists(key) ? 1 : 0)) fail("line buffer beats out of order");
     if (line_beat.error !== (expected.status[beat] == 2)) fail("line buffer error flag");
-    if (expected.status[beat] != 2 && line_beat.data !== beat_of(expected.data, beat)) begin
+    if (line_beat.data !== beat_of((expected.status[beat] == 2) ? expected.stored : expected.data,
+                                   beat)) begin
       fail($sformatf("line buffer data, row %0d beat %0d", expected.row, beat));
     end
     if (beat == 1) begin
@@ -662,7 +706,8 @@ module tb_data_ctrl;
     expected = writeback_expect[key];
     if (!claimed.exists(key)) fail($sformatf("writeback beat for entry %0d before its claim", key));
     if (beat != (wb_seen.exists(key) ? 1 : 0)) fail("writeback beats out of order");
-    if (expected.status[beat] != 2 && wb_beat.data !== beat_of(expected.data, beat)) begin
+    if (wb_beat.data !== beat_of((expected.status[beat] == 2) ? expected.stored : expected.data,
+                                 beat)) begin
       fail($sformatf("writeback data, row %0d beat %0d", expected.row, beat));
     end
     if (beat == 1) begin
@@ -723,6 +768,7 @@ module tb_data_ctrl;
             flips[expected.row][beat][word] = 0;
           end
         end
+        data_flips[expected.row] = '0;
       end
       complete(expected.row, KindScrub);
     end else begin
@@ -849,7 +895,13 @@ module tb_data_ctrl;
       end
       if (inject_queue.size() != 0 && !write_valid) begin
         inject_next_write = inject_queue.pop_front();
-        inject <= '{kind: inject_next_write, arm: 1'b1};
+        inject <= '{
+            kind: inject_next_write.kind,
+            bit_index: inject_next_write.bit_index,
+            word: inject_next_write.word,
+            beat: inject_next_write.beat,
+            arm: 1'b1
+        };
       end else if (!(write_valid && !write_ready) && $urandom_range(99) < write_rate) begin
         if (plain_writes) begin
           make_write(1'b0, 1'b1);
@@ -914,7 +966,7 @@ module tb_data_ctrl;
     free_trackers.delete();
     free_wb_ids.delete();
     inject_queue.delete();
-    inject_next_write = InjectNone;
+    inject_next_write = '0;
     for (int tracker = 0; tracker < TRACKERS; tracker++) free_trackers.push_back(tracker);
     for (int entry = 0; entry < WbEntries; entry++) free_wb_ids.push_back(entry);
     for (int row = 0; row < Rows; row++) begin
@@ -972,10 +1024,30 @@ module tb_data_ctrl;
     plain_writes = 1'b0;
   endtask
 
+  function automatic injection_t injection(inject_kind_e kind, int bit_index, int word, int beat);
+    return '{
+        kind: kind,
+        bit_index: InjectBitW'(bit_index),
+        word: 2'(word),
+        beat: 1'(beat)
+    };
+  endfunction
+
+  // Any bit of any word, with the last bit and the check bits drawn more often than their share
+  function automatic injection_t random_injection(inject_kind_e kind);
+    int bit_index;
+    case ($urandom_range(3))
+      0: bit_index = WordCodeW - 1;
+      1: bit_index = $urandom_range(WordCodeW - 1, WordW);
+      default: bit_index = $urandom_range(WordCodeW - 1);
+    endcase
+    return injection(kind, bit_index, $urandom_range(3), $urandom_range(1));
+  endfunction
+
   // Send the queued injection pulses
-  task automatic arm(inject_kind_e first, inject_kind_e second = InjectNone);
+  task automatic arm(injection_t first, injection_t second = '0);
     inject_queue.push_back(first);
-    if (second != InjectNone) inject_queue.push_back(second);
+    if (second.kind != InjectNone) inject_queue.push_back(second);
     while (inject_queue.size() != 0) @(negedge clk);
     wait_cycles(2);
   endtask
@@ -1032,6 +1104,7 @@ module tb_data_ctrl;
       for (int beat = 0; beat < 2; beat++) begin
         for (int word = 0; word < 4; word++) flips[row][beat][word] = 0;
       end
+      data_flips[row] = '0;
     end
     // Pool rows: all sixteen ways of one set, then random rows of every bank
     for (int index = 0; index < PoolRows; index++) begin
@@ -1076,7 +1149,7 @@ module tb_data_ctrl;
       wb_ready_rate = 60;
       scrub_share = 10;
       if (round % 3 == 1) begin
-        inject_queue.push_back((round % 6 == 1) ? InjectDataDouble : InjectDataSingle);
+        inject_queue.push_back(random_injection((round % 6 == 1) ? InjectDataDouble : InjectDataSingle));
       end
       wait_cycles(800);
       drain($sformatf("mixed round %0d", round));
@@ -1253,9 +1326,10 @@ module tb_data_ctrl;
     // for the next write.
     begin
       int row, other, corrected, uncorrectable;
+      int double_places[6] = '{0, 62, 63, 64, 70, 71};
 
       row = find_idle_row();
-      arm(InjectDataSingle);
+      arm(injection(InjectDataSingle, 0, 0, 0));
       one_write(row);
       drain("single injection");
       for (int count = 0; count < 3; count++) begin
@@ -1271,7 +1345,7 @@ module tb_data_ctrl;
       if (corrected != 0 || uncorrectable != 0) fail("the scrub rewrite left the injected flip");
 
       row = find_idle_row();
-      arm(InjectDataDouble, InjectDataSingle);
+      arm(injection(InjectDataDouble, 3, 1, 0), injection(InjectDataSingle, 70, 2, 1));
       one_write(row);
       drain("double replaced by single");
       read_events(row, corrected, uncorrectable);
@@ -1279,7 +1353,7 @@ module tb_data_ctrl;
       known[row] = 1'b0;
 
       row = find_idle_row();
-      arm(InjectDataSingle, InjectDataDouble);
+      arm(injection(InjectDataSingle, 64, 0, 0), injection(InjectDataDouble, 5, 1, 1));
       one_write(row);
       drain("single replaced by double");
       read_events(row, corrected, uncorrectable);
@@ -1288,7 +1362,7 @@ module tb_data_ctrl;
 
       row = find_idle_row();
       corrupt_row(row, 1);
-      arm(InjectDataSingle);
+      arm(injection(InjectDataSingle, 17, 3, 1));
       one_read(KindScrub, row);
       drain("scrub with an arm pending");
       read_events(row, corrected, uncorrectable);
@@ -1302,6 +1376,45 @@ module tb_data_ctrl;
       drain("second write");
       read_events(other, corrected, uncorrectable);
       if (corrected != 0 || uncorrectable != 0) fail("one arm injected two writes");
+
+      // Two bits at every kind of place: both data bits, a data bit and a check bit, both check
+      // bits, and the last bit with bit 0. The line read and the writeback carry the stored data.
+      foreach (double_places[index]) begin
+        int beat;
+        row = find_idle_row();
+        beat = index % 2;
+        arm(injection(InjectDataDouble, double_places[index], index % 4, beat));
+        one_write(row);
+        drain("double injection");
+        read_events(row, corrected, uncorrectable);
+        if (corrected != 0 || uncorrectable != 1) begin
+          fail($sformatf("two bits at %0d: %0d corrected, %0d uncorrectable", double_places[index],
+                         corrected, uncorrectable));
+        end
+        one_read(KindWriteback, row);
+        drain("writeback of a double injection");
+        known[row] = 1'b0;
+      end
+
+      // One bit of each word and beat is corrected on every path and counted once per read
+      for (int place = 0; place < 8; place++) begin
+        row = find_idle_row();
+        arm(injection(InjectDataSingle, (place * 9) % WordCodeW, place % 4, place / 4));
+        one_write(row);
+        drain("single injection");
+        for (int kind = KindResponse; kind <= KindWriteback; kind++) begin
+          int corrected_before;
+          corrected_before = events_seen[EvDataCorrected];
+          one_read(kind, row);
+          drain("read of a single injection");
+          if (events_seen[EvDataCorrected] - corrected_before != 1) begin
+            fail($sformatf("one bit in word %0d beat %0d, read kind %0d: %0d corrections",
+                           place % 4, place / 4, kind,
+                           events_seen[EvDataCorrected] - corrected_before));
+          end
+        end
+        known[row] = 1'b0;
+      end
     end
 
     // Saturated hits from every agent, on rows without errors
@@ -1357,6 +1470,8 @@ module tb_data_ctrl;
     if (singles_checked == 0) fail("no single-beat response was checked");
     $display("injections fired: %0d single, %0d double", injected[InjectDataSingle],
              injected[InjectDataDouble]);
+    $display("injected data bits: %0d", injected_data_bits);
+    if (injected_data_bits == 0) fail("no injection inverted a data bit");
     if (injected[InjectDataSingle] < 5 || injected[InjectDataDouble] < 3) begin
       fail("an injection of the random rounds did not fire");
     end

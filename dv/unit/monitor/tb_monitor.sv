@@ -19,6 +19,13 @@ module tb_monitor;
   localparam logic [31:0] SpecScrubReset = 32'h00FF_0000;
   localparam logic [31:0] SpecWindowLengthReset = 32'hFFFF_FFFF;
 
+  // RegErrInject: defined fields, and the code word widths that bound BIT
+  localparam logic [31:0] SpecInjectFields = 32'h0007_7F7F;
+  localparam int unsigned SpecDataCodeW = 72;
+  localparam int unsigned SpecTagEntryW = 40 - ((NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 0)
+      - $clog2(SETS) + 29;
+  localparam int unsigned SpecTagCodeW = SpecTagEntryW + ((SpecTagEntryW <= 57) ? 7 : 8);
+
   // Victim selection loads cfg_i into a register that a pass reads on
   // entering T3, so cfg_o must change one cycle before the pass that sees it
   localparam int unsigned SliceSampleStages = 1;
@@ -428,7 +435,12 @@ module tb_monitor;
       MapLfsrSeed, MapWayMask, MapTimeout: return data[15:0] == '0;
       MapQuota: return data[4:0] > 5'd16;
       MapTrackerLimit: return data[5:0] == '0 || 32'(data[5:0]) > TRACKERS - 2;
-      MapErrInject: return 32'(data[3:0]) >= NUM_SLICES || data[6:4] > 3'd4;
+      MapErrInject: begin
+        if (32'(data[3:0]) >= NUM_SLICES || data[6:4] > 3'd4) return 1;
+        if ((data[6:4] == 3'd1 || data[6:4] == 3'd2) && 32'(data[14:8]) >= SpecTagCodeW) return 1;
+        if ((data[6:4] == 3'd3 || data[6:4] == 3'd4) && 32'(data[14:8]) >= SpecDataCodeW) return 1;
+        return 0;
+      end
       MapFlushCtrl: begin
         return data[2:1] == 2'd3 || (data[0] && flush_seen[period%2].busy)
             || (data[0] && data[2:1] != 2'd0 && flush.end_line < flush.start_line);
@@ -513,8 +525,7 @@ module tb_monitor;
   config_t config_history[History];
   error_log_t error_log;
   logic [31:0] tag_count, data_count, drop_count;
-  logic [3:0] inject_slice;
-  logic [2:0] inject_kind;
+  logic [31:0] inject_value;
   logic irq_enable;
   logic [NumCores-1:0] irq_enable_core;
 
@@ -572,6 +583,9 @@ module tb_monitor;
   // Expected injection pulses
   typedef struct {
     logic [2:0]  kind;
+    logic [6:0]  bit_index;
+    logic [1:0]  word;
+    logic        beat;
     int unsigned deadline;
   } pulse_t;
   pulse_t pending_inject[NUM_SLICES][$];
@@ -587,8 +601,7 @@ module tb_monitor;
     tag_count = '0;
     data_count = '0;
     drop_count = '0;
-    inject_slice = '0;
-    inject_kind = '0;
+    inject_value = '0;
     irq_enable = 1'b0;
     irq_enable_core = '0;
     counts = '0;
@@ -866,7 +879,7 @@ module tb_monitor;
       MapErrAddrHi: return 32'(error_log.line[39:32]);
       MapTagCorrCount: return tag_count;
       MapDataCorrCount: return data_count;
-      MapErrInject: return 32'(inject_slice) | (32'(inject_kind) << 4);
+      MapErrInject: return inject_value;
       MapErrDropCount: return drop_count;
       MapFlushCtrl: return 32'(flush.kind) << 1;
       MapFlushWay: return 32'(flush.way_slice) | (32'(flush.way) << 4) | (32'(flush.set) << 16);
@@ -914,9 +927,11 @@ module tb_monitor;
       MapDataCorrCount: data_count = data;
       MapErrInject: begin
         pulse_t pulse;
-        inject_slice = data[3:0];
-        inject_kind = data[6:4];
+        inject_value = data & SpecInjectFields;
         pulse.kind = data[6:4];
+        pulse.bit_index = data[14:8];
+        pulse.word = data[17:16];
+        pulse.beat = data[18];
         pulse.deadline = access_period + SpecConfigDelay;
         if (data[6:4] != 3'd0) pending_inject[data[3:0]].push_back(pulse);
       end
@@ -1152,6 +1167,20 @@ module tb_monitor;
                    s,
                    inject[s].kind,
                    pending_inject[s][0].kind
+                   ));
+            end
+            if (inject[s].bit_index !== pending_inject[s][0].bit_index
+                || inject[s].word !== pending_inject[s][0].word
+                || inject[s].beat !== pending_inject[s][0].beat) begin
+              fail($sformatf(
+                   "inject_o[%0d] bit %0d word %0d beat %0d, expected %0d, %0d, %0d",
+                   s,
+                   inject[s].bit_index,
+                   inject[s].word,
+                   inject[s].beat,
+                   pending_inject[s][0].bit_index,
+                   pending_inject[s][0].word,
+                   pending_inject[s][0].beat
                    ));
             end
             void'(pending_inject[s].pop_front());
@@ -1896,12 +1925,34 @@ module tb_monitor;
     write_expect(address_of(MapErrInject), 32'h40, 0);
     expected[0] += 2;
     if (NUM_SLICES < MaxSlices) write_expect(address_of(MapErrInject), 32'h1F, 1);
-    write_expect(address_of(MapErrInject), 32'hFFFF_FF31, 0);
+    write_expect(address_of(MapErrInject), 32'hFFF8_8031, 0);
     expected[1%NUM_SLICES]++;
     read_expect(address_of(MapErrInject), 32'h31);
-    write_expect(address_of(MapErrInject), 32'hFFFF_FF80 | 32'(NUM_SLICES - 1) | 32'h40, 0);
+    write_expect(address_of(MapErrInject), 32'hFFF8_8080 | 32'(NUM_SLICES - 1) | 32'h40, 0);
     expected[NUM_SLICES-1]++;
     read_expect(address_of(MapErrInject), 32'(NUM_SLICES - 1) | 32'h40);
+
+    // BIT up to the last bit of the kind's code word, with WORD and BEAT read back
+    for (int unsigned kind = 1; kind < 5; kind++) begin
+      int unsigned width;
+      logic [31:0] value;
+      width = (kind <= 2) ? SpecTagCodeW : SpecDataCodeW;
+      value = 32'((NUM_SLICES - 1) | (kind << 4) | ((width - 1) << 8) | (3 << 16) | (1 << 18));
+      write_expect(address_of(MapErrInject), value, 0);
+      expected[NUM_SLICES-1]++;
+      read_expect(address_of(MapErrInject), value);
+      write_expect(address_of(MapErrInject), 32'(kind << 4) | 32'(width << 8), 1);
+      write_expect(address_of(MapErrInject), 32'(kind << 4) | 32'h7F00, 1);
+      read_expect(address_of(MapErrInject), value);
+      value = 32'((kind << 4) | (((kind * 23) % width) << 8) | ((kind % 4) << 16));
+      write_expect(address_of(MapErrInject), value, 0);
+      expected[0]++;
+      read_expect(address_of(MapErrInject), value);
+    end
+
+    // Kind 0 takes any BIT and arms nothing
+    write_expect(address_of(MapErrInject), 32'h0007_7F00, 0);
+    read_expect(address_of(MapErrInject), 32'h0007_7F00);
     idle(SpecConfigDelay + 2);
 
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin

@@ -165,6 +165,7 @@ module tb_tag_pipe
   int unsigned              model_psel;
   int unsigned              model_count;
   inject_kind_e             model_inject;
+  logic         [CodeW-1:0] model_inject_flip;
 
   // Coverage of the cases the test must reach
   int unsigned              cover_tier_fill         [   4];
@@ -181,6 +182,8 @@ module tb_tag_pipe
   int unsigned              cover_lock_replay;
   int unsigned              cover_injected_single;
   int unsigned              cover_injected_double;
+  int unsigned              cover_injected_data_bit;
+  int unsigned              cover_injected_check_bit;
   int unsigned              cover_corrected_event;
   int unsigned              cover_uncorr_event;
   int unsigned              cover_err_tag;
@@ -1048,9 +1051,28 @@ module tb_tag_pipe
     end
   endtask
 
+  // Check bits of a clean tag word: data bit i has the i-th odd-weight column of weight 3 or
+  // more, in increasing weight and then value
+  function automatic logic [CheckW-1:0] clean_check(logic [EntryW-1:0] data);
+    logic [CheckW-1:0] check;
+    int unsigned found;
+    check = '0;
+    found = 0;
+    for (int unsigned weight = 3; weight <= CheckW; weight += 2) begin
+      for (int unsigned value = 0; value < (1 << CheckW); value++) begin
+        if ($countones(value) == weight && found < EntryW) begin
+          if (data[found]) check ^= CheckW'(value);
+          found++;
+        end
+      end
+    end
+    return check;
+  endfunction
+
   // The row written at T5, with the injection that lands on it
   task automatic check_row(int unsigned set, mentry_t new_row[16], bit uncorr[16]);
     int target;
+    logic [CodeW-1:0] expected_code;
     target = -1;
     if (model_inject != InjectNone) begin
       for (int w = 15; w >= 0; w--) if (!uncorr[w] && new_row[w].state != 0) target = w;
@@ -1062,13 +1084,18 @@ module tb_tag_pipe
           fail($sformatf("set %0d way %0d: uncorrectable way not written back as read", set, w));
         end
       end else if (w == target && model_inject == InjectTagSingle) begin
-        if (!written_corrected[w] || written_data[w] !== new_row[w]) begin
-          fail($sformatf("set %0d way %0d: single-bit injection not as expected", set, w));
+        expected_code = {clean_check(new_row[w]), EntryW'(new_row[w])} ^ model_inject_flip;
+        if (!written_corrected[w] || written_data[w] !== new_row[w]
+            || written_code[w] !== expected_code) begin
+          fail($sformatf("set %0d way %0d: single-bit injection wrote %h, expected %h", set, w,
+                         written_code[w], expected_code));
         end
         model_single[set][w] = 1;
       end else if (w == target) begin
-        if (!written_uncorrectable[w] || written_data[w] !== (new_row[w] ^ EntryW'(3))) begin
-          fail($sformatf("set %0d way %0d: double-bit injection not as expected", set, w));
+        expected_code = {clean_check(new_row[w]), EntryW'(new_row[w])} ^ model_inject_flip;
+        if (!written_uncorrectable[w] || written_code[w] !== expected_code) begin
+          fail($sformatf("set %0d way %0d: double-bit injection wrote %h, expected %h", set, w,
+                         written_code[w], expected_code));
         end
         model_uncorr[set][w] = 1;
         model_raw[set][w] = written_code[w];
@@ -1082,6 +1109,8 @@ module tb_tag_pipe
     if (target >= 0) begin
       if (model_inject == InjectTagSingle) cover_injected_single++;
       else cover_injected_double++;
+      if (model_inject_flip[EntryW-1:0] != '0) cover_injected_data_bit++;
+      if (model_inject_flip[CodeW-1:EntryW] != '0) cover_injected_check_bit++;
       model_inject = InjectNone;
     end
   endtask
@@ -1295,15 +1324,27 @@ module tb_tag_pipe
     model_lfsr = seed;
   endtask
 
-  task automatic arm_injection(inject_kind_e kind);
+  // Bit bit_index of the code word, and for two bits the next one up, wrapping to bit 0. The
+  // word and beat fields are for the data array and must not matter here.
+  task automatic arm_injection(inject_kind_e kind, int unsigned bit_index);
     inject.kind = kind;
-    inject.arm  = 1'b1;
+    inject.bit_index = InjectBitW'(bit_index);
+    inject.word = 2'($urandom);
+    inject.beat = 1'($urandom);
+    inject.arm = 1'b1;
     @(negedge clk);
-    inject.arm  = 1'b0;
-    inject.kind = InjectNone;
+    inject = '0;
     repeat (2) @(negedge clk);
     model_inject = kind;
+    model_inject_flip = '0;
+    model_inject_flip[bit_index] = 1'b1;
+    if (kind == InjectTagDouble) model_inject_flip[(bit_index+1)%CodeW] = 1'b1;
   endtask
+
+  // Any bit, with the last bit of the word drawn more often than its share
+  function automatic int unsigned random_tag_bit();
+    return ($urandom_range(3) == 0) ? CodeW - 1 : $urandom_range(CodeW - 1);
+  endfunction
 
   task automatic require(string name, int unsigned count);
     if (count == 0) fail($sformatf("not covered: %s", name));
@@ -1375,7 +1416,8 @@ module tb_tag_pipe
     // Tag errors: single, then double, with traffic between
     set_config(ModeSecure, 1'b0, 1'b1);
     for (int round = 0; round < 6; round++) begin
-      arm_injection((round % 3 == 2) ? InjectTagDouble : InjectTagSingle);
+      arm_injection((round % 3 == 2) ? InjectTagDouble : InjectTagSingle,
+                    (round < 2) ? round * (CodeW - 1) : random_tag_bit());
       run_passes(PASSES / 60);
     end
 
@@ -1384,9 +1426,9 @@ module tb_tag_pipe
     for (int round = 0; round < 3; round++) begin
       int unsigned target;
       target = $urandom_range(PoolSets - 1);
-      arm_injection(InjectTagDouble);
+      arm_injection(InjectTagDouble, random_tag_bit());
       force_pass(target, 1'b0);
-      arm_injection(InjectTagSingle);
+      arm_injection(InjectTagSingle, random_tag_bit());
       force_pass(target, 1'b0);
       force_pass(target, 1'b0);
       force_pass(target, 1'b1);
@@ -1430,6 +1472,8 @@ module tb_tag_pipe
     require("lock replays", cover_lock_replay);
     require("single-bit injections", cover_injected_single);
     require("double-bit injections", cover_injected_double);
+    require("injections at a data bit", cover_injected_data_bit);
+    require("injections at a check bit", cover_injected_check_bit);
     require("corrected events", cover_corrected_event);
     require("uncorrectable events", cover_uncorr_event);
     require("ErrTag misses", cover_err_tag);
