@@ -64,6 +64,18 @@ package smn_reg_pkg;
   localparam reg_addr_t RegRandAlarm     = 16'h0708;
   localparam reg_addr_t RegXcoreAlarm    = 16'h070C;
 
+  // RegErrInject fields
+  typedef struct packed {
+    logic [12:0]  unused_high;
+    logic         beat;
+    logic [1:0]   word;
+    logic         unused_15;
+    logic [InjectBitW-1:0] bit_index;
+    logic         unused_7;
+    logic [2:0]   kind;
+    slice_id_t    slice;
+  } err_inject_reg_t;
+
   // Slice mode fields
   localparam int unsigned SliceModeSecureBit = 0;
   localparam int unsigned SliceModeMasksBit = 1;
