@@ -151,11 +151,13 @@ module smn_snoop_engine_equiv
       u_original.owed_beats_q == u_mutated.owed_beats_q &&
       u_original.owed_core_q == u_mutated.owed_core_q &&
       u_original.send_q == u_mutated.send_q &&
-      u_original.snp_pick_q == u_mutated.snp_pick_q &&
-      u_original.snp_offer_q == u_mutated.snp_offer_q &&
-      u_original.snp_pending_q == u_mutated.snp_pending_q &&
+      u_original.u_snp_offer.pick_q == u_mutated.u_snp_offer.pick_q &&
+      u_original.u_snp_offer.offer_q == u_mutated.u_snp_offer.offer_q &&
+      u_original.u_snp_offer.pending_q == u_mutated.u_snp_offer.pending_q &&
+      u_original.u_snp_offer.pointer_q == u_mutated.u_snp_offer.pointer_q &&
+      u_original.u_snp_offer.held_q == u_mutated.u_snp_offer.held_q &&
+      u_original.u_snp_offer.held_dest_q == u_mutated.u_snp_offer.held_dest_q &&
       u_original.snp_valid_q == u_mutated.snp_valid_q &&
-      u_original.snp_pointer_q == u_mutated.snp_pointer_q &&
       u_original.done_valid_q == u_mutated.done_valid_q &&
       u_original.done_q == u_mutated.done_q &&
       u_original.taken_q == u_mutated.taken_q &&

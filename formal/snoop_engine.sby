@@ -19,10 +19,10 @@ owed_asked: abc pdr
 cover: smtbmc yices
 
 [script]
-prove: read_slang -D FORMAL -D SYNTHESIS -D SKIP_OWED_LATE -D SKIP_OWED_ASKED --top smn_snoop_engine_formal smn_pkg.sv smn_slice_pkg.sv smn_lowest_one.sv smn_rr_arb.sv smn_error_record.sv smn_snoop_engine.sv smn_snoop_engine_check.sv smn_snoop_engine_formal.sv
-owed_late: read_slang -D FORMAL -D SYNTHESIS -D SKIP_OWED_ASKED --top smn_snoop_engine_formal smn_pkg.sv smn_slice_pkg.sv smn_lowest_one.sv smn_rr_arb.sv smn_error_record.sv smn_snoop_engine.sv smn_snoop_engine_check.sv smn_snoop_engine_formal.sv
-owed_asked: read_slang -D FORMAL -D SYNTHESIS -D DATA_AFTER_SNP -D SKIP_OWED_LATE --top smn_snoop_engine_formal smn_pkg.sv smn_slice_pkg.sv smn_lowest_one.sv smn_rr_arb.sv smn_error_record.sv smn_snoop_engine.sv smn_snoop_engine_check.sv smn_snoop_engine_formal.sv
-cover: read_slang -D FORMAL -D SYNTHESIS --top smn_snoop_engine_formal smn_pkg.sv smn_slice_pkg.sv smn_lowest_one.sv smn_rr_arb.sv smn_error_record.sv smn_snoop_engine.sv smn_snoop_engine_check.sv smn_snoop_engine_formal.sv
+prove: read_slang -D FORMAL -D SYNTHESIS -D SKIP_OWED_LATE -D SKIP_OWED_ASKED --top smn_snoop_engine_formal smn_pkg.sv smn_slice_pkg.sv smn_lowest_one.sv smn_rr_arb.sv smn_error_record.sv smn_tracker_offer.sv smn_snoop_engine.sv smn_snoop_engine_check.sv smn_snoop_engine_formal.sv
+owed_late: read_slang -D FORMAL -D SYNTHESIS -D SKIP_OWED_ASKED --top smn_snoop_engine_formal smn_pkg.sv smn_slice_pkg.sv smn_lowest_one.sv smn_rr_arb.sv smn_error_record.sv smn_tracker_offer.sv smn_snoop_engine.sv smn_snoop_engine_check.sv smn_snoop_engine_formal.sv
+owed_asked: read_slang -D FORMAL -D SYNTHESIS -D DATA_AFTER_SNP -D SKIP_OWED_LATE --top smn_snoop_engine_formal smn_pkg.sv smn_slice_pkg.sv smn_lowest_one.sv smn_rr_arb.sv smn_error_record.sv smn_tracker_offer.sv smn_snoop_engine.sv smn_snoop_engine_check.sv smn_snoop_engine_formal.sv
+cover: read_slang -D FORMAL -D SYNTHESIS --top smn_snoop_engine_formal smn_pkg.sv smn_slice_pkg.sv smn_lowest_one.sv smn_rr_arb.sv smn_error_record.sv smn_tracker_offer.sv smn_snoop_engine.sv smn_snoop_engine_check.sv smn_snoop_engine_formal.sv
 prep -top smn_snoop_engine_formal
 
 [files]
@@ -32,6 +32,7 @@ prep -top smn_snoop_engine_formal
 ../rtl/common/smn_lowest_one.sv
 ../rtl/common/smn_rr_arb.sv
 ../rtl/slice/smn_error_record.sv
+../rtl/slice/smn_tracker_offer.sv
 ../rtl/slice/smn_snoop_engine.sv
 smn_snoop_engine_check.sv
 smn_snoop_engine_formal.sv

@@ -60,7 +60,6 @@ module smn_snoop_engine
 );
 
   localparam int unsigned TrackerBits = (TRACKERS > 1) ? unsigned'($clog2(TRACKERS)) : 1;
-  localparam int unsigned KindW = $bits(snp_kind_e);
   localparam int unsigned OpcodeW = $bits(opcode_e);
 
   // ---------------------------------------------------------------------
@@ -387,89 +386,51 @@ module smn_snoop_engine
   // SNP output
   // ---------------------------------------------------------------------
 
-  function automatic logic [TRACKERS-1:0] pick_from(logic [TRACKERS-1:0] candidates,
-                                                    logic [TrackerBits-1:0] start);
-    logic [TRACKERS-1:0] upper;
-    upper = candidates & ~((TRACKERS'(1'b1) << start) - TRACKERS'(1'b1));
-    if (upper != '0) begin
-      return upper & (~upper + TRACKERS'(1'b1));
-    end
-    return candidates & (~candidates + TRACKERS'(1'b1));
-  endfunction
+  logic                      snp_grant_ok;
+  core_id_t                  snp_core;
+  logic       [TRACKERS-1:0] snp_pick;
+  logic                      snp_valid_q;
+  slice_snp_t                snp_q;
 
-  logic       [   NumCores-1:0][TrackerBits-1:0] snp_pointer_q;
-  logic                                          snp_grant_ok;
-  core_id_t                                      snp_core;
-  logic       [   TRACKERS-1:0]                  snp_pick;
-  logic       [TrackerBits-1:0]                  snp_pick_index;
-  logic                                          snp_valid_q;
-  slice_snp_t                                    snp_q;
-
-  // Each core's pick and its message are made a cycle ahead and registered,
-  // so the router's late grant only selects among ready flops. A slot that
-  // is sent or gives up in this cycle is left out of the next pick.
   typedef struct packed {
-    logic [TrackerBits-1:0] index;
-    snp_kind_e              kind;
-    line_addr_t             line;
+    snp_kind_e  kind;
+    line_addr_t line;
   } snp_offer_t;
 
-  logic       [NumCores-1:0][TRACKERS-1:0] snp_pick_q;
-  snp_offer_t [NumCores-1:0]               snp_offer_q;
-  snp_offer_t                              snp_offer;
+  snp_offer_t [   TRACKERS-1:0] snp_slot_offer;
+  snp_offer_t                   snp_offer;
+  logic       [TrackerBits-1:0] snp_pick_index;
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_offer
+    assign snp_slot_offer[t] = '{kind: kind_q[t], line: line_q[t]};
+  end
+
+  // A slot that gives up is left out of the next pick at once
+  smn_tracker_offer #(
+      .ENTRIES(TRACKERS),
+      .DESTS  (NumCores),
+      .T      (snp_offer_t)
+  ) u_snp_offer (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .candidate_i      (send_q),
+      .withdraw_i       (expired),
+      .payload_i        (snp_slot_offer),
+      .pending_o        (snp_pending_o),
+      .grant_i          (snp_grant_i),
+      .granted_o        (snp_pick),
+      .granted_index_o  (snp_pick_index),
+      .granted_payload_o(snp_offer)
+  );
 
   assign snp_grant_ok = snp_grant_i.valid && (snp_grant_i.agent < AgentW'(NumCores));
   assign snp_core = snp_grant_i.agent[CoreW-1:0];
-  assign snp_pick = snp_grant_ok ? snp_pick_q[snp_core] : '0;
-  assign snp_offer = snp_offer_q[snp_core];
-  assign snp_pick_index = snp_offer.index;
-
-  logic [NumCores-1:0] snp_pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snp_pick_q    <= '0;
-      snp_offer_q   <= '0;
-      snp_pending_q <= '0;
-    end else begin
-      for (int unsigned c = 0; c < NumCores; c++) begin
-        logic [TRACKERS-1:0] sent;
-        logic [TRACKERS-1:0] next;
-        logic [KindW-1:0] kind;
-        snp_offer_t offer;
-        sent  = (snp_grant_ok && snp_core == core_id_t'(c)) ? snp_pick : '0;
-        next  = pick_from(send_q[c] & ~sent & ~expired, snp_pointer_q[c]);
-        offer = '0;
-        kind  = '0;
-        for (int unsigned t = 0; t < TRACKERS; t++) begin
-          if (next[t]) begin
-            offer.index |= TrackerBits'(t);
-            kind |= KindW'(kind_q[t]);
-            offer.line |= line_q[t];
-          end
-        end
-        offer.kind = snp_kind_e'(kind);
-        snp_pick_q[c]    <= next;
-        snp_offer_q[c]   <= offer;
-        snp_pending_q[c] <= |next;
-      end
-    end
-  end
-
-  // The pending bits leave straight from flops, because the router times
-  // them against a short share of the cycle
-  assign snp_pending_o = snp_pending_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snp_valid_q   <= 1'b0;
-      snp_pointer_q <= '0;
+      snp_valid_q <= 1'b0;
     end else begin
       snp_valid_q <= |snp_pick;
-      if (|snp_pick) begin
-        snp_pointer_q[snp_core] <= (32'(snp_pick_index) == TRACKERS - 1) ? '0
-            : snp_pick_index + 1'b1;
-      end
     end
   end
 

@@ -6,6 +6,7 @@ rtl/slice/smn_tracker_decision.sv
 rtl/slice/smn_tracker_sequence.sv
 rtl/slice/smn_tracker_answers.sv
 rtl/slice/smn_tracker_linebuf.sv
+rtl/slice/smn_tracker_offer.sv
 rtl/slice/smn_tracker_rsp.sv
 rtl/slice/smn_tracker_entry.sv
 rtl/slice/smn_stash.sv

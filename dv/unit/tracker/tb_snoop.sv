@@ -221,8 +221,12 @@ module tb_snoop;
       void'(answer_due.pop_front());
     end
 
-    snp_grant = '0;
-    if (grant_on && snp_pending[core]) snp_grant = '{valid: 1'b1, agent: agent_id_t'(core)};
+    // Like the router, never grant the core in two cycles in a row
+    if (grant_on && snp_pending[core] && !snp_grant.valid) begin
+      snp_grant = '{valid: 1'b1, agent: agent_id_t'(core)};
+    end else begin
+      snp_grant = '0;
+    end
 
     #1;
     if (request_valid) begin
@@ -412,9 +416,10 @@ module tb_snoop;
       srsp_valid = 1'b0;
       srsp = '0;
       snp_taken = '0;
-      snp_grant = '0;
-      if (grant_on && snp_pending[core]) begin
+      if (grant_on && snp_pending[core] && !snp_grant.valid) begin
         snp_grant = '{valid: 1'b1, agent: agent_id_t'(core)};
+      end else begin
+        snp_grant = '0;
       end
       if (taken_after >= 0 && cycle == queued + longint'(taken_after)) begin
         snp_taken[core] = '{valid: 1'b1, tracker: tracker_id_t'(StashSlot)};

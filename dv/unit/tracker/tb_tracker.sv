@@ -1335,6 +1335,14 @@ module tb_tracker;
     int index;
     int choice;
     Txn x;
+    agent_vec_t rsp_open;
+    core_vec_t snp_open;
+
+    // Like the router, never grant one destination in two cycles in a row
+    rsp_open = rsp_pending;
+    if (rsp_grant.valid) rsp_open[rsp_grant.agent] = 1'b0;
+    snp_open = snp_pending;
+    if (snp_grant.valid) snp_open[snp_grant.agent[CoreW-1:0]] = 1'b0;
 
     alloc_valid = 0;
     alloc = '0;
@@ -1528,12 +1536,12 @@ module tb_tracker;
     end
 
     // Router grants, from what is pending now
-    if (rsp_pending != '0 && chance(70)) begin
-      do choice = $urandom_range(0, NumAgents - 1); while (!rsp_pending[choice]);
+    if (rsp_open != '0 && chance(70)) begin
+      do choice = $urandom_range(0, NumAgents - 1); while (!rsp_open[choice]);
       rsp_grant = '{valid: 1'b1, agent: agent_id_t'(choice)};
     end
-    if (snp_pending != '0 && chance(70)) begin
-      do choice = $urandom_range(0, NumCores - 1); while (!snp_pending[choice]);
+    if (snp_open != '0 && chance(70)) begin
+      do choice = $urandom_range(0, NumCores - 1); while (!snp_open[choice]);
       snp_grant = '{valid: 1'b1, agent: agent_id_t'(choice)};
     end
   endtask
