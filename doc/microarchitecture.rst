@@ -312,6 +312,20 @@ ahead, with a pending bit per destination that leaves the slice from a flop.
 The grant comes from a router register and selects a registered pick, and
 the message leaves in the next cycle.
 
+The RSP queue and the SNP output use the same offer logic
+(``smn_tracker_offer``). The grant arrives late in the cycle, so it only
+selects the registered pick and clears it, and the granted entry is left out
+of the next pick through a register one cycle later. The pick made in the
+grant's cycle can therefore still hold the granted entry, but it is cleared
+and never granted, because the router never grants one destination of a
+slice in two cycles in a row (see RSP and SNP below). The pending bit drops
+the granted entry at once, so the destination can be granted again two
+cycles later. For example, with trackers 3 and 7 waiting for core 2 and
+tracker 3 granted in cycle 10, core 2 has no pick in cycle 11 while its
+pending bit still shows tracker 7, and tracker 7 is offered from cycle 12,
+the first cycle in which the router can grant core 2 again. A snoop slot
+that times out is left out of the next pick at once.
+
 Trackers
 --------
 
@@ -352,6 +366,9 @@ share, each a module of its own:
    * - ``smn_tracker_rsp``
      - The RSP queue: one message per tracker, picked round robin per
        destination a cycle ahead of the router's grant.
+   * - ``smn_tracker_offer``
+     - The registered pick per destination and its pending bit, used by the
+       RSP queue and by the snoop engine's SNP output.
    * - ``smn_stash``
      - The stash offers, one per tracker.
 
@@ -684,7 +701,9 @@ the cycle the grant is on its way, the slice's pending bit still shows the
 message just granted, so the router leaves that slice and destination out of
 both stages for one cycle. One slice can therefore send to one destination
 every other cycle, while every destination can still take a message a cycle
-from different slices, which the fourth FIFO entry covers. A snoop whose
+from different slices, which the fourth FIFO entry covers. The slices rely
+on this rule, because they leave a granted entry out of their picks only
+from the cycle after the grant. A snoop whose
 slot gives up after its pending bit was sampled can leave a grant with
 nothing to send. The slice then sends nothing, and the router sees no
 message in the expected cycle and returns the FIFO place.
