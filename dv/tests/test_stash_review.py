@@ -341,49 +341,86 @@ async def test_stash_eight_offers_with_io_rsp_held(dut):
 
 @cocotb.test()
 async def test_stash_offer_taken_late_in_snp_path(dut):
-    """Design review T3 (b): the SnpStash is taken late but within the timeout, and answered at once."""
+    """Design review T3 (b): the SnpStash waits behind other snoops to its target, then is accepted.
+
+    This checks the fix that restarts the stash answer wait when the target takes the SnpStash
+    at its port. On the design before that fix (the RTL of the fix commit's parent with this
+    testbench) the test failed: the wait ran from the offer, the accept came too late, and
+    core 6 never received stash data.
+    """
     env = await setup(dut, seed=76)
     timeout = 200
     await set_timeout(env, timeout)
-    target = env.cores[6]
+    target, io = env.cores[6], env.io
     line = env.lines_in_set(2, 90, 1)[0]
     target.stash_accept = 1.0
-    target.stash_delay = 3 * timeout // 4
+    target.snoop_delay = (0, 2)
+    # answered well inside the timeout once taken, but past it when counted from the offer
+    target.stash_delay = timeout - 30
+    lines_per_slice = 24
+    held = [env.lines_in_set(slice_index, 100 + index, 1)[0]
+            for index in range(lines_per_slice) for slice_index in range(env.num_slices)]
+    for start in range(0, len(held), 8):
+        batch = [target.issue(Op.READ_UNIQUE, each) for each in held[start:start + 8]]
+        for txn in batch:
+            await txn.done.wait()
+    await env.quiesce()
     marks = {}
+    taken = []
 
-    def on_comp(agent, channel, fields):
-        if channel == "rsp" and fields["kind"] == RspKind.COMP and "comp" not in marks:
-            marks["comp"] = env.cycle
+    def on_io(agent, channel, fields):
+        if channel == "rsp" and fields["kind"] == RspKind.DBID_RESP:
+            marks.setdefault("dbid", env.cycle)
+        elif channel == "rsp" and fields["kind"] == RspKind.COMP:
+            marks.setdefault("comp", env.cycle)
 
     def on_target(agent, channel, fields):
         if channel == "snp" and fields["kind"] == SnpKind.STASH:
             marks["taken"] = env.cycle
+        elif channel == "snp":
+            taken.append(env.cycle)
         elif channel == "srsp" and fields["kind"] == SrspKind.STASH_ACCEPT:
             marks["accept"] = env.cycle
         elif channel == "rdat" and fields["stash"] and fields["state"] != Priv.I:
             marks.setdefault("data", env.cycle)
 
-    env.io.listeners.append(on_comp)
+    io.listeners.append(on_io)
     target.listeners.append(on_target)
 
-    # the SnpStash waits in the SNP path until half the timeout after the Comp
-    target.ready_probability = 0.0
-    stash = await env.io.request(Op.WRITE_STASH, line, stash_target=6)
-    assert stash.err == Err.NONE, f"WriteStash answered {Err(stash.err).name}"
-    await env.until(marks["comp"] + timeout // 2)
-    target.ready_probability = 1.0
+    # The stash data is held back until the other cores' reads of core 6's lines have filled
+    # its snoop queues, so that the SnpStash is queued behind them.
+    held_credits = io.wdat_credits
+    io.wdat_credits = 0
+    stash = io.issue(Op.WRITE_STASH, line, stash_target=6)
+    assert await wait_until(env, lambda: "dbid" in marks, env.cycle + 2000), "no DBIDResp"
+    readers = [core for core in range(16) if core != 6]
+    reads = [env.cores[readers[index % len(readers)]].issue(Op.READ_SHARED, each)
+             for index, each in enumerate(held)]
+    assert await wait_until(env, lambda: bool(taken), env.cycle + 500), "core 6 got no snoop"
+    await env.cycles(10)
+    io.wdat_credits += held_credits
+    await stash.done.wait()
+    for txn in reads:
+        await txn.done.wait()
     await env.until(marks["comp"] + 3 * timeout)
-    env.io.listeners.remove(on_comp)
+    io.listeners.remove(on_io)
     target.listeners.remove(on_target)
 
+    assert stash.err == Err.NONE, f"WriteStash answered {Err(stash.err).name}"
     assert "taken" in marks and "accept" in marks, f"offer not taken and accepted: {marks}"
+    ahead = [cycle for cycle in taken if marks["comp"] <= cycle < marks["taken"]]
+    wait = marks["taken"] - marks["comp"]
+    env.report("snoops core 6 took between the Comp and the SnpStash", len(ahead))
+    env.report("cycles from the Comp to the SnpStash taken", wait)
+    assert len(ahead) >= 20, f"only {len(ahead)} snoops ahead of the SnpStash: the case needs a queue"
+    assert 30 < wait < timeout - 40, f"SnpStash taken {wait} cycles after the Comp, outside the case"
     assert marks["accept"] - marks["comp"] > timeout, "the case needs the accept past the timeout"
-    assert marks["accept"] - marks["taken"] < timeout - 20
-    env.report("cycles from the Comp to the accept", marks["accept"] - marks["comp"])
     assert "data" in marks, (f"no stash data for an accept {marks['accept'] - marks['taken']} "
                              f"cycles after the SnpStash was taken (timeout {timeout})")
     assert target.state(line) == Priv.E and target.lines[line][1] == stash.writeback_data
     assert not target.stash_refusals, "the accept was answered as late"
+    for txn in reads:
+        assert txn.err == Err.NONE and txn.grant == Priv.S, (txn.describe(), txn.err, txn.grant)
     status = await env.apb.read(regs.ERR_STATUS)
     assert not status & 1, f"error logged: status {status:#x}"
     await env.quiesce()
@@ -401,41 +438,49 @@ async def fill_bank(env, slice_index, sets):
     return lines
 
 
-def flood(env, cores, lines):
-    """ReadShared hits from several cores at once, all in one data bank."""
-    reads = []
-    for index, line in enumerate(lines):
-        reads.append(env.cores[cores[index % len(cores)]].issue(Op.READ_SHARED, line))
-    return reads
-
-
 @cocotb.test()
 async def test_comp_ack_wait_behind_bank_queue(dut):
-    """Design review T4: a read behind a long bank queue with RegTimeout 16."""
-    env = await setup(dut, seed=77)
+    """Design review T4: a read miss whose fill waits behind writebacks to its bank, RegTimeout 16.
+
+    This checks the fix that starts every CompAck wait at the response queue. On the design
+    before that fix (the RTL of the fix commit's parent with this testbench) the test failed:
+    core 0's CompAck wait timed out while the fill waited in the bank queue, and the error
+    log held a timeout of agent 0. An earlier version of this test used read hits, whose wait
+    already started late enough, and it passed on that design.
+    """
+    env = await setup(dut, seed=77, latency=40)
     timeout = 16
-    bank_sets = [4 * index for index in range(1, 43)]
+    bank_sets = [4 * index for index in range(1, 41)]
     lines = await fill_bank(env, 1, bank_sets)
-    subject, rival = lines[-1], env.cores[9]
+    # a cold set of the same bank, so the miss fills way 0 there too
+    subject = env.lines_in_set(1, 4 * 41, 1)[0]
+    rival = env.cores[9]
+    owners = [env.cores[4 + index % 5] for index in range(len(lines))]
+    for owner, line in zip(owners, lines):
+        await owner.request(Op.READ_UNIQUE, line)
+        owner.store(line)
+    await env.quiesce()
     await set_timeout(env, timeout)
     recorder = record_snoops(env, 0)
 
-    reads = flood(env, list(range(1, 9)), lines[:40])
-    await env.cycles(12)
+    # The writebacks go out with core 0's read, so that their array writes are queued in the
+    # bank by the time the fill returns from memory.
     read = env.cores[0].issue(Op.READ_SHARED, subject)
     await wait_until(env, lambda: read.accept_cycle is not None, env.cycle + 500)
+    writebacks = [owner.evict(line) for owner, line in zip(owners, lines)]
 
     # late enough that core 0's ReadShared is in the slice first
     await env.cycles(ROUTER_TRANSIT // 2)
     assert not read.done.is_set(), "core 0's data arrived before core 9's request was sent"
     unique = rival.issue(Op.READ_UNIQUE, subject)
-    for txn in reads + [read, unique]:
+    for txn in writebacks + [read, unique]:
         await txn.done.wait()
     await env.quiesce()
 
     latency = read.first_beat_cycle - read.accept_cycle
-    env.report("core 0's read behind the bank queue, accept to first beat", latency)
-    assert latency > 16 + timeout, f"only {latency} cycles: the bank queue was too short for the case"
+    env.report("core 0's miss behind the bank queue, accept to first beat", latency)
+    assert latency > 16 + timeout + env.latency, \
+        f"only {latency} cycles: the bank queue was too short for the case"
     assert read.err == Err.NONE and read.grant == Priv.S
     assert rival.state(subject) == Priv.E and env.cores[0].state(subject) == Priv.I
     invalidates = [entry[0] for entry in recorder if entry[1] == SnpKind.INVALIDATE
@@ -449,7 +494,15 @@ async def test_comp_ack_wait_behind_bank_queue(dut):
 
 @cocotb.test()
 async def test_stash_comp_ack_wait_behind_bank_queue(dut):
-    """Design review T4: an accepted stash whose data waits behind writebacks to its bank."""
+    """Design review T4: an accepted stash whose data waits behind writebacks to its bank.
+
+    This checks the fix that starts the stash CompAck wait at the response queue. On the
+    design before that fix (the RTL of the fix commit's parent with this testbench) the test
+    failed: the slice never went quiet after the accept. The data is held back in the bank
+    queue because the specification counts every other delay in the wait. Time with RDAT
+    ready low comes after the data enters the response queue, and the target's response
+    line is taken when the WriteStash is admitted, so neither can delay the data legally.
+    """
     env = await setup(dut, seed=78)
     timeout = 16
     bank_sets = [4 * index for index in range(1, 43)]
@@ -559,3 +612,80 @@ async def test_stash_stale_offer_to_holder(dut):
         f"late decline logged as status {status:#x} agent {agent}, expected a protocol error of 5"
     await env.apb.write(regs.ERR_STATUS, 1)
     assert await directory_probe(env, [line]) == 1
+
+
+@cocotb.test()
+async def test_snoops_timed_out_in_the_slice_owe_nothing(dut):
+    """Snoops that time out before they leave the slice leave every tracker free for reuse.
+
+    Core 5 holds SNP ready low while 46 CleanInvalid snoop it, so most of the SnpInvalidates
+    time out inside the slice. This checks the fix that owes nothing for such a snoop. On the
+    design before that fix (the RTL of the fix commit's parent with this testbench) the test
+    failed: the slice kept those trackers out of use, and far fewer than 46 misses went to
+    memory at once afterwards.
+    """
+    env = await setup(dut, seed=80)
+    timeout = 32
+    slice_index = 1
+    requests = env.trackers - 2
+    stalled = env.cores[5]
+    cleaners = [env.cores[index] for index in (0, 1, 2, 3, 4, 6)]
+    held = [env.lines_in_set(slice_index, 10 + index, 1)[0] for index in range(requests)]
+    fresh = [env.lines_in_set(slice_index, 10 + requests + index, 1)[0]
+             for index in range(requests)]
+    for start in range(0, len(held), 8):
+        batch = [stalled.issue(Op.READ_SHARED, line) for line in held[start:start + 8]]
+        for txn in batch:
+            await txn.done.wait()
+    await env.quiesce()
+    await set_timeout(env, timeout)
+    snoops = record_snoops(env, 5)
+
+    stalled.snp_held = True
+    cleans = [cleaners[index % len(cleaners)].issue(Op.CLEAN_INVALID, line)
+              for index, line in enumerate(held)]
+    bound = retirement_bound(env, timeout)
+    finished = await wait_until(env, lambda: all(txn.done.is_set() for txn in cleans),
+                                env.cycle + bound)
+    assert finished, f"CleanInvalids not answered within R = {bound} cycles"
+    assert all(txn.err == Err.NONE for txn in cleans), [Err(txn.err).name for txn in cleans]
+    status, agent, opcode = await read_log(env)
+    assert status & 1 and (status >> 4) & 0xF == KIND_TIMEOUT and agent == 5, \
+        f"error status {status:#x} agent {agent}, expected a timeout of core 5"
+    await env.apb.write(regs.ERR_STATUS, 1)
+
+    # Only snoops that had left the slice reach core 5 now. The cache took core 5 as answering
+    # I for the others, so its copies of those lines are dead and we drop them.
+    stalled.snp_held = False
+    await env.cycles(4 * timeout)
+    await env.quiesce()
+    reached = {entry[2] for entry in snoops}
+    env.report("SnpInvalidates that reached core 5 after the timeouts", len(reached))
+    assert len(reached) < requests // 2, \
+        f"{len(reached)} of {requests} snoops left the slice: the case needs snoops held inside it"
+    for line in held:
+        stalled.lines.pop(line, None)
+    await env.apb.write(regs.ERR_STATUS, 1)
+
+    # every request tracker takes a miss again, all of them at once
+    reads_seen = []
+    memory_read = env.scoreboard.memory_read
+
+    def count_reads(slice_number, *fields):
+        if slice_number == slice_index:
+            reads_seen.append(env.cycle)
+        return memory_read(slice_number, *fields)
+
+    env.scoreboard.memory_read = count_reads
+    reads = [cleaners[index % len(cleaners)].issue(Op.READ_SHARED, line)
+             for index, line in enumerate(fresh)]
+    finished = await wait_until(env, lambda: all(txn.done.is_set() for txn in reads),
+                                env.cycle + bound)
+    env.scoreboard.memory_read = memory_read
+    assert finished, f"{sum(not txn.done.is_set() for txn in reads)} misses not retired within R"
+    together = [cycle for cycle in reads_seen if cycle < reads_seen[0] + env.latency]
+    env.report("misses of slice 1 in flight at once after the timeouts", len(together))
+    assert len(together) == requests, \
+        f"{len(together)} of {requests} misses reached memory within one memory latency"
+    assert all(txn.err == Err.NONE and txn.grant == Priv.S for txn in reads)
+    await env.quiesce()
