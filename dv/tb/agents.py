@@ -445,7 +445,9 @@ class PrivateCache(Agent):
 
     # grants
     def data_complete(self, txn):
-        if txn.err == Err.NONE and txn.op in (Op.READ_SHARED, Op.READ_UNIQUE, Op.CLEAN_UNIQUE):
+        # an uncorrectable array beat still grants the line, so the core keeps what it got
+        granted = txn.err == Err.NONE or (txn.err == Err.DATA and txn.grant != Priv.I)
+        if granted and txn.op in (Op.READ_SHARED, Op.READ_UNIQUE, Op.CLEAN_UNIQUE):
             self.env.scoreboard.before_install(self.index, txn.line, txn.grant)
             self.lines[txn.line] = [txn.grant, txn.data]
             self.installed[txn.line] = self.env.cycle

@@ -22,6 +22,7 @@ class Scoreboard:
         self.pending = {}
         self.track_atomics = True
         self.data_errors = []
+        self.uncorrectable = {}
         self.snoop_log = []
         self.stale_offers = []
         self.windows = {}
@@ -56,6 +57,15 @@ class Scoreboard:
     def set_line(self, line, data):
         self.history.setdefault(line, [(0, self.current(line))]).append((self.env.cycle, data))
         self.golden[line] = data
+
+    # injected data errors
+    def data_error_stored(self, line, stored, beats):
+        """The array's copy of line has uncorrectable beats, which hold these data bits."""
+        self.uncorrectable[line] = (stored, tuple(sorted(beats)))
+
+    def data_error_replaced(self, line):
+        """A line write or an eviction took the array's bad copy away."""
+        self.uncorrectable.pop(line, None)
 
     # writes made inside the cache whose moment the ports do not show
     def _plan(self, line, data):
@@ -227,8 +237,20 @@ class Scoreboard:
             for beat in good:
                 if txn.data[beat * 32:(beat + 1) * 32] != current[beat * 32:(beat + 1) * 32]:
                     self.fail(f"{txn.describe()}: beat {beat} without error flag is wrong")
-            self.data_errors.append((txn.line, sorted(beat for beat, error in txn.beat_err.items()
-                                                      if error == Err.DATA)))
+            flagged = sorted(beat for beat, error in txn.beat_err.items() if error == Err.DATA)
+            self.data_errors.append((txn.line, flagged))
+            if txn.line in self.uncorrectable:
+                stored, beats = self.uncorrectable[txn.line]
+                if tuple(flagged) != beats:
+                    self.fail(f"{txn.describe()}: ErrData on beats {flagged}, the injection "
+                              f"left beats {list(beats)} uncorrectable")
+                for beat in flagged:
+                    wrong = {offset: txn.data[offset] ^ stored[offset]
+                             for offset in range(beat * 32, (beat + 1) * 32)
+                             if txn.data[offset] != stored[offset]}
+                    if wrong:
+                        self.fail(f"{txn.describe()}: flagged beat {beat} differs from the "
+                                  f"stored data bits by {self._bytes(wrong)}")
             return
         if txn.err != Err.NONE:
             if self.env.memory.read_errors and txn.line in self.env.memory.read_errors:
@@ -392,9 +414,22 @@ class Scoreboard:
         if self.env.memory.outstanding_writes(line):
             self.fail(f"{where}: second write of a line before the first one's B response")
 
+    @staticmethod
+    def _bytes(difference):
+        return ", ".join(f"byte {offset} ^ {value:#04x}" for offset, value in difference.items())
+
     def memory_write(self, slice_index, awid, line, data):
         self.counts["memory_writes"] += 1
-        if not self.matches(line, data):
+        if line in self.uncorrectable:
+            # the array's copy goes out with its uncorrectable bits, and memory now holds them
+            stored = self.uncorrectable[line][0]
+            if data != stored:
+                wrong = {offset: data[offset] ^ stored[offset] for offset in range(len(data))
+                         if data[offset] != stored[offset]}
+                self.fail(f"slice {slice_index} wrote line {line:#x} differing from the stored "
+                          f"bits of its uncorrectable beats by {self._bytes(wrong)}")
+            self.set_line(line, stored)
+        elif not self.matches(line, data):
             self.fail(f"slice {slice_index} wrote line {line:#x} with "
                       f"{self._version_name(line, data)}, latest is "
                       f"{self._version_name(line, self.current(line))}")
@@ -442,8 +477,12 @@ class Scoreboard:
                       f"{[hex(l) for l in expected.mem_writes]}{self._victim(expected)}")
         if txn.response != expected.response:
             self.fail(f"{where}: answered {txn.response}, expected {expected.response}")
-        if txn.err != expected.err:
-            self.fail(f"{where}: error {Err(txn.err).name}, expected {expected.err.name}")
+        expected_err = expected.err
+        if (txn.line in self.uncorrectable and expected.hit and expected.response == "data"
+                and expected.err == Err.NONE):
+            expected_err = Err.DATA
+        if txn.err != expected_err:
+            self.fail(f"{where}: error {Err(txn.err).name}, expected {expected_err.name}")
         if expected.response in ("data", "comp_state") and txn.grant != expected.grant:
             self.fail(f"{where}: granted {txn.grant}, expected {expected.grant.name}")
         if expected.victim is not None:

@@ -5,6 +5,7 @@ from types import SimpleNamespace
 
 import pytest
 
+from tb import inject
 from tb.address import AddressMap, slice_hash16
 from tb.agents import Txn
 from tb.memory import LineStore
@@ -535,3 +536,47 @@ def test_late_stash_accept_answer_checked():
                   dict(txn_id=3)):
         with pytest.raises(AssertionError):
             board.stash_refused(4, refused_stash(**wrong))
+
+
+# injected errors
+def test_injected_data_bits_hand_worked():
+    zero = bytes(64)
+    # the specification's example: BIT 5, WORD 1, BEAT 1 inverts bits 5 and 6 of byte 40
+    stored = inject.stored_line(zero, inject.DATA_TWO, 5, word=1, beat=1)
+    assert stored[40] == 0x60 and stored[:40] == zero[:40] and stored[41:] == zero[41:]
+    # the last check bit wraps to data bit 0 of the same word
+    stored = inject.stored_line(zero, inject.DATA_TWO, 71, word=2, beat=0)
+    assert stored[16] == 0x01 and sum(stored) == 1
+    assert inject.stored_line(zero, inject.DATA_TWO, 64, word=3, beat=1) == zero
+    assert inject.stored_line(zero, inject.DATA_ONE, 63, word=3, beat=1)[63] == 0x80
+
+
+def test_inject_register_and_tag_width():
+    assert inject.register(2, inject.DATA_ONE, 64) == 0x4042
+    assert inject.register(1, inject.DATA_TWO, 5, 1, 1) == 0x0005_0531
+    assert inject.tag_code_bits(16, 2048) == 61
+    assert inject.tag_code_bits(4, 256) == 67
+
+
+def test_uncorrectable_beat_checked():
+    board = scoreboard_alone()
+    line = 0x77
+    stored = inject.stored_line(board.current(line), inject.DATA_TWO, 9, word=0, beat=1)
+    board.data_error_stored(line, stored, [1])
+
+    def read(data, errors):
+        txn = Txn(agent=16, op=Op.READ_ONCE, line=line)
+        txn.data, txn.grant = data, Priv.I
+        txn.beat_err = dict(enumerate(errors))
+        txn.err = max(errors)
+        return txn
+
+    board.read_data(read(stored, [Err.NONE, Err.DATA]))
+    for data, errors in ((board.current(line), [Err.NONE, Err.DATA]),
+                         (stored, [Err.DATA, Err.NONE])):
+        with pytest.raises(AssertionError):
+            board.read_data(read(data, errors))
+    with pytest.raises(AssertionError):
+        board.memory_write(0, 0, line, board.current(line))
+    board.memory_write(0, 0, line, stored)
+    assert board.current(line) == stored
