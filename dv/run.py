@@ -30,8 +30,9 @@ STARTS = {"x": [""], "random": [RANDOM_START], "both": ["", RANDOM_START]}
 GROUPS = {
     "model": ["model"],
     "directed": ["test_flows", "test_races", "test_reset", "test_registers", "test_victim",
-                 "test_errors", "test_model_cases", "test_robust", "test_maintenance",
-                 "test_atomics", "test_stash", "test_stash_review", "test_clean", "test_counts",
+                 "test_errors", "test_data_errors", "test_model_cases", "test_robust",
+                 "test_maintenance", "test_atomics", "test_stash", "test_stash_review",
+                 "test_clean", "test_counts",
                  "test_attacks", "test_coverage_victim", "test_coverage_writeback",
                  "test_coverage_counts", "test_coverage_lock_table",
                  "test_coverage_writeback_races", "test_coverage_atomics",
