@@ -26,11 +26,15 @@ each run are in the README.
      - Hang
      - A release is compared with the passes in T2 to T5, and such a pass
        replays instead of parking.
-     - ``test_races.test_comp_ack_delay_sweep``. The lock table's own
-       testbench (``dv/unit/lock_table``) releases the line in every cycle
-       from just before T1 to two cycles after T5, with a tracker and with a
-       writeback entry as the holder. The pipeline protocol model reaches
-       the case as well.
+     - ``test_races.test_comp_ack_delay_sweep`` and
+       ``test_model_cases.test_model_release_during_lookup``. The lock
+       table's own testbench (``dv/unit/lock_table``) releases the line in
+       every cycle from just before T1 to two cycles after T5, with a
+       tracker and with a writeback entry as the holder (cases
+       ``r1_tracker_release_at_t*`` and ``r1_wb_release_at_t*``). The
+       pipeline model (``model/smn_pipeline.m``, ``make model``, outside
+       CI) reaches the case and fails with its ``ReplayOnRelease`` rule
+       removed.
    * - R2
      - Core 3 has WriteBackDirty X in flight. A WriteStash to X targets
        core 3, which answers the invalidation with its data and then accepts
@@ -41,7 +45,9 @@ each run are in the README.
        any request outstanding.
      - ``test_stash.test_stash_target_busy_on_the_line`` and
        ``test_model_cases.test_model_stash_with_read_outstanding``. The
-       message protocol model checks rule 8 with stash.
+       message model (``model/smn_messages.m``, ``make model``, outside CI)
+       checks rule 8 with stash and fails with its ``DeclineStashWhenBusy``
+       rule removed.
    * - R3
      - A fill's array write waits in a bank queue behind hits. The
        requester's CompAck retires the tracker, and another core's read of
@@ -66,9 +72,13 @@ each run are in the README.
      - Hang
      - One successor link per locked line. Writeback entries head chains,
        and their B wakes the successor.
-     - ``test_races.test_read_of_victim_waits_for_write_response``, and the
-       lock table testbench's cases with waiters on both lines of one miss
-       and with a writeback entry holding the victim line.
+     - ``test_races.test_read_of_victim_waits_for_write_response``,
+       ``test_model_cases.test_model_miss_with_two_waiters`` and
+       ``test_model_read_behind_writeback``, and the lock table
+       testbench's cases ``r5_two_lines_release_then_b``,
+       ``r5_two_lines_b_then_release`` and ``r5_two_lines_together``, in
+       which a miss has waiters on both of its lines and a writeback entry
+       holds the victim line.
    * - R6
      - A double-bit tag error hits a way holding L in M in core 3. Core 5's
        ReadUnique L misses and allocates another way from stale memory. Two
@@ -128,14 +138,14 @@ each run are in the README.
      - A slice input buffer of at least 4 entries, from which the arbiter
        takes the oldest request whose bank and set are free.
      - ``test_performance.test_hit_throughput``, and the router testbench's
-       request saturation test.
+       ``saturate_req`` run (``dv/unit/router``).
    * - R12
      - 8 request credits per port cannot cover the round trip at 0.9
        requests a cycle per core.
      - Target missed
      - 16-entry request buffers per port.
      - ``test_performance.test_hit_throughput``, and the router testbench's
-       request saturation test.
+       ``saturate_req`` run (``dv/unit/router``).
    * - R13
      - The plan counted 13 cycles for a read hit but left out the inbound
        traversal and the bank queue. The real count is 14 to 15 with no
@@ -256,8 +266,9 @@ named below.
      - Hang
      - Fixed: an offer whose target still owes the tracker's snoop slot an
        answer sends no SnpStash and counts as declined (WriteStash).
-     - ``test_stash_review.test_stash_after_timed_out_snoop``; the stash
-       unit testbench's owed-target case.
+     - ``test_stash_review.test_stash_after_timed_out_snoop``, and the
+       stash unit testbench's directed case ``directed_owed_target``
+       (``dv/unit/stash``).
    * - T3
      - SnpStash waits in the target's SNP FIFO past RegTimeout, the offer
        counts as declined, and the target then accepts. The accept is
@@ -309,3 +320,97 @@ miss targets, a snoop slot that gives up around its grant, the tracker
 reserve with scrub steps, hit throughput beside scrub at ``INTERVAL`` 0, a
 scrub pass that ignores line locks, scrub beside set pinning, and reset in
 the middle of a scrub, a stash offer or a grant.
+
+Review of the sign-off work
+---------------------------
+
+The proofs, the mutants, the coverage run and CI were reviewed against the
+requirements once the sign-off work was in place. These findings are gaps in
+what the checks show rather than faults of the design, so the last column
+names the check that now closes each gap. A cell that reads "to be named"
+has no such check in the tree yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 11 27 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - The router proof is bounded at depth 10, and a check of the credit
+       return needs at least 21 cycles, so ``CreditsReturned`` is proven for
+       no case.
+     - Unproven property
+     - The property is checked in every top-level simulation, and a planted
+       bug shows that it fires there.
+     - ``CreditsReturned`` row of ``dv/mutants/assertion_bugs.tsv``
+       (``make mutants``), which fires in
+       ``test_flows.test_read_shared_miss_then_hit``. A proof that reaches
+       the return: to be named.
+   * - V2
+     - The lock table proof covers hits only. Misses, victims, writeback
+       entries, way waits and overlapping passes are not in its harness, so
+       the way order is checked only in simulation.
+     - Unproven property
+     - The way order and the lock answer are shown to fire in simulation.
+       A harness with those cases: to be named.
+     - ``WakeInOrder`` and ``LineHeldIsLocked`` rows of
+       ``dv/mutants/assertion_bugs.tsv`` (``make mutants``), which fire in
+       ``test_robust.test_way_waiter_not_overtaken`` and
+       ``test_races.test_dirty_owner_read_by_many``. The proof: to be named.
+   * - V3
+     - The lock table harness keeps a released tracker from sending a T2
+       query in the next cycle, and nothing in simulation asserts that the
+       slice does the same.
+     - Unchecked assumption
+     - The rule is to be asserted in simulation, beside the other proof
+       assumptions (``SendOnCredit``, ``TakenOnlySent``).
+     - To be named.
+   * - V4
+     - No planted fault showed that the assertions bound into simulation
+       can fire, so a checker that never fires could pass unnoticed.
+     - Unshown check
+     - One deliberate test bug for each family of properties, applied to a
+       copy, and a runner that fails unless the named assertion fires.
+     - ``make mutants`` (``dv/mutants/assertions.py``), whose results are in
+       ``formal/README.rst``, section Deliberate test bugs. Six of the
+       seven rows fire. ``RequestsInOrder`` cannot fire in any simulation
+       (``assertion.RequestsInOrder`` in ``dv/known_issues.txt``).
+   * - V5
+     - Three stash review tests did not build the case their names give.
+       ``test_stash_review.test_comp_ack_wait_behind_bank_queue`` used read
+       hits, whose CompAck wait already started after the bank queue, and
+       passed on the design before its fix.
+     - Test weaker than its name
+     - Each test now builds its case and was run against the RTL before its
+       fix, where it failed.
+     - ``test_stash_review.test_comp_ack_wait_behind_bank_queue``,
+       ``test_stash_comp_ack_wait_behind_bank_queue`` and
+       ``test_stash_offer_taken_late_in_snp_path``. The testbench README's
+       section on tests of design fixes gives each failure before the fix.
+   * - V6
+     - ``make coverage`` was not part of CI, so the 90% line and branch
+       target and the cover points were not checked in CI.
+     - CI incomplete
+     - ``make ci`` runs ``make coverage`` beside the tests, and the coverage
+       run is the random two-state start of every reduced-build test.
+     - ``make ci``. A timed run with its coverage figures: to be named.
+   * - V7
+     - CI ran past its time. One ``make test`` run from X took 38 minutes
+       of wall time and 219 minutes of CPU time on the loaded machine,
+       against the half hour that CI aims at.
+     - CI over time
+     - ``make test`` runs every top-level test once from X, and the cost of
+       ``make mutants`` was measured.
+     - A timed ``make ci`` run: to be named.
+   * - V8
+     - ``test_coverage_banks.test_each_sink_on_its_own_bank`` passed without
+       reaching its cover point, a cycle in which all four data banks start
+       an operation.
+     - False pass
+     - Write-backs run on every bank beside the four streams, and the test
+       fails when no cycle starts all four banks.
+     - ``test_coverage_banks.test_each_sink_on_its_own_bank``.
