@@ -5,11 +5,13 @@ import argparse
 import concurrent.futures
 import os
 import re
+import resource
 import shutil
 import signal
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 from pathlib import Path
 
@@ -112,9 +114,27 @@ def processes_in(copy):
     return pids
 
 
+# CPU time of the tests ended early, which no wait of ours collects
+stopped_cpu = [0.0]
+stopped_lock = threading.Lock()
+
+
+def cpu_seconds(pid):
+    try:
+        fields = (Path("/proc") / str(pid) / "stat").read_text().rsplit(")", 1)[1].split()
+    except (OSError, IndexError):
+        return 0.0
+    # utime, stime, cutime and cstime, counted from the state field
+    return sum(int(value) for value in fields[11:15]) / os.sysconf("SC_CLK_TCK")
+
+
 def stop(process, copy):
     # The top-level runner starts each simulation in a session of its own, so the process
     # group of the test does not hold it. Everything still working in the copy is ended too.
+    # The test's own process is waited for below and counted there
+    pids = set(processes_in(copy)) - {process.pid}
+    with stopped_lock:
+        stopped_cpu[0] += sum(cpu_seconds(pid) for pid in pids)
     try:
         os.killpg(process.pid, signal.SIGKILL)
     except ProcessLookupError:
@@ -209,6 +229,7 @@ def main():
     parser.add_argument("--build", default=os.environ.get("SMN_BUILD", str(ROOT / "build")),
                         help="build folder; results, logs and copies go into its assertions/ folder")
     args = parser.parse_args()
+    started = time.monotonic()
 
     rows = read_table()
     if args.assertions:
@@ -282,6 +303,9 @@ def main():
               for column in range(len(header) - 1)]
     for fields in [header] + table:
         print("  ".join(text.ljust(width) for text, width in zip(fields, widths)), fields[-1])
+    waited = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"CPU time {waited.ru_utime + waited.ru_stime + stopped_cpu[0]:.0f} s, "
+          f"wall time {time.monotonic() - started:.0f} s")
     print(f"{known} known failures")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
