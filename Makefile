@@ -13,7 +13,7 @@ BUILDS        := FULL REDUCED
 include tools/flow.mk
 include syn/synth.mk
 
-.PHONY: all ci lint elab test coverage formal model mutants synth clean
+.PHONY: all ci lint elab test coverage formal model mutants assertion-bugs synth clean
 
 all: lint elab test
 
@@ -60,6 +60,10 @@ formal:
 
 mutants:
 	python3 dv/mutants/run.py $(MUTANTS)
+
+# Planted bugs that must make the named checker assertions fire, outside CI
+assertion-bugs:
+	python3 dv/mutants/assertions.py $(ASSERTIONS)
 
 model:
 	@mkdir -p $(BUILD)/model
