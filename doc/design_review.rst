@@ -344,40 +344,46 @@ has no such check in the tree yet.
        return needs at least 21 cycles, so ``CreditsReturned`` is proven for
        no case.
      - Unproven property
-     - The property is checked in every top-level simulation, and a planted
-       bug shows that it fires there.
-     - ``CreditsReturned`` row of ``dv/mutants/assertion_bugs.tsv``
-       (``make mutants``), which fires in
-       ``test_flows.test_read_shared_miss_then_hit``. A proof that reaches
-       the return: to be named.
+     - A second router task drives WDAT and SRSP alone to depth 12, where a
+       credit is handed out beyond the first round. The property is also
+       checked in every top-level simulation, and a planted bug shows that
+       it fires there.
+     - ``make formal``, tasks ``credits`` and ``credits_cover`` of
+       ``formal/router.sby``. ``make assertion-bugs``, row
+       ``CreditsReturned``, which fires in
+       ``test_flows.test_read_shared_miss_then_hit``.
    * - V2
      - The lock table proof covers hits only. Misses, victims, writeback
        entries, way waits and overlapping passes are not in its harness, so
        the way order is checked only in simulation.
      - Unproven property
-     - The way order and the lock answer are shown to fire in simulation.
-       A harness with those cases: to be named.
-     - ``WakeInOrder`` and ``LineHeldIsLocked`` rows of
-       ``dv/mutants/assertion_bugs.tsv`` (``make mutants``), which fire in
-       ``test_robust.test_way_waiter_not_overtaken`` and
-       ``test_races.test_dirty_owner_read_by_many``. The proof: to be named.
+     - The harness keeps a directory of its own with a two-way and a
+       one-way set, so misses evict or wait for a way and dirty victims take
+       writeback entries. Two narrower tasks reach two line waiters and two
+       way waiters woken in order.
+     - ``make formal``, tasks ``bmc``, ``order`` and ``ways`` of
+       ``formal/lock_table.sby`` with their cover tasks. ``make
+       assertion-bugs``, rows ``WakeInOrder`` and ``LineHeldIsLocked``,
+       which fire in ``test_robust.test_way_waiter_not_overtaken`` and
+       ``test_races.test_dirty_owner_read_by_many``.
    * - V3
      - The lock table harness keeps a released tracker from sending a T2
        query in the next cycle, and nothing in simulation asserts that the
        slice does the same.
      - Unchecked assumption
-     - The rule is to be asserted in simulation, beside the other proof
-       assumptions (``SendOnCredit``, ``TakenOnlySent``).
-     - To be named.
+     - The lock table checker asserts the rule in simulation, as the other
+       checkers do with their proof assumptions.
+     - ``NoQueryAfterRelease`` in ``smn_lock_table_check``, in every
+       top-level test.
    * - V4
      - No planted fault showed that the assertions bound into simulation
        can fire, so a checker that never fires could pass unnoticed.
      - Unshown check
      - One deliberate test bug for each family of properties, applied to a
        copy, and a runner that fails unless the named assertion fires.
-     - ``make mutants`` (``dv/mutants/assertions.py``), whose results are in
-       ``formal/README.rst``, section Deliberate test bugs. Six of the
-       seven rows fire. ``RequestsInOrder`` cannot fire in any simulation
+     - ``make assertion-bugs`` (``dv/mutants/assertions.py``), whose results
+       are in ``formal/README.rst``, section Deliberate test bugs. Six of
+       the seven rows fire. ``RequestsInOrder`` cannot fire in any simulation
        (``assertion.RequestsInOrder`` in ``dv/known_issues.txt``).
    * - V5
      - Three stash review tests did not build the case their names give.
@@ -397,20 +403,25 @@ has no such check in the tree yet.
      - CI incomplete
      - ``make ci`` runs ``make coverage`` beside the tests, and the coverage
        run is the random two-state start of every reduced-build test.
-     - ``make ci``. A timed run with its coverage figures: to be named.
+     - ``make ci``, which runs ``make coverage``. A run with its coverage
+       figures: to be named.
    * - V7
      - CI ran past its time. One ``make test`` run from X took 38 minutes
        of wall time and 219 minutes of CPU time on the loaded machine,
        against the half hour that CI aims at.
      - CI over time
-     - ``make test`` runs every top-level test once from X, and the cost of
-       ``make mutants`` was measured.
-     - A timed ``make ci`` run: to be named.
+     - ``make test`` runs every top-level test once from X, and the random
+       start runs in ``make coverage``. The mutant rows with the longest
+       tests run one simulation that kills each, which took ``make
+       mutants`` from 39 to 18 minutes of CPU time
+       (``dv/mutants/README.rst``).
+     - The step times in the testbench README, section Time in CI. A timed
+       ``make ci`` run: to be named.
    * - V8
      - ``test_coverage_banks.test_each_sink_on_its_own_bank`` passed without
        reaching its cover point, a cycle in which all four data banks start
        an operation.
      - False pass
-     - Write-backs run on every bank beside the four streams, and the test
-       fails when no cycle starts all four banks.
+     - The four streams repeat, up to six phases, until a cycle starts all
+       four banks, and the test fails when none does.
      - ``test_coverage_banks.test_each_sink_on_its_own_bank``.
