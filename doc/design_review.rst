@@ -386,7 +386,7 @@ has no such check in the tree yet.
        the seven rows fire. ``RequestsInOrder`` cannot fire in any simulation
        (``assertion.RequestsInOrder`` in ``dv/known_issues.txt``).
    * - V5
-     - Three stash review tests did not build the case their names give.
+     - Three stash review tests were weaker than their names.
        ``test_stash_review.test_comp_ack_wait_behind_bank_queue`` used read
        hits, whose CompAck wait already started after the bank queue, and
        passed on the design before its fix.
