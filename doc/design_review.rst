@@ -413,7 +413,7 @@ has no such check in the tree yet.
      - ``make test`` runs every top-level test once from X, and the random
        start runs in ``make coverage``. The mutant rows with the longest
        tests run one simulation that kills each, which took ``make
-       mutants`` from 39 to 18 minutes of CPU time
+       mutants`` from 39 to 20 minutes of CPU time
        (``dv/mutants/README.rst``).
      - The step times in the testbench README, section Time in CI. A timed
        ``make ci`` run: to be named.
