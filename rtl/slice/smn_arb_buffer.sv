@@ -97,7 +97,9 @@ module smn_arb_buffer
   logic       [$clog2(Entries)-1:0] write_index;
   logic                             write_any;
 
-  assign req_ready_o = init_done_i && !(&valid_q);
+  logic                             room_q;
+
+  assign req_ready_o = init_done_i && room_q;
   assign accept = req_valid_i && req_ready_o;
 
   always_comb begin
@@ -238,6 +240,23 @@ module smn_arb_buffer
     end
   end
 
+  // The room behind the ready is registered, because the router reads the
+  // ready late in its cycle. It is the room of the next cycle, with both
+  // outcomes of the late take_new_i formed ahead of it.
+  logic full_if_taken;
+  logic full_if_kept;
+
+  assign full_if_taken = &((valid_q & ~pick) | ((accept && !buffer_empty) ? write_onehot : '0));
+  assign full_if_kept  = &(valid_q | (accept ? write_onehot : '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= 1'b1;
+    end else begin
+      room_q <= !(take_new_i ? full_if_taken : full_if_kept);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -280,6 +299,7 @@ module smn_arb_buffer
   `SMN_ASSERT(OneCandidate, $onehot0(pick))
   `SMN_ASSERT(WriteIntoFreeSlot, (written & valid_q) == '0)
   `SMN_ASSERT(WriteSlotFound, accept |-> write_any)
+  `SMN_ASSERT(RoomMatchesValid, room_q == !(&valid_q))
 
   // A request passes the buffer only when it is empty
   `SMN_ASSERT(BypassOnlyEmpty, take_new_i && !(|pick) |-> buffer_empty && accept)

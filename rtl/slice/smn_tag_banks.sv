@@ -46,19 +46,25 @@ module smn_tag_banks
   logic      init_done_q;
   row_addr_t init_row_q;
 
+  // The flag that leaves the banks is a kept copy, so that the ready ports of
+  // the slice are not loaded by the fan-out of the banks' own flag
+  (* keep = "true" *)logic      init_done_copy_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_done_q <= 1'b0;
-      init_row_q  <= '0;
+      init_done_copy_q <= 1'b0;
+      init_row_q <= '0;
     end else if (!init_done_q) begin
       init_row_q <= init_row_q + 1'b1;
       if (init_row_q == row_addr_t'(BANK_ROWS - 1)) begin
         init_done_q <= 1'b1;
+        init_done_copy_q <= 1'b1;
       end
     end
   end
 
-  assign init_done_o = init_done_q;
+  assign init_done_o = init_done_copy_q;
 
   // Banks
   for (genvar b = 0; b < TagBanks; b++) begin : g_bank
@@ -104,5 +110,6 @@ module smn_tag_banks
 
   `SMN_ASSERT(NoPassBeforeInit, read_i |-> init_done_q)
   `SMN_ASSERT(InitDoneHolds, init_done_q |=> init_done_q)
+  `SMN_ASSERT(InitDoneCopy, init_done_copy_q == init_done_q)
 
 endmodule
