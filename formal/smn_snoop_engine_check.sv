@@ -197,27 +197,38 @@ module smn_snoop_engine_check
     end
   end
 
-  // Environment: a tracker never asks a core that still owes its slot, and a core takes only
-  // the SNPs it was sent
+  // Environment: a tracker never asks a core that still owes its slot, and a core sends snoop
+  // data only for a snoop it was sent. The proof assumes these and the simulations assert them.
+  // Only the owed_asked task assumes the second, because the engine takes a beat from any
+  // snooped core and a stray beat from a core still queued would be counted as owed.
 `ifdef FORMAL
   RequestAvoidsOwed :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       !request_valid_i || (request_i.cores & owed_cores_o[take_slot]) == '0);
-`ifdef DATA_AFTER_SNP
-  // Cores send snoop data only for a snoop they were sent. The engine takes a beat from any
-  // snooped core, so a stray beat from a core still queued would be counted as owed.
+`else
+  RequestAvoidsOwed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !request_valid_i || (request_i.cores & owed_cores_o[take_slot]) == '0);
+`endif
+
   for (genvar t = 0; t < TRACKERS; t++) begin : g_data_sent
     core_vec_t asked;
+    logic      stray;
 
     assign asked = sent_q[t] | asked_q[t];
+    assign stray = wdat_valid_i && wdat_i.wdat.handle.snoop &&
+                   32'(wdat_i.wdat.handle.tracker) == t && !asked[wdat_i.agent[CoreW-1:0]];
 
+`ifdef FORMAL
+`ifdef DATA_AFTER_SNP
     DataAfterSnp :
-    assume property (@(posedge clk_i) disable iff (!rst_ni)
-        !(wdat_valid_i && wdat_i.wdat.handle.snoop && 32'(wdat_i.wdat.handle.tracker) == t) ||
-        asked[wdat_i.agent[CoreW-1:0]]);
+    assume property (@(posedge clk_i) disable iff (!rst_ni) !stray);
+`endif
+`else
+    DataAfterSnp :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !stray);
+`endif
   end
-`endif
-`endif
 
   // A handshake is reported once for each SNP we sent, and never in the cycle it leaves
   for (genvar t = 0; t < TRACKERS; t++) begin : g_taken_sent
@@ -304,7 +315,25 @@ module smn_snoop_engine_check
 
 `ifdef FORMAL
   // The proof must reach a late answer, a slot closed by its timeout and a SnpStash taken by
-  // its target
+  // its target, and the case each property checks: a slot taken again as it closes, a clean
+  // close after two answers with a core kept, data into either sink, a core owing a slot, and a
+  // wait at its limit
+  SlotReusedAtClose :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      take && open_q[take_slot] && done_now[take_slot]);
+  CleanCloseTwoCores :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      done_valid_o && !done_o.error && cores_q[done_o.tracker] == core_vec_t'(3) &&
+      done_o.kept != '0);
+  DataToLineBuffer :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) linebuf_write_valid_o);
+  DataToWriteback :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wb_data_valid_o);
+  CoreOwes :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) late_q[0] != '0 && owed_cores_o[0] != '0);
+  WaitAtLimit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      open_q[0] && limit_q[0] != '0 && 32'(age_q[0]) >= 32'(limit_q[0]));
   StashTaken :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       open_q[0] && kind_q[0] == SnpStash && (taken_now[0] & flight_q[0]) != '0);
