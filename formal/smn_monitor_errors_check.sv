@@ -198,10 +198,16 @@ module smn_monitor_errors_check
       drop_written_q || drop_count_o == drop_due_q);
 
 `ifdef FORMAL
-  // The proof must reach a clear that meets new errors from two slices while the log is full
+  // The proof must reach a clear that meets new errors from two slices while the log is full,
+  // an entry kept while another error is dropped, and counts that have moved before any write
   ClearMeetsTwo :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       valid_o && overflow_o && clear_i && several && !drop_written_q);
+  KeptWhileDropped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) kept_q && overflow_o && drop_due_q > 1);
+  CountsMoved :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      !tag_written_q && !data_written_q && tag_due_q > 1 && data_due_q > 1);
 `endif
 
 endmodule
