@@ -175,4 +175,9 @@ module smn_snoop_engine_equiv
   SameState :
   assert property (@(posedge clk_i) disable iff (!rst_ni) same_state && &same_timer);
 
+  // The cover task must reach a cycle in which the copy's timer has moved apart from the design's
+  TimersApart :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_original.timer_q[0] != u_mutated.timer_q[0]);
+
 endmodule
