@@ -161,6 +161,99 @@ module smn_lock_table_check
   ReplayOnlyPark :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !replay_o || park);
 
+  // The table applies a release a cycle late, so a tracker released in one cycle must not look
+  // up in the next, or it would still find its own lock in slot A. The slice relies on its
+  // allocation and arbiter stages for this.
+  tracker_vec_t released_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q <= '0;
+    end else begin
+      released_q <= released;
+    end
+  end
+
+`ifdef FORMAL
+  NoQueryAfterRelease :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      !query_valid_i || !released_q[query_i.tracker]);
+`else
+  NoQueryAfterRelease :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !query_valid_i || !released_q[query_i.tracker]);
+`endif
+
+`ifdef FORMAL
+  // The proof must reach a wake behind another waiter of the same line or way, a second wake
+  // of one line, an answer for a line another tracker holds, and a replay
+  tracker_vec_t behind_q;
+  tracker_vec_t behind_way_q;
+  logic         woken_valid_q;
+  line_addr_t   woken_line_q;
+  tracker_id_t  woken_tracker_q;
+  logic         second_wake;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      behind_q <= '0;
+      behind_way_q <= '0;
+      woken_valid_q <= 1'b0;
+      woken_line_q <= '0;
+      woken_tracker_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if (linked && result_own[t]) begin
+          behind_q[t] <= 1'b0;
+          behind_way_q[t] <= 1'b0;
+          for (int unsigned u = 0; u < TRACKERS; u++) begin
+            if (u != t && waiting_q[u] && !wake_o[u] && result_i.outcome == OutcomePark &&
+                !on_way_q[u] && wait_line_q[u] == result_i.park_line) begin
+              behind_q[t] <= 1'b1;
+            end
+            if (u != t && waiting_q[u] && !wake_o[u] && result_i.outcome == OutcomeParkWay &&
+                on_way_q[u] && wait_set_q[u] == result_i.set[SetW-1:0] &&
+                wait_way_q[u] == result_i.way) begin
+              behind_way_q[t] <= 1'b1;
+            end
+          end
+        end
+        if (wake_o[t] && waiting_q[t] && !on_way_q[t]) begin
+          woken_valid_q <= 1'b1;
+          woken_line_q <= wait_line_q[t];
+          woken_tracker_q <= tracker_id_t'(t);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    second_wake = 1'b0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (wake_o[t] && waiting_q[t] && !on_way_q[t] && woken_valid_q &&
+          wait_line_q[t] == woken_line_q && 32'(woken_tracker_q) != t) begin
+        second_wake = 1'b1;
+      end
+    end
+  end
+
+  // Only the hit-only and one-set tasks reach these within their depth
+`ifdef HITS_ONLY
+  WokenBehindWaiter :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |(wake_o & behind_q));
+  SecondWakeOfLine :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) second_wake);
+`endif
+`ifdef ONE_SET
+  WokenBehindWayWaiter :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |(wake_o & behind_way_q));
+`endif
+  AnswerForHeldLine :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) asked_q && others_q != '0 && !self_held);
+  Replayed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) replay_o);
+`endif
+
 endmodule
 
 `ifndef FORMAL
