@@ -55,7 +55,13 @@ module smn_router_check
     end
   end
 
-  // Credits of every port
+  // Credits of every port. The credit task covers the returns of the channels it drives.
+`ifdef COVER_CREDITS
+  localparam bit CoverCredits = 1'b1;
+`else
+  localparam bit CoverCredits = 1'b0;
+`endif
+
   smn_router_credit_check #(
       .PORTS(NUM_AGENTS),
       .DEPTH(ReqCredits)
@@ -70,7 +76,8 @@ module smn_router_check
 
   smn_router_credit_check #(
       .PORTS(NUM_AGENTS),
-      .DEPTH(WdatCredits)
+      .DEPTH(WdatCredits),
+      .COVER(CoverCredits)
   ) u_wdat_credits (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -82,7 +89,8 @@ module smn_router_check
 
   smn_router_credit_check #(
       .PORTS(NUM_AGENTS - 1),
-      .DEPTH(SrspCredits)
+      .DEPTH(SrspCredits),
+      .COVER(CoverCredits)
   ) u_srsp_credits (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -91,6 +99,44 @@ module smn_router_check
       .credit_i   (srsp_credit_o),
       .delivered_i(srsp_out)
   );
+
+  // Environment rules the proof harness assumes: initialization ends once, and an agent does
+  // not reuse a transaction ID while a request that carries it is still in the router
+`ifndef FORMAL
+  logic init_seen_q;
+  logic [NUM_AGENTS-1:0][(1 << TxnIdW)-1:0] txn_inside_q;
+  logic [NUM_AGENTS-1:0] txn_reused;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_seen_q  <= 1'b0;
+      txn_inside_q <= '0;
+    end else begin
+      init_seen_q <= init_seen_q || init_done_i;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        if (slice_req_valid_o[s] && slice_req_ready_i[s]) begin
+          txn_inside_q[slice_req_o[s].agent][slice_req_o[s].req.txn_id] <= 1'b0;
+        end
+      end
+      for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
+        if (req_valid_i[a]) begin
+          txn_inside_q[a][req_i[a].txn_id] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
+      txn_reused[a] = req_valid_i[a] && txn_inside_q[a][req_i[a].txn_id];
+    end
+  end
+
+  InitDoneOnce :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !init_seen_q || init_done_i);
+  TxnNotInside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) txn_reused == '0);
+`endif
 
   // Which requests to follow. The proof takes the picks from the harness, because the proof
   // front end drops the anyseq attribute and gives an undriven net a new value at every use.
@@ -177,7 +223,7 @@ module smn_router_check
   RequestsInOrder :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(second_out && !first_out));
 
-`ifdef FORMAL
+`ifdef COVER_ORDER
   // The proof must reach the earlier request leaving with the later one waiting behind it
   OrderedPair :
   cover property (@(posedge clk_i) disable iff (!rst_ni) first_out && second_q.valid);

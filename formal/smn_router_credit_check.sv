@@ -3,6 +3,7 @@
 module smn_router_credit_check #(
     parameter  int unsigned PORTS  = 17,
     parameter  int unsigned DEPTH  = 16,
+    parameter  bit          COVER  = 1'b0,
     localparam int unsigned CountW = $clog2(DEPTH + 1) + 1,
     localparam int unsigned IdleW  = $clog2(DEPTH + 4) + 1
 ) (
@@ -56,6 +57,36 @@ module smn_router_credit_check #(
     CreditsReturned :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(idle_q) < DEPTH + 3 || 32'(held_q) == DEPTH);
+
+`ifdef FORMAL
+    // The cover task must reach, on the first port, a credit given beyond the first DEPTH. Every
+    // credit back after a message went through takes more cycles than the bounded tasks run, so
+    // that cover is only built on request.
+    if (COVER && p == 0) begin : g_cover
+      logic [CountW-1:0] given_q;
+      logic              sent_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          given_q <= '0;
+          sent_q  <= 1'b0;
+        end else begin
+          if (credit_i[p] && 32'(given_q) <= DEPTH) begin
+            given_q <= given_q + 1'b1;
+          end
+          sent_q <= sent_q || valid_i[p];
+        end
+      end
+
+      CreditReturned :
+      cover property (@(posedge clk_i) disable iff (!rst_ni) credit_i[p] && 32'(given_q) == DEPTH);
+`ifdef COVER_ALL_BACK
+      AllBackAfterTraffic :
+      cover property (@(posedge clk_i) disable iff (!rst_ni)
+          sent_q && 32'(idle_q) == DEPTH + 3 && 32'(held_q) == DEPTH);
+`endif
+    end
+`endif
   end
 
 endmodule
