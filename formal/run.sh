@@ -4,6 +4,7 @@ set -uo pipefail
 root=$(realpath "$(dirname "$0")/..")
 out=$(realpath -m "${1:-build}")/formal
 limit=${FORMAL_LIMIT:-600}
+jobs=${FORMAL_JOBS:-4}
 cd "$(dirname "$0")"
 mkdir -p "$out"
 
@@ -26,38 +27,57 @@ for template in row*_equiv.sby.in; do
   sed -e "s#@ROOT@#$root#g" -e "s#@MUTANT@#$mutant#g" "$template" >"$out/$proof.src/$proof.sby"
 done
 
+# Every task on its own, the longest of the last run first
 failed=0
+list="$out/tasks.txt"
+: >"$list"
 for sby in *.sby "$out"/row*_equiv.src/row*_equiv.sby; do
   [ -e "$sby" ] || continue
   proof=$(basename "${sby%.sby}")
-  rm -rf "$out/$proof" "$out/${proof}"_*
-  (cd "$(dirname "$sby")" && timeout "$limit" sby -f "$(basename "$sby")" --prefix "$out/$proof") \
-    >"$out/$proof.log" 2>&1
   tasks=$(sed -n '/^\[tasks\]/,/^\[options\]/p' "$sby" | awk 'NF && $1 !~ /^\[/ {print $1}')
   if [ -z "$tasks" ]; then
     echo "$proof: no tasks found"
     failed=$((failed + 1))
   fi
   for task in $tasks; do
-    dir="$out/${proof}_$task"
-    status=$(awk '{print $1}' "$dir/status" 2>/dev/null)
-    seconds=$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\))$/\1/p' "$dir/logfile.txt" 2>/dev/null | tail -1)
-    line="$proof $task: ${status:-NO RESULT} (${seconds:-?} s)"
-    if grep -qx "${proof}_$task" <<<"$known"; then
-      if [ "$status" = "FAIL" ]; then
-        echo "$line, known failure"
-      else
-        echo "$line, listed as a known failure but did not fail, remove it"
-        failed=$((failed + 1))
-      fi
-    else
-      echo "$line"
-      if [ "$status" != "PASS" ]; then
-        failed=$((failed + 1))
-      fi
-    fi
+    seconds=$(awk -v name="${proof}_$task" '$1 == name {print $2}' "$out/times.txt" 2>/dev/null)
+    echo "${seconds:-100000} $sby $proof $task" >>"$list"
   done
 done
+
+sort -rn -o "$list" "$list"
+while read -r _ sby proof task; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  rm -rf "$out/${proof}_$task"
+  (cd "$(dirname "$sby")" && timeout "$limit" sby -f "$(basename "$sby")" "$task" --prefix "$out/$proof") \
+    >"$out/${proof}_$task.log" 2>&1 &
+done <"$list"
+wait
+
+: >"$out/times.txt.new"
+while read -r _ sby proof task; do
+  dir="$out/${proof}_$task"
+  status=$(awk '{print $1}' "$dir/status" 2>/dev/null)
+  seconds=$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\))$/\1/p' "$dir/logfile.txt" 2>/dev/null | tail -1)
+  echo "${proof}_$task ${seconds:-100000}" >>"$out/times.txt.new"
+  line="$proof $task: ${status:-NO RESULT} (${seconds:-?} s)"
+  if grep -qx "${proof}_$task" <<<"$known"; then
+    if [ "$status" = "FAIL" ]; then
+      echo "$line, known failure"
+    else
+      echo "$line, listed as a known failure but did not fail, remove it"
+      failed=$((failed + 1))
+    fi
+  else
+    echo "$line"
+    if [ "$status" != "PASS" ]; then
+      failed=$((failed + 1))
+    fi
+  fi
+done < <(sort -k3,3 -k4,4 "$list")
+mv "$out/times.txt.new" "$out/times.txt"
 
 echo "$failed failed"
 [ "$failed" -eq 0 ]
