@@ -248,6 +248,7 @@ module smn_lock_table_check
   WokenBehindWayWaiter :
   cover property (@(posedge clk_i) disable iff (!rst_ni) |(wake_o & behind_way_q));
 `endif
+
   AnswerForHeldLine :
   cover property (@(posedge clk_i) disable iff (!rst_ni) asked_q && others_q != '0 && !self_held);
   Replayed :

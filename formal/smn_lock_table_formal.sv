@@ -56,29 +56,29 @@ module smn_lock_table_formal
     line_t       line;
   } stage_t;
 
-  tracker_state_e [TRACKERS-1:0] state_q;
-  line_t [TRACKERS-1:0] line_q;
-  logic [TRACKERS-1:0] on_way_q;
-  logic [TRACKERS-1:0] wait_way_q;
-  logic [TRACKERS-1:0] own_a_q;
-  logic [TRACKERS-1:0] own_b_q;
-  line_t [TRACKERS-1:0] b_line_q;
-  logic [Entries-1:0] wb_busy_q;
-  line_t [Entries-1:0] wb_line_q;
-  line_t [SETS-1:0][1:0] dir_q;
-  stage_t stage_q;
+  tracker_state_e [TRACKERS-1:0]      state_q;
+  line_t          [TRACKERS-1:0]      line_q;
+  logic           [TRACKERS-1:0]      on_way_q;
+  logic           [TRACKERS-1:0]      wait_way_q;
+  logic           [TRACKERS-1:0]      own_a_q;
+  logic           [TRACKERS-1:0]      own_b_q;
+  line_t          [TRACKERS-1:0]      b_line_q;
+  logic           [ Entries-1:0]      wb_busy_q;
+  line_t          [ Entries-1:0]      wb_line_q;
+  line_t          [    SETS-1:0][1:0] dir_q;
+  stage_t                             stage_q;
 
   // Table under proof
-  logic                          query_valid;
-  lock_query_t                   query;
-  lock_answer_t                  answer;
-  lookup_result_t                result;
-  logic                          replay;
-  logic                          wb_lock_valid;
-  logic                          release_valid;
-  lock_release_t                 release_request;
-  logic                          wb_release_valid;
-  logic           [TRACKERS-1:0] wake;
+  logic                               query_valid;
+  lock_query_t                        query;
+  lock_answer_t                       answer;
+  lookup_result_t                     result;
+  logic                               replay;
+  logic                               wb_lock_valid;
+  logic                               release_valid;
+  lock_release_t                      release_request;
+  logic                               wb_release_valid;
+  logic           [TRACKERS-1:0]      wake;
 
   smn_lock_table #(
       .SETS    (SETS),
@@ -125,7 +125,7 @@ module smn_lock_table_formal
   // The order tasks ask only for the lines cached at reset, so every lookup hits, and the way
   // tasks only for lines of the one-way set without writebacks. Both keep the traces short
   // enough to reach a second wake.
-  logic line_ok;
+  logic  line_ok;
 
 `ifdef HITS_ONLY
   assign line_ok = state_q[issue_tracker_i] != Idle || issue_line_i < 3'd3;
@@ -190,7 +190,7 @@ module smn_lock_table_formal
       result.park_holder = answer.tail;
       result.park_line = line_addr_t'(stage_q.line);
     end else if (park_way) begin
-      result.outcome = OutcomeParkWay;
+      result.outcome   = OutcomeParkWay;
       result.park_line = line_addr_t'(way_line);
     end else begin
       result.outcome = OutcomeDone;
@@ -388,7 +388,7 @@ module smn_lock_table_formal
     parked  = 1'b0;
     running = |wb_busy_q;
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      parked  |= state_q[t] == Parked;
+      parked |= state_q[t] == Parked;
       running |= state_q[t] != Parked && state_q[t] != Idle;
     end
     stalled = parked && !running;
@@ -410,7 +410,7 @@ module smn_lock_table_formal
   logic [TRACKERS-1:0] woken_line;
   logic [TRACKERS-1:0] woken_way;
   logic                entry_wake;
-  logic [1:0]          wb_release_q;
+  logic [         1:0] wb_release_q;
 
   // The table applies the release in the next cycle and wakes in the one after
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -426,7 +426,7 @@ module smn_lock_table_formal
   for (genvar t = 0; t < TRACKERS; t++) begin : g_woken
     assign cached[t] = dir_q[line_q[t][0]][0] == line_q[t] || (!line_q[t][0] && dir_q[0][1] == line_q[t]);
     assign woken_line[t] = wake[t] && state_q[t] == Parked && !on_way_q[t];
-    assign woken_way[t]  = wake[t] && state_q[t] == Parked && on_way_q[t];
+    assign woken_way[t] = wake[t] && state_q[t] == Parked && on_way_q[t];
   end
 
   assign entry_wake = |woken_line && wb_release_q[1];
@@ -442,6 +442,7 @@ module smn_lock_table_formal
   WokenByEntry :
   cover property (@(posedge clk_i) disable iff (!rst_ni) entry_wake);
 `endif
+
   EvictedLineWaiterWoken :
   cover property (@(posedge clk_i) disable iff (!rst_ni) |(woken_line & ~cached));
 `endif

@@ -11,29 +11,29 @@ module smn_router_formal
     parameter int unsigned NUM_AGENTS = 3,
     localparam int unsigned Cores = NUM_AGENTS - 1
 ) (
-    input logic                                                             clk_i,
-    input logic                                                             rst_ni,
-    input logic                                                             init_done_i,
-    input logic      [        NUM_AGENTS-1:0]                               req_valid_i,
-    input logic      [        NUM_AGENTS-1:0][       1:0]                   req_line_i,
-    input logic      [        NUM_AGENTS-1:0][       1:0]                   req_txn_i,
-    input logic      [        NUM_AGENTS-1:0]                               wdat_valid_i,
-    input slice_id_t [        NUM_AGENTS-1:0]                               wdat_slice_i,
-    input logic      [             Cores-1:0]                               srsp_valid_i,
-    input slice_id_t [             Cores-1:0]                               srsp_slice_i,
-    input logic      [        NUM_SLICES-1:0]                               slice_req_ready_i,
+    input logic                                                               clk_i,
+    input logic                                                               rst_ni,
+    input logic                                                               init_done_i,
+    input logic      [        NUM_AGENTS-1:0]                                 req_valid_i,
+    input logic      [        NUM_AGENTS-1:0][           1:0]                 req_line_i,
+    input logic      [        NUM_AGENTS-1:0][           1:0]                 req_txn_i,
+    input logic      [        NUM_AGENTS-1:0]                                 wdat_valid_i,
+    input slice_id_t [        NUM_AGENTS-1:0]                                 wdat_slice_i,
+    input logic      [             Cores-1:0]                                 srsp_valid_i,
+    input slice_id_t [             Cores-1:0]                                 srsp_slice_i,
+    input logic      [        NUM_SLICES-1:0]                                 slice_req_ready_i,
     input logic      [        NUM_SLICES-1:0][NUM_AGENTS-1:0][AllowanceW-1:0] slice_req_allowance_i,
-    input logic      [        NUM_SLICES-1:0]                               slice_wdat_ready_i,
-    input logic      [        NUM_SLICES-1:0]                               slice_srsp_ready_i,
-    input logic      [        NUM_SLICES-1:0][NUM_AGENTS-1:0]               rdat_pending_i,
-    input logic      [        NUM_SLICES-1:0][NUM_AGENTS-1:0]               rsp_pending_i,
-    input logic      [        NUM_SLICES-1:0][     Cores-1:0]               snp_pending_i,
-    input logic      [        NUM_AGENTS-1:0]                               rdat_ready_i,
-    input logic      [        NUM_AGENTS-1:0]                               rsp_ready_i,
-    input logic      [             Cores-1:0]                               snp_ready_i,
-    input logic                                                             pick_first_i,
-    input logic                                                             pick_second_i,
-    input logic      [$clog2(NUM_AGENTS)-1:0]                               pick_agent_i
+    input logic      [        NUM_SLICES-1:0]                                 slice_wdat_ready_i,
+    input logic      [        NUM_SLICES-1:0]                                 slice_srsp_ready_i,
+    input logic      [        NUM_SLICES-1:0][NUM_AGENTS-1:0]                 rdat_pending_i,
+    input logic      [        NUM_SLICES-1:0][NUM_AGENTS-1:0]                 rsp_pending_i,
+    input logic      [        NUM_SLICES-1:0][     Cores-1:0]                 snp_pending_i,
+    input logic      [        NUM_AGENTS-1:0]                                 rdat_ready_i,
+    input logic      [        NUM_AGENTS-1:0]                                 rsp_ready_i,
+    input logic      [             Cores-1:0]                                 snp_ready_i,
+    input logic                                                               pick_first_i,
+    input logic                                                               pick_second_i,
+    input logic      [$clog2(NUM_AGENTS)-1:0]                                 pick_agent_i
 );
 
   logic started_q = 1'b0;
@@ -71,7 +71,7 @@ module smn_router_formal
   srsp_t [Cores-1:0] srsp;
 
   always_comb begin
-    req = '0;
+    req  = '0;
     wdat = '0;
     srsp = '0;
     for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
@@ -104,7 +104,7 @@ module smn_router_formal
   logic [Cores-1:0] snp_valid;
   snp_t [Cores-1:0] snp;
   logic [NUM_SLICES-1:0] slice_req_valid, slice_wdat_valid, slice_srsp_valid;
-  slice_req_t [NUM_SLICES-1:0] slice_req;
+  slice_req_t  [NUM_SLICES-1:0] slice_req;
   slice_wdat_t [NUM_SLICES-1:0] slice_wdat;
   slice_srsp_t [NUM_SLICES-1:0] slice_srsp;
   grant_t [NUM_SLICES-1:0] rdat_grant, rsp_grant, snp_grant;
@@ -152,8 +152,8 @@ module smn_router_formal
   grant_t [NUM_SLICES-1:0] rsp_sent_q, snp_sent_q, rdat_beat0_q, rdat_beat1_q;
   logic [NUM_SLICES-1:0] slice_rdat_valid, slice_rsp_valid, slice_snp_valid;
   slice_rdat_t [NUM_SLICES-1:0] slice_rdat;
-  slice_rsp_t [NUM_SLICES-1:0] slice_rsp;
-  slice_snp_t [NUM_SLICES-1:0] slice_snp;
+  slice_rsp_t  [NUM_SLICES-1:0] slice_rsp;
+  slice_snp_t  [NUM_SLICES-1:0] slice_snp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
