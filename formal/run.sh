@@ -50,8 +50,10 @@ while read -r _ sby proof task; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
+  # A workdir of its own for every task, because tasks that share a prefix share one status
+  # database and fail when they write it at the same time
   rm -rf "$out/${proof}_$task"
-  (cd "$(dirname "$sby")" && timeout "$limit" sby -f "$(basename "$sby")" "$task" --prefix "$out/$proof") \
+  (cd "$(dirname "$sby")" && timeout "$limit" sby -f -d "$out/${proof}_$task" "$(basename "$sby")" "$task") \
     >"$out/${proof}_$task.log" 2>&1 &
 done <"$list"
 wait
