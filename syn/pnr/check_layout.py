@@ -11,6 +11,7 @@ STEPS = ("synthesis", "layout", "signoff", "equivalence")
 STEP = re.compile(r"^(\w+) (\S+)$")
 SLACK = re.compile(r"^slack (\w+) (setup|hold) (-?[\d.]+)$")
 COUNT = re.compile(r"^(nets|unrouted) (\d+)$")
+END = "end"
 VIOLATION = re.compile(r"^\s*violation type:", re.IGNORECASE)
 CORNERS = ("WC", "BC")
 
@@ -88,7 +89,10 @@ def block_figures(folder):
     # Corner slack and unrouted nets
     slack = {}
     counts = {}
-    for line in lines(folder / "signoff.txt"):
+    signoff = lines(folder / "signoff.txt")
+    if not signoff or signoff[-1] != END:
+        raise ReportError(f"{folder}/signoff.txt: cut off, no closing '{END}' line")
+    for line in signoff[:-1]:
         if match := SLACK.match(line):
             slack[(match.group(1), match.group(2))] = float(match.group(3))
         elif match := COUNT.match(line):

@@ -28,12 +28,19 @@ foreach corner $corners {
 
 set report [open $out w]
 
-# Slack at each corner
+# Slack at each corner. A check with no timed path gives a huge slack, which
+# would read as a pass, so it stops the report instead.
 foreach corner $corners {
   foreach {check flag} {setup -max hold -min} {
     set slack [worst_slack $flag -corner $corner]
+    if {![string is double -strict $slack] || abs($slack) > 1e6} {
+      puts stderr "signoff.tcl: no $check path timed at $corner"
+      close $report
+      exit 4
+    }
     puts $report [format "slack %s %s %.2f" $corner $check $slack]
   }
+  report_clock_latency -corner $corner
 }
 
 # Nets with two or more pins and no wire
@@ -55,4 +62,5 @@ foreach net [$block getNets] {
 }
 puts $report "nets $signal_nets"
 puts $report "unrouted $unrouted"
+puts $report "end"
 close $report

@@ -3,36 +3,40 @@
 set clock_period 1739
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
-# Ports are timed against a virtual clock that arrives as late as our own
-# tree, because the flops of the other blocks sit behind the same balanced
-# tree at the top. Without it every port loses or gains the whole insertion
-# delay, which the first router layout measured at 477 to 487 ps. Before
-# the tree is built, the real clock gets the same latency as an estimate.
-set tree_latency 480
-set_clock_latency $tree_latency [get_clocks clk]
-create_clock -name clk_ports -period $clock_period
-set_clock_latency -source $tree_latency [get_clocks clk_ports]
+# Ports are timed against the clock as it reaches our own flops, at each
+# corner, because the flops on the far side of a port sit behind the same
+# balanced tree at the top. The first flop by name stands for all of them.
+# Macros are left out, since the tree reaches them at another depth.
+set flop_clock_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  set cell [get_cells -of_objects $pin]
+  if {![string match fake* [get_property $cell ref_name]]} {
+    lappend flop_clock_pins [list [get_full_name $pin] $pin]
+  }
+}
+set reference [lindex [lsort -index 0 $flop_clock_pins] 0 1]
+set port_clock [list -clock clk -reference_pin $reference]
 
 # Memory-side AXI ports
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
-set_input_delay -max [expr {0.2 * $clock_period}] -clock clk_ports $data_inputs
-set_input_delay -min 35 -clock clk_ports $data_inputs
-set_output_delay -max [expr {0.2 * $clock_period}] -clock clk_ports [all_outputs]
-set_output_delay -min 0 -clock clk_ports [all_outputs]
+set_input_delay -max [expr {0.2 * $clock_period}] {*}$port_clock $data_inputs
+set_input_delay -min 35 {*}$port_clock $data_inputs
+set_output_delay -max [expr {0.2 * $clock_period}] {*}$port_clock [all_outputs]
+set_output_delay -min 0 {*}$port_clock [all_outputs]
 
 # Ports to the router and the monitor
 set axi_ports [get_ports m_axi_*]
 set inner_inputs [delete_from_list $data_inputs $axi_ports]
 set inner_outputs [delete_from_list [all_outputs] $axi_ports]
-set_input_delay -max [expr {0.5 * $clock_period}] -clock clk_ports $inner_inputs
-set_output_delay -max [expr {0.5 * $clock_period}] -clock clk_ports $inner_outputs
+set_input_delay -max [expr {0.5 * $clock_period}] {*}$port_clock $inner_inputs
+set_output_delay -max [expr {0.5 * $clock_period}] {*}$port_clock $inner_outputs
 
 # Ports fed straight from flops on one side
 set flop_inputs [get_ports {wdat_i wdat_valid_i srsp_i srsp_valid_i rsp_grant_i snp_grant_i}]
 set flop_outputs [get_ports {rdat_pending_o rsp_pending_o snp_pending_o victim_event_o error_event_o}]
-set_input_delay -max [expr {0.2 * $clock_period}] -clock clk_ports $flop_inputs
-set_output_delay -max [expr {0.8 * $clock_period}] -clock clk_ports $flop_outputs
+set_input_delay -max [expr {0.2 * $clock_period}] {*}$port_clock $flop_inputs
+set_output_delay -max [expr {0.8 * $clock_period}] {*}$port_clock $flop_outputs
 
 # Reset
-set_input_delay -max [expr {0.2 * $clock_period}] -clock clk_ports [get_ports rst_ni]
-set_input_delay -min 35 -clock clk_ports [get_ports rst_ni]
+set_input_delay -max [expr {0.2 * $clock_period}] {*}$port_clock [get_ports rst_ni]
+set_input_delay -min 35 {*}$port_clock [get_ports rst_ni]
