@@ -75,11 +75,20 @@ if [ $status -ne 0 ]; then
   exit 1
 fi
 
-# Slack at each corner and unrouted nets; the run target pipes through tee,
-# so its exit says nothing and the report itself is checked later
+# Slack at each corner and unrouted nets. The flow's shell runs with
+# pipefail, so a laypnr failure behind its tee still fails make; the exit
+# code of laypnr itself is taken from make's error line.
 "${flow[@]}" run RUN_SCRIPT="$config/signoff.tcl" SIGNOFF_REPORT="$out/signoff.txt" \
   > "$out/signoff.log" 2>&1
-record signoff $?
+status=$?
+if [ $status -ne 0 ]; then
+  code=$(sed -n 's/^make: \*\*\* \[.*\] Error \([0-9]*\)$/\1/p' "$out/signoff.log" | tail -n 1)
+  status=${code:-$status}
+  tail -n 10 "$out/signoff.log"
+elif [ ! -s "$out/signoff.txt" ]; then
+  status=no-report
+fi
+record signoff $status
 results=$(ls -d "$out"/flow/results/*/*/base 2>/dev/null | head -n 1)
 
 # Equivalence of the routed netlist with the RTL, macros as boxes. eqcheck
