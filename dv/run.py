@@ -276,9 +276,18 @@ def main():
     parser.add_argument("--start", choices=sorted(STARTS), default="both",
                         help="start state of the top-level tests: X, random two-state, or both")
     parser.add_argument("--list", action="store_true")
+    parser.add_argument("--param", action="append", default=[], metavar="NAME=VALUE",
+                        help="top-level parameter for every test, over the test's own")
     args = parser.parse_args()
 
-    jobs = plan(args.tests)
+    overrides = {}
+    for text in args.param:
+        name, _, value = text.partition("=")
+        if not value.isdigit():
+            parser.error(f"--param {text}: expected NAME=NUMBER")
+        overrides[name] = int(value)
+    jobs = [(module, test, {**parameters, **overrides}, timeout)
+            for module, test, parameters, timeout in plan(args.tests)]
     units = sorted((DV / "unit").glob("*/run.sh")) if args.units else []
     if args.list:
         for module, test, parameters, _ in jobs:
