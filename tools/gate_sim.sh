@@ -81,10 +81,18 @@ status=$?
 record reset $status
 tail -n 1 "$out/reset.log"
 
-# One top-level test, also from unknown state
+# One top-level test, also from unknown state, at the netlist's parameters
+overrides=()
+for parameter in ${PNR_GATES_PARAMS:-}; do
+  overrides+=(--param "$parameter")
+done
 SMN_DESIGN_F=$out/design.f SMN_RANDOM_INIT_SEED="" \
-  python3 dv/run.py -j 1 --build "$out/dv" "$PNR_GATES_TEST" > "$out/test.log" 2>&1
+  python3 dv/run.py -j 1 --start x --timeout "${PNR_GATES_SECONDS:-7200}" \
+  --build "$out/dv" "${overrides[@]}" "$PNR_GATES_TEST" > "$out/test.log" 2>&1
 status=$?
+if [ $status -eq 0 ] && ! grep -q "^PASS " "$out/test.log"; then
+  status=no-pass
+fi
 record test $status
 tail -n 3 "$out/test.log"
 
