@@ -16,8 +16,10 @@ PNR_PARAMS_router  := NUM_SLICES=4
 PNR_TOP_slice      := smn_slice
 PNR_PARAMS_slice   := NUM_SLICES=4 SETS=256 TRACKERS=48 SLICE_INDEX=0
 
-# Gate-level run: the reduced top of the testbench and one of its tests
-PNR_GATES_PARAMS := NUM_SLICES=4 SETS=256 TRACKERS=48
+# Gate-level run: the smallest top that the RTL builds (four slices of
+# 256 sets, as the slice and tag pipeline require, with 8 trackers) and one
+# of the testbench's tests at those parameters
+PNR_GATES_PARAMS := NUM_SLICES=4 SETS=256 TRACKERS=8
 PNR_GATES_TEST   := test_flows.test_read_shared_miss_then_hit
 PNR_GATES_SDC    := syn/constraints.sdc
 
