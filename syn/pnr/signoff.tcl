@@ -20,7 +20,10 @@ foreach corner $corners {
   }
 }
 read_db $results/6_final.odb
-read_sdc $results/6_final.sdc
+
+# Our own constraints, not the flow's copy, so that nothing the flow eased
+# on the way counts
+read_sdc [need SDC_FILE]
 set_propagated_clock [all_clocks]
 foreach corner $corners {
   read_spef -corner $corner $results/6_final.spef
