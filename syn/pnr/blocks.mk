@@ -4,15 +4,14 @@ PNR_CONFIG_DIR := syn/pnr
 PNR_PLATFORM   ?= $(FLOW_HOME)/platforms/asap7
 PNR_CORES      ?= 3
 
-# The monitor and the router are laid out at the size of the reduced top,
-# the slice at 256 sets with its full data path. The router has 17 agents
-# whatever NUM_SLICES is, because the package fixes the agent count.
+# The monitor is laid out at the size of the reduced top, the router at
+# 4 agents by 4 slices and the slice at 256 sets with its full data path
 PNR_BLOCKS := monitor router slice
 
 PNR_TOP_monitor    := smn_monitor
 PNR_PARAMS_monitor := NUM_SLICES=4 SETS=256 TRACKERS=48
 PNR_TOP_router     := smn_router
-PNR_PARAMS_router  := NUM_SLICES=4
+PNR_PARAMS_router  := NUM_SLICES=4 NUM_AGENTS=4
 PNR_TOP_slice      := smn_slice
 PNR_PARAMS_slice   := NUM_SLICES=4 SETS=256 TRACKERS=48 SLICE_INDEX=0
 

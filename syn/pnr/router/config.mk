@@ -1,4 +1,4 @@
-# Router at 4 slices (the agent count is fixed at 17 by the package)
+# Router at 4 agents by 4 slices
 
 export PLATFORM         = asap7
 export DESIGN_NAME      = smn_router
