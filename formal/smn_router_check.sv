@@ -34,24 +34,19 @@ module smn_router_check
     input logic        [$clog2(NUM_AGENTS)-1:0] pick_agent_i
 );
 
-  // Messages handed to the slices, by port
-  logic [NUM_AGENTS-1:0] req_out, wdat_out;
-  logic [NUM_AGENTS-2:0] srsp_out;
+  // Messages handed to the slices
+  logic [NUM_SLICES-1:0] req_out, wdat_out, srsp_out;
+  logic [NUM_SLICES-1:0][AgentW-1:0] req_port, wdat_port;
+  logic [NUM_SLICES-1:0][CoreW-1:0] srsp_port;
 
   always_comb begin
-    req_out  = '0;
-    wdat_out = '0;
-    srsp_out = '0;
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      if (slice_req_valid_o[s] && slice_req_ready_i[s]) begin
-        req_out[slice_req_o[s].agent] = 1'b1;
-      end
-      if (slice_wdat_valid_o[s] && slice_wdat_ready_i[s]) begin
-        wdat_out[slice_wdat_o[s].agent] = 1'b1;
-      end
-      if (slice_srsp_valid_o[s] && slice_srsp_ready_i[s]) begin
-        srsp_out[slice_srsp_o[s].core] = 1'b1;
-      end
+      req_out[s]   = slice_req_valid_o[s] && slice_req_ready_i[s];
+      wdat_out[s]  = slice_wdat_valid_o[s] && slice_wdat_ready_i[s];
+      srsp_out[s]  = slice_srsp_valid_o[s] && slice_srsp_ready_i[s];
+      req_port[s]  = slice_req_o[s].agent;
+      wdat_port[s] = slice_wdat_o[s].agent;
+      srsp_port[s] = slice_srsp_o[s].core;
     end
   end
 
@@ -63,41 +58,50 @@ module smn_router_check
 `endif
 
   smn_router_credit_check #(
-      .PORTS(NUM_AGENTS),
-      .DEPTH(ReqCredits)
+      .PORTS (NUM_AGENTS),
+      .SLICES(NUM_SLICES),
+      .DEPTH (ReqCredits),
+      .PortW (AgentW)
   ) u_req_credits (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .init_done_i(init_done_i),
-      .valid_i    (req_valid_i),
-      .credit_i   (req_credit_o),
-      .delivered_i(req_out)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_i     (init_done_i),
+      .valid_i         (req_valid_i),
+      .credit_i        (req_credit_o),
+      .delivered_i     (req_out),
+      .delivered_port_i(req_port)
   );
 
   smn_router_credit_check #(
-      .PORTS(NUM_AGENTS),
-      .DEPTH(WdatCredits),
-      .COVER(CoverCredits)
+      .PORTS (NUM_AGENTS),
+      .SLICES(NUM_SLICES),
+      .DEPTH (WdatCredits),
+      .PortW (AgentW),
+      .COVER (CoverCredits)
   ) u_wdat_credits (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .init_done_i(init_done_i),
-      .valid_i    (wdat_valid_i),
-      .credit_i   (wdat_credit_o),
-      .delivered_i(wdat_out)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_i     (init_done_i),
+      .valid_i         (wdat_valid_i),
+      .credit_i        (wdat_credit_o),
+      .delivered_i     (wdat_out),
+      .delivered_port_i(wdat_port)
   );
 
   smn_router_credit_check #(
-      .PORTS(NUM_AGENTS - 1),
-      .DEPTH(SrspCredits),
-      .COVER(CoverCredits)
+      .PORTS (NUM_AGENTS - 1),
+      .SLICES(NUM_SLICES),
+      .DEPTH (SrspCredits),
+      .PortW (CoreW),
+      .COVER (CoverCredits)
   ) u_srsp_credits (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .init_done_i(init_done_i),
-      .valid_i    (srsp_valid_i),
-      .credit_i   (srsp_credit_o),
-      .delivered_i(srsp_out)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_i     (init_done_i),
+      .valid_i         (srsp_valid_i),
+      .credit_i        (srsp_credit_o),
+      .delivered_i     (srsp_out),
+      .delivered_port_i(srsp_port)
   );
 
   // Environment rules the proof harness assumes: initialization ends once, and an agent does

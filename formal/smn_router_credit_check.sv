@@ -2,23 +2,37 @@
 
 module smn_router_credit_check #(
     parameter  int unsigned PORTS  = 17,
+    parameter  int unsigned SLICES = 16,
     parameter  int unsigned DEPTH  = 16,
+    parameter  int unsigned PortW  = 5,
     parameter  bit          COVER  = 1'b0,
-    localparam int unsigned CountW = $clog2(DEPTH + 1) + 1,
+    localparam int unsigned CountW = $clog2(DEPTH + SLICES + 1) + 1,
     localparam int unsigned IdleW  = $clog2(DEPTH + 4) + 1
 ) (
-    input logic             clk_i,
-    input logic             rst_ni,
-    input logic             init_done_i,
-    input logic [PORTS-1:0] valid_i,
-    input logic [PORTS-1:0] credit_i,
-    input logic [PORTS-1:0] delivered_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          init_done_i,
+    input logic [ PORTS-1:0]             valid_i,
+    input logic [ PORTS-1:0]             credit_i,
+    input logic [SLICES-1:0]             delivered_i,
+    input logic [SLICES-1:0][PortW-1:0] delivered_port_i
 );
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     logic [CountW-1:0] held_q;
     logic [CountW-1:0] inside_q;
     logic [ IdleW-1:0] idle_q;
+    logic [CountW-1:0] delivered;
+
+    // Deliveries to the slices this cycle
+    always_comb begin
+      delivered = '0;
+      for (int unsigned s = 0; s < SLICES; s++) begin
+        if (delivered_i[s] && 32'(delivered_port_i[s]) == p) begin
+          delivered = delivered + 1'b1;
+        end
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -27,7 +41,7 @@ module smn_router_credit_check #(
         idle_q   <= '0;
       end else begin
         held_q   <= held_q + CountW'(credit_i[p]) - CountW'(valid_i[p]);
-        inside_q <= inside_q + CountW'(valid_i[p]) - CountW'(delivered_i[p]);
+        inside_q <= inside_q + CountW'(valid_i[p]) - delivered;
         if (!init_done_i || valid_i[p] || inside_q != '0) begin
           idle_q <= '0;
         end else if (32'(idle_q) < DEPTH + 3) begin
@@ -50,7 +64,13 @@ module smn_router_credit_check #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(held_q) + 32'(credit_i[p]) <= DEPTH);
     DeliveredOnce :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !delivered_i[p] || inside_q != '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) delivered <= inside_q);
+
+    // The count of messages inside has room for the depth and one cycle of deliveries, so a
+    // wrap here means the count itself is wrong and the other properties are not to be trusted.
+    CountInRange :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        33'(inside_q) + 33'(valid_i[p]) < (33'd1 << CountW));
 
     // Credits come back once the port's messages have all left. Returns run at one a cycle, so
     // the whole depth is back at most DEPTH + 3 cycles after the last message left.
