@@ -382,9 +382,8 @@ has no such check in the tree yet.
      - One deliberate test bug for each family of properties, applied to a
        copy, and a runner that fails unless the named assertion fires.
      - ``make assertion-bugs`` (``dv/mutants/assertions.py``), whose results
-       are in ``formal/README.rst``, section Deliberate test bugs. Six of
-       the seven rows fire. ``RequestsInOrder`` cannot fire in any simulation
-       (``assertion.RequestsInOrder`` in ``dv/known_issues.txt``).
+       are in ``formal/README.rst``, section Deliberate test bugs. All seven
+       rows fire.
    * - V5
      - Three stash review tests were weaker than their names.
        ``test_stash_review.test_comp_ack_wait_behind_bank_queue`` used read

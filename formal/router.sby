@@ -1,4 +1,4 @@
-# smn_router keeps each agent's requests to one line in order, loses or makes no credit, and
+# smn_router keeps each agent's requests to one slice in order, loses or makes no credit, and
 # delivers outbound messages at most once (two cores and the I/O port, two slices)
 [tasks]
 bmc full

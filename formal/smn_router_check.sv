@@ -2,8 +2,8 @@
 
 // Credits are counted per port and channel from the pulses and the transfers, so an agent never
 // holds more than the channel's depth and gets every credit back once its messages have reached
-// the slices. For order we follow two requests of one agent to one line, picked at random, and
-// the later one must not reach its slice while the earlier one is still in the router.
+// the slices. For order we follow one request picked at random, note how many requests of its
+// agent to its slice are ahead of it, and check that exactly those leave before it.
 module smn_router_check
   import smn_pkg::*;
 #(
@@ -29,8 +29,7 @@ module smn_router_check
     input logic        [        NUM_SLICES-1:0] slice_srsp_valid_o,
     input slice_srsp_t [        NUM_SLICES-1:0] slice_srsp_o,
     input logic        [        NUM_SLICES-1:0] slice_srsp_ready_i,
-    input logic                                 pick_first_i,
-    input logic                                 pick_second_i,
+    input logic                                 pick_i,
     input logic        [$clog2(NUM_AGENTS)-1:0] pick_agent_i
 );
 
@@ -142,95 +141,118 @@ module smn_router_check
   assert property (@(posedge clk_i) disable iff (!rst_ni) txn_reused == '0);
 `endif
 
-  // Which requests to follow. The proof takes the picks from the harness, because the proof
+  // Which request to follow. The proof takes the pick from the harness, because the proof
   // front end drops the anyseq attribute and gives an undriven net a new value at every use.
   // Simulation draws its own and leaves the pick ports unused.
 `ifdef FORMAL
-  logic pick_first;
-  logic pick_second;
+  logic pick;
   logic [$clog2(NUM_AGENTS)-1:0] pick_agent;
 
-  assign pick_first  = pick_first_i;
-  assign pick_second = pick_second_i;
-  assign pick_agent  = pick_agent_i;
+  assign pick       = pick_i;
+  assign pick_agent = pick_agent_i;
 `else
   logic unused_picks;
-  assign unused_picks = ^{pick_first_i, pick_second_i, pick_agent_i};
+  assign unused_picks = ^{pick_i, pick_agent_i};
 
-  logic pick_first;
-  logic pick_second;
+  logic pick;
   logic [$clog2(NUM_AGENTS)-1:0] pick_agent;
 
   always_ff @(posedge clk_i) begin
-    pick_first  <= ($urandom_range(7) == 0);
-    pick_second <= ($urandom_range(1) == 0);
-    pick_agent  <= $clog2(NUM_AGENTS)'($urandom_range(NUM_AGENTS - 1));
+    pick       <= ($urandom_range(1) == 0);
+    pick_agent <= $clog2(NUM_AGENTS)'($urandom_range(NUM_AGENTS - 1));
   end
 `endif
 
-  typedef struct packed {
-    logic       valid;
-    line_addr_t line;
-    txn_id_t    txn_id;
-  } followed_t;
+  // Requests of every agent inside the router, by slice
+  localparam int unsigned SliceBits = $clog2(NUM_SLICES);
+  localparam int unsigned SliceIdxW = (NUM_SLICES > 1) ? SliceBits : 1;
+  localparam int unsigned InsideW = $clog2(ReqCredits + NUM_SLICES + 1) + 1;
 
-  followed_t first_q, second_q;
-  agent_id_t agent_q;
-  logic      arrives;
-  req_t      arrival;
-  logic first_out, second_out;
-
-  assign arrives = 32'(pick_agent) < NUM_AGENTS && req_valid_i[pick_agent];
-  assign arrival = req_i[pick_agent];
+  logic [NUM_AGENTS-1:0][SliceIdxW-1:0] req_slice;
+  logic [NUM_AGENTS-1:0][NUM_SLICES-1:0] req_in, req_left;
+  logic [NUM_AGENTS-1:0][NUM_SLICES-1:0][InsideW-1:0] inside_q;
 
   always_comb begin
-    first_out  = 1'b0;
-    second_out = 1'b0;
+    req_in   = '0;
+    req_left = '0;
+    for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
+      req_slice[a] = SliceIdxW'(slice_of(req_i[a].addr[AddrW-1:LineOffsetW], SliceBits));
+      req_in[a][req_slice[a]] = req_valid_i[a];
+    end
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      if (slice_req_valid_o[s] && slice_req_ready_i[s] && slice_req_o[s].agent == agent_q) begin
-        if (first_q.valid && slice_req_o[s].req.addr[AddrW-1:LineOffsetW] == first_q.line &&
-            slice_req_o[s].req.txn_id == first_q.txn_id) begin
-          first_out = 1'b1;
-        end
-        if (second_q.valid && slice_req_o[s].req.addr[AddrW-1:LineOffsetW] == second_q.line &&
-            slice_req_o[s].req.txn_id == second_q.txn_id) begin
-          second_out = 1'b1;
-        end
+      if (req_out[s] && 32'(req_port[s]) < NUM_AGENTS) begin
+        req_left[req_port[s]][s] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_q  <= '0;
-      second_q <= '0;
-      agent_q  <= '0;
-    end else if (first_out) begin
-      first_q  <= '0;
-      second_q <= '0;
-    end else if (!first_q.valid) begin
-      if (arrives && pick_first) begin
-        first_q <= '{valid: 1'b1, line: arrival.addr[AddrW-1:LineOffsetW], txn_id: arrival.txn_id};
-        agent_q <= agent_id_t'(pick_agent);
+      inside_q <= '0;
+    end else begin
+      for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
+        for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+          inside_q[a][s] <= inside_q[a][s] + InsideW'(req_in[a][s]) - InsideW'(req_left[a][s]);
+        end
       end
-    end else if (second_q.valid) begin
-      if (second_out) begin
-        second_q <= '0;
-      end
-    end else if (arrives && pick_second && agent_id_t'(pick_agent) == agent_q &&
-                 arrival.addr[AddrW-1:LineOffsetW] == first_q.line) begin
-      second_q <= '{valid: 1'b1, line: first_q.line, txn_id: arrival.txn_id};
     end
   end
 
-  // A later request of the agent to the line never passes the earlier one
+  // The followed request and the requests of its agent to its slice still ahead of it
+  logic                 followed_q;
+  agent_id_t            agent_q;
+  logic [SliceIdxW-1:0] slice_q;
+  txn_id_t              txn_id_q;
+  logic [  InsideW-1:0] ahead_q;
+  logic                 arrives;
+  logic [SliceIdxW-1:0] arrival_slice;
+  logic                 followed_out, other_out;
+
+  assign arrives       = pick && 32'(pick_agent) < NUM_AGENTS && req_valid_i[pick_agent];
+  assign arrival_slice = req_slice[pick_agent];
+
+  always_comb begin
+    followed_out = 1'b0;
+    other_out    = 1'b0;
+    if (followed_q && req_out[slice_q] && req_port[slice_q] == agent_q) begin
+      followed_out = slice_req_o[slice_q].req.txn_id == txn_id_q;
+      other_out    = !followed_out;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      followed_q <= 1'b0;
+      agent_q    <= '0;
+      slice_q    <= '0;
+      txn_id_q   <= '0;
+      ahead_q    <= '0;
+    end else if (followed_q) begin
+      if (followed_out) begin
+        followed_q <= 1'b0;
+      end else if (other_out) begin
+        ahead_q <= ahead_q - 1'b1;
+      end
+    end else if (arrives) begin
+      followed_q <= 1'b1;
+      agent_q    <= agent_id_t'(pick_agent);
+      slice_q    <= arrival_slice;
+      txn_id_q   <= req_i[pick_agent].txn_id;
+      ahead_q    <= inside_q[pick_agent][arrival_slice] -
+                    InsideW'(req_left[pick_agent][arrival_slice]);
+    end
+  end
+
+  // Requests of one agent to one slice reach it in the order they were sent, so the followed
+  // request leaves only after all those ahead of it, and no later one leaves before it
   RequestsInOrder :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(second_out && !first_out));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(followed_out && ahead_q != '0) && !(other_out && ahead_q == '0));
 
 `ifdef COVER_ORDER
-  // The proof must reach the earlier request leaving with the later one waiting behind it
+  // The proof must reach an earlier request leaving with the followed one waiting behind it
   OrderedPair :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) first_out && second_q.valid);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) other_out && ahead_q != '0);
 `endif
 
 endmodule
@@ -259,8 +281,7 @@ bind smn_router smn_router_check #(
     .slice_srsp_valid_o(slice_srsp_valid_o),
     .slice_srsp_o      (slice_srsp_o),
     .slice_srsp_ready_i(slice_srsp_ready_i),
-    .pick_first_i      (1'b0),
-    .pick_second_i     (1'b0),
+    .pick_i            (1'b0),
     .pick_agent_i      ('0)
 );
 `endif

@@ -31,8 +31,7 @@ module smn_router_formal
     input logic      [        NUM_AGENTS-1:0]                                 rdat_ready_i,
     input logic      [        NUM_AGENTS-1:0]                                 rsp_ready_i,
     input logic      [             Cores-1:0]                                 snp_ready_i,
-    input logic                                                               pick_first_i,
-    input logic                                                               pick_second_i,
+    input logic                                                               pick_i,
     input logic      [$clog2(NUM_AGENTS)-1:0]                                 pick_agent_i
 );
 
@@ -271,8 +270,7 @@ module smn_router_formal
       .slice_srsp_valid_o(slice_srsp_valid),
       .slice_srsp_o      (slice_srsp),
       .slice_srsp_ready_i(slice_srsp_ready_i),
-      .pick_first_i      (pick_first_i),
-      .pick_second_i     (pick_second_i),
+      .pick_i            (pick_i),
       .pick_agent_i      (pick_agent_i)
   );
 
