@@ -17,13 +17,13 @@ include syn/synth.mk
 
 all: lint elab test
 
-# What CI runs: slang, the elaboration check, the formal proofs and the tests
-# side by side, then the Verilator lint beside the mutants of the units whose
-# own tests pass. The Verilator lint of the full build takes about 4 GB, as
-# does each full-size simulation, so the two are kept apart. Coverage is left
-# out, because its model build and run take about an hour.
+# What CI runs: slang, the elaboration check, the formal proofs, the tests from
+# X and the coverage run side by side, then the Verilator lint beside the
+# mutants. The coverage run is the second start of every reduced-build test,
+# from random two-state values. The Verilator lint of the full build takes
+# about 4 GB, as does each full-size simulation, so the two are kept apart.
 ci:
-	$(MAKE) -j8 lint-slang-FULL lint-slang-REDUCED elab formal test TEST_JOBS=6
+	$(MAKE) -j8 lint-slang-FULL lint-slang-REDUCED elab formal test coverage TEST_JOBS=4 JOBS=3
 	$(MAKE) -j3 lint-verilator-FULL lint-verilator-REDUCED mutants
 
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
@@ -42,9 +42,9 @@ elab-%:
 	@echo "elaboration check, $* build"
 	$(ELAB_CHECK) $(BUILD_$*) $(addprefix --ours ,$(shell cat $(MACROS))) -f $(FILELIST)
 
-# Every top-level test runs from X and from a random two-state start;
-# START=x or START=random runs one of them
-START ?= both
+# Every top-level test runs once from X; START=random or START=both runs the
+# random two-state start too, which make coverage otherwise covers
+START ?= x
 TEST_JOBS ?= 8
 
 test:

@@ -29,18 +29,15 @@ RANDOM_START = "@random"
 STARTS = {"x": [""], "random": [RANDOM_START], "both": ["", RANDOM_START]}
 GROUPS = {
     "model": ["model"],
-    "directed": ["test_flows", "test_races", "test_reset", "test_registers", "test_victim",
-                 "test_errors", "test_model_cases", "test_robust", "test_maintenance",
-                 "test_atomics", "test_stash", "test_stash_review", "test_clean", "test_counts",
-                 "test_attacks", "test_coverage_victim", "test_coverage_writeback",
-                 "test_coverage_counts", "test_coverage_lock_table",
-                 "test_coverage_writeback_races", "test_coverage_atomics",
-                 "test_coverage_events", "test_coverage_scrub", "test_coverage_banks"],
     "random": ["test_random"],
     "perf": ["test_performance", "test_mixes"],
     "full": ["test_full_size"],
     "none": [],
 }
+# Every other test module is directed, so a new module runs without an edit here
+GROUPS["directed"] = sorted(path.stem for path in TESTS.glob("test_*.py")
+                            if not any(path.stem in GROUPS[group]
+                                       for group in ("random", "perf", "full")))
 GROUPS["all"] = [name for group in ("model", "directed", "random", "perf", "full")
                  for name in GROUPS[group]]
 
@@ -273,7 +270,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=600, help="seconds per test")
     parser.add_argument("--build", default=os.environ.get("SMN_BUILD", str(ROOT / "build" / "dv")))
     parser.add_argument("--units", action="store_true", help="also run dv/unit/*/run.sh")
-    parser.add_argument("--start", choices=sorted(STARTS), default="both",
+    parser.add_argument("--start", choices=sorted(STARTS), default="x",
                         help="start state of the top-level tests: X, random two-state, or both")
     parser.add_argument("--list", action="store_true")
     args = parser.parse_args()
