@@ -1,3 +1,5 @@
 `verilator_config
-// cocotb reaches the harness signals only
+// cocotb drives and reads the harness signals
 public_flat_rw -module "smn_tb_top" -var "*"
+// The bank test counts the cycles of its cover point
+public_flat_rd -module "smn_data_ctrl" -var "bank_issue"

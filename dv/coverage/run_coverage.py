@@ -81,6 +81,10 @@ def build_model(build, jobs):
         "--coverage-line", "--coverage-user",
         "--x-assign", "unique", "--x-initial", "unique",
         "-Wno-fatal", "--verilate-jobs", str(jobs),
+        # Modules stay classes of their own, so the 192 trackers and the other
+        # repeated units share one copy of their code and coverage set-up.
+        # Inlined, the model was over 700 MB of C++.
+        "-fno-inline",
         # Split long functions: the coverage set-up of 192 trackers is otherwise
         # one huge function per file, which takes the C++ compiler over ten
         # minutes each.
@@ -96,9 +100,9 @@ def build_model(build, jobs):
         return binary, parameters
     stamp.unlink(missing_ok=True)
 
-    # -O1 throughout, because most of the C++ is start-up code that runs once
+    # The start-up code runs once, so it is not optimized
     make = ["make", "-C", str(model / "obj"), "-f", "Vtop.mk", f"-j{jobs}",
-            "OPT_FAST=-O1", "OPT_SLOW=-O1", "OPT_GLOBAL=-O1"]
+            "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
     for name, step in (("verilate", command), ("compile", make)):
         start = time.monotonic()
         with open(model / f"{name}.log", "w") as log:
