@@ -82,7 +82,7 @@ async def test_each_sink_on_its_own_bank(dut):
             if clean:
                 answered.append(await env.io.request(Op.CLEAN_SHARED, line))
 
-    tasks = [cocotb.start_soon(reader(core, groups[0][core::6])) for core in range(6)
+    tasks = [cocotb.start_soon(reader(core, groups[0][:24][core::6])) for core in range(6)
              for _ in range(4)]
     tasks += [cocotb.start_soon(adder(6 + index % 4, line))
               for index, line in enumerate(groups[1][:24])]
@@ -90,6 +90,10 @@ async def test_each_sink_on_its_own_bank(dut):
               for index, line in enumerate(groups[2][:24])]
     tasks += [cocotb.start_soon(dirty(13 + index % 3, line, False))
               for index, line in enumerate(groups[3][:24])]
+    # more write-backs on every bank, so that a write can fill any bank's slot
+    spare = [line for group in groups for line in group[24:]]
+    tasks += [cocotb.start_soon(dirty(13 + index % 3, line, False))
+              for index, line in enumerate(spare)]
     for task in tasks:
         await task
     env.hooks.remove(watch)
@@ -101,3 +105,4 @@ async def test_each_sink_on_its_own_bank(dut):
     await final_sweep(env, lines)
     env.report("cycles by data banks started", " ".join(str(count) for count in histogram))
     env.report("cycles with all data banks started", histogram[BANKS])
+    assert histogram[BANKS], f"no cycle started all {BANKS} data banks: {histogram}"
