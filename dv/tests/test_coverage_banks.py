@@ -8,6 +8,9 @@ from tb.traffic import final_sweep
 
 SLICE = 1
 BANKS = 4
+PHASES = 6
+# six phases when the banks never line up
+RUN_TIMEOUT = 1800
 
 
 def bank_watch(env):
@@ -43,7 +46,7 @@ async def test_each_sink_on_its_own_bank(dut):
     agent then cleans with CleanShared, which reads them for the writeback port. Cores 13 to 15
     take bank 3 lines unique, store and write them back, so that bank sees writes that answer
     nothing."""
-    env = await setup(dut, ordered=True, seed=58, hang_cycles=40_000, max_cycles=600_000)
+    env = await setup(dut, ordered=True, seed=58, hang_cycles=40_000, max_cycles=1_000_000)
     lines = [line for set_index in range(200, 208)
              for line in env.lines_in_set(SLICE, set_index, 16)]
     for index, line in enumerate(lines):
@@ -82,20 +85,22 @@ async def test_each_sink_on_its_own_bank(dut):
             if clean:
                 answered.append(await env.io.request(Op.CLEAN_SHARED, line))
 
-    tasks = [cocotb.start_soon(reader(core, groups[0][:24][core::6])) for core in range(6)
-             for _ in range(4)]
-    tasks += [cocotb.start_soon(adder(6 + index % 4, line))
-              for index, line in enumerate(groups[1][:24])]
-    tasks += [cocotb.start_soon(dirty(10 + index % 3, line, True))
-              for index, line in enumerate(groups[2][:24])]
-    tasks += [cocotb.start_soon(dirty(13 + index % 3, line, False))
-              for index, line in enumerate(groups[3][:24])]
-    # more write-backs on every bank, so that a write can fill any bank's slot
-    spare = [line for group in groups for line in group[24:]]
-    tasks += [cocotb.start_soon(dirty(13 + index % 3, line, False))
-              for index, line in enumerate(spare)]
-    for task in tasks:
-        await task
+    # The four banks line up in a few cycles of each phase only, so the phase
+    # is repeated until one cycle starts them all, to keep the test from
+    # losing the case to a small change of timing.
+    for phase in range(PHASES):
+        tasks = [cocotb.start_soon(reader(core, groups[0][core::6])) for core in range(6)
+                 for _ in range(4)]
+        tasks += [cocotb.start_soon(adder(6 + index % 4, line))
+                  for index, line in enumerate(groups[1][:24])]
+        tasks += [cocotb.start_soon(dirty(10 + index % 3, line, True))
+                  for index, line in enumerate(groups[2][:24])]
+        tasks += [cocotb.start_soon(dirty(13 + index % 3, line, False))
+                  for index, line in enumerate(groups[3][:24])]
+        for task in tasks:
+            await task
+        if histogram[BANKS]:
+            break
     env.hooks.remove(watch)
     await env.quiesce()
     env.scoreboard.check_quiet()
@@ -105,4 +110,5 @@ async def test_each_sink_on_its_own_bank(dut):
     await final_sweep(env, lines)
     env.report("cycles by data banks started", " ".join(str(count) for count in histogram))
     env.report("cycles with all data banks started", histogram[BANKS])
-    assert histogram[BANKS], f"no cycle started all {BANKS} data banks: {histogram}"
+    env.report("phases of the four streams", phase + 1)
+    assert histogram[BANKS], f"no cycle started all {BANKS} data banks in {PHASES} phases"
