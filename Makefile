@@ -42,8 +42,9 @@ elab-%:
 	@echo "elaboration check, $* build"
 	$(ELAB_CHECK) $(BUILD_$*) $(addprefix --ours ,$(shell cat $(MACROS))) -f $(FILELIST)
 
-# Every top-level test runs once from X; START=random or START=both runs the
-# random two-state start too, which make coverage otherwise covers
+# Every top-level test runs once from X, and make coverage runs it again from
+# a random two-state start. START=random or START=both takes that start into
+# the simulator as well.
 START ?= x
 TEST_JOBS ?= 8
 
