@@ -23,7 +23,7 @@ all: lint elab test
 # from random two-state values. The Verilator lint of the full build takes
 # about 4 GB, as does each full-size simulation, so the two are kept apart.
 ci:
-	$(MAKE) -j8 lint-slang-FULL lint-slang-REDUCED elab formal test coverage TEST_JOBS=4 JOBS=3
+	$(MAKE) -j8 lint-slang-FULL lint-slang-REDUCED elab formal test coverage TEST_JOBS=5 JOBS=3
 	$(MAKE) -j3 lint-verilator-FULL lint-verilator-REDUCED mutants
 
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
