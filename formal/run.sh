@@ -3,7 +3,9 @@
 set -uo pipefail
 root=$(realpath "$(dirname "$0")/..")
 out=$(realpath -m "${1:-build}")/formal
-limit=${FORMAL_LIMIT:-600}
+# Wall-clock limit per task. CI runs the proofs beside the simulations, where
+# the tracker proof has taken close to ten minutes; a task past it fails.
+limit=${FORMAL_LIMIT:-1800}
 jobs=${FORMAL_JOBS:-4}
 cd "$(dirname "$0")"
 mkdir -p "$out"
