@@ -139,8 +139,35 @@ module smn_slice
   logic [NumAgents-1:0][$clog2(AgentLines+1)-1:0] rdat_agent_room;
   logic atomic_operand_valid;
   logic array_write_valid, array_write_ready;
-  data_write_t array_write;
-  logic [63:0] array_write_old_value;
+  data_write_t        array_write;
+  logic        [63:0] array_write_old_value;
+
+  // Inbound WDAT and SRSP are registered at the slice's edge before any
+  // decode, because the router drives them late in the cycle across the
+  // whole die. Both are always taken, so no skid buffer is needed.
+  logic               wdat_valid_q;
+  slice_wdat_t        wdat_q;
+  logic               srsp_valid_q;
+  slice_srsp_t        srsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wdat_valid_q <= 1'b0;
+      srsp_valid_q <= 1'b0;
+    end else begin
+      wdat_valid_q <= wdat_valid_i;
+      srsp_valid_q <= srsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wdat_valid_i) begin
+      wdat_q <= wdat_i;
+    end
+    if (srsp_valid_i) begin
+      srsp_q <= srsp_i;
+    end
+  end
 
   // Inbound split: the request's own data and acknowledgements go to the
   // trackers, snoop answers and snoop data to the snoop engine
@@ -149,10 +176,10 @@ module smn_slice
 
   assign wdat_ready_o = 1'b1;
   assign srsp_ready_o = 1'b1;
-  assign wdat_to_tracker = wdat_valid_i && !wdat_i.wdat.handle.snoop;
-  assign wdat_to_snoop = wdat_valid_i && wdat_i.wdat.handle.snoop;
-  assign srsp_to_snoop = srsp_valid_i && (srsp_i.srsp.kind != SrspCompAck);
-  assign srsp_to_tracker = srsp_valid_i && (srsp_i.srsp.kind == SrspCompAck);
+  assign wdat_to_tracker = wdat_valid_q && !wdat_q.wdat.handle.snoop;
+  assign wdat_to_snoop = wdat_valid_q && wdat_q.wdat.handle.snoop;
+  assign srsp_to_snoop = srsp_valid_q && (srsp_q.srsp.kind != SrspCompAck);
+  assign srsp_to_tracker = srsp_valid_q && (srsp_q.srsp.kind == SrspCompAck);
 
   // Clean operations take writeback entries from the tracker when the tag
   // pipe does not take one. Their tracker holds the line until B, so these
@@ -332,11 +359,11 @@ module smn_slice
       .linebuf_write_i          (linebuf_write),
       .linebuf_write_ready_o    (linebuf_write_ready),
       .wdat_valid_i             (wdat_to_tracker),
-      .wdat_i                   (wdat_i),
+      .wdat_i                   (wdat_q),
       .wdat_take_o              (wdat_take),
       .wdat_operand_o           (wdat_operand),
       .srsp_valid_i             (srsp_to_tracker),
-      .srsp_i                   (srsp_i),
+      .srsp_i                   (srsp_q),
       .snoop_owed_cores_i       (snoop_owed_cores),
       .late_accept_valid_i      (late_accept_valid),
       .late_accept_tracker_i    (late_accept_tracker),
@@ -375,9 +402,9 @@ module smn_slice
       .snp_valid_o          (snp_valid_o),
       .snp_o                (snp_o),
       .srsp_valid_i         (srsp_to_snoop),
-      .srsp_i               (srsp_i),
+      .srsp_i               (srsp_q),
       .wdat_valid_i         (wdat_to_snoop),
-      .wdat_i               (wdat_i),
+      .wdat_i               (wdat_q),
       .snp_taken_i          (snp_taken_i),
       .linebuf_write_valid_o(linebuf_write_valid[0]),
       .linebuf_write_o      (linebuf_write[0]),
@@ -398,8 +425,8 @@ module smn_slice
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .operand_valid_i  (atomic_operand_valid),
-      .operand_tracker_i(wdat_i.wdat.handle.tracker),
-      .operand_i        (wdat_i.wdat.data[127:0]),
+      .operand_tracker_i(wdat_q.wdat.handle.tracker),
+      .operand_i        (wdat_q.wdat.data[127:0]),
       .write_valid_i    (data_write_valid),
       .write_i          (data_write),
       .write_ready_o    (data_write_ready),
