@@ -673,6 +673,11 @@ requests the slice made, and the slice always has room for it, so a head
 never waits long and head-of-line blocking costs little.
 The slice side is driven from a head register with a FIFO one entry shorter
 behind it, so capacity and latency are unchanged.
+The slice registers both messages at its edge before it decodes them,
+because the head register's path across the die leaves too little of the
+cycle for the split between trackers and snoop engine. That costs WDAT and
+SRSP one cycle and no throughput, since the slice takes one of each every
+cycle.
 
 RDAT
 ----
