@@ -327,8 +327,7 @@ Review of the sign-off work
 The proofs, the mutants, the coverage run and CI were reviewed against the
 requirements once the sign-off work was in place. These findings are gaps in
 what the checks show rather than faults of the design, so the last column
-names the check that now closes each gap. A cell that reads "to be named"
-has no such check in the tree yet.
+names the check that now closes each gap, or says that it is still open.
 
 .. list-table::
    :header-rows: 1
@@ -402,8 +401,10 @@ has no such check in the tree yet.
      - CI incomplete
      - ``make ci`` runs ``make coverage`` beside the tests, and the coverage
        run is the random two-state start of every reduced-build test.
-     - ``make ci``, which runs ``make coverage``. A run with its coverage
-       figures: to be named.
+     - ``make ci``, which runs ``make coverage``. The clean-clone CI run of
+       the final tree measured 99.5% of lines, 98.3% of branches and 75 of
+       80 cover points, the other five listed as known issues
+       (``dv/README.rst``, section Time in CI).
    * - V7
      - CI ran past its time. One ``make test`` run from X took 38 minutes
        of wall time and 219 minutes of CPU time on the loaded machine,
@@ -414,8 +415,9 @@ has no such check in the tree yet.
        tests run one simulation that kills each, which took ``make
        mutants`` from 39 to 20 minutes of CPU time
        (``dv/mutants/README.rst``).
-     - The step times in the testbench README, section Time in CI. A timed
-       ``make ci`` run: to be named.
+     - The step times in the testbench README, section Time in CI, with the
+       clean-clone CI run of the final tree: about 450 CPU minutes, so this
+       finding is still open.
    * - V8
      - ``test_coverage_banks.test_each_sink_on_its_own_bank`` passed without
        reaching its cover point, a cycle in which all four data banks start
