@@ -180,41 +180,21 @@ def run_watched(command, copy, log, timeout, assertion):
     return watch.found, code, time.monotonic() - start
 
 
-def baseline(test, base, work, logs, timeout):
-    """The test on the unmodified copy must pass."""
-    name = re.sub(r"[^A-Za-z0-9]+", "_", test).strip("_")[-80:]
-    copy = work / f"baseline-{name}"
-    shutil.copytree(base, copy, symlinks=True)
-    log = logs / f"baseline.{name}.log"
-    log.unlink(missing_ok=True)
-    try:
-        code, seconds = mutants.run_command(test, copy, log, timeout, mutants.test_environment(copy))
-    finally:
-        shutil.rmtree(copy, ignore_errors=True)
-    return code == 0, seconds, log
-
-
 def plant(row, base, work, logs, timeout, keep):
     copy = work / f"bug-{row['assertion']}"
     shutil.copytree(base, copy, symlinks=True)
     log = logs / f"{row['assertion']}.log"
     log.unlink(missing_ok=True)
     try:
-        path = copy / row["file"]
-        if not path.exists():
-            return GONE, None, 0.0, f"{row['file']} is missing"
-        lines = path.read_text().splitlines(keepends=True)
-        index = mutants.locate(lines, row)
-        if index is None:
-            return GONE, None, 0.0, "old text not in the file, or two places equally near"
-        lines[index] = lines[index].replace(row["old"], row["new"], 1)
-        path.write_text("".join(lines))
+        line, missing = mutants.apply_row(copy, row)
+        if missing:
+            return GONE, None, 0.0, missing
         message, code, seconds = run_watched(row["test"], copy, log, timeout, row["assertion"])
         if message:
-            return FIRED, index + 1, seconds, message
+            return FIRED, line, seconds, message
         if code is None:
-            return MISSED, index + 1, seconds, f"not fired within the limit of {timeout} s"
-        return MISSED, index + 1, seconds, f"not fired, test exit {code}"
+            return MISSED, line, seconds, f"not fired within the limit of {timeout} s"
+        return MISSED, line, seconds, f"not fired, test exit {code}"
     finally:
         if not keep:
             shutil.rmtree(copy, ignore_errors=True)
@@ -248,15 +228,7 @@ def main():
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs))
 
     # Each test passes without its bug, so the assertion does not fire on the design
-    tests = sorted({row["test"] for row in rows})
-    futures = {pool.submit(baseline, test, base, work, logs, args.timeout): test for test in tests}
-    healthy = {}
-    for future in concurrent.futures.as_completed(futures):
-        test = futures[future]
-        passed, seconds, log = future.result()
-        healthy[test] = passed
-        print(f"baseline {'PASS' if passed else 'FAIL'} {test} ({seconds:.0f} s)"
-              + ("" if passed else f", see {log}"), flush=True)
+    healthy = mutants.baselines(pool, rows, base, work, logs, args.timeout)
 
     results = {}
     futures = {}

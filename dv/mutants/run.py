@@ -143,6 +143,20 @@ def run_test(command, copy, log, timeout):
     return KILLED, seconds, f"exit {code}"
 
 
+def apply_row(copy, row):
+    """Put a row's new text in place of its old one; returns (line, None) or (None, why not)."""
+    path = copy / row["file"]
+    if not path.exists():
+        return None, f"{row['file']} is missing"
+    lines = path.read_text().splitlines(keepends=True)
+    index = locate(lines, row)
+    if index is None:
+        return None, "old text not in the file, or two places equally near"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+    return index + 1, None
+
+
 def baseline(test, base, work, logs, timeout):
     """The catching test on the unmodified copy."""
     name = re.sub(r"[^A-Za-z0-9]+", "_", test).strip("_")
@@ -163,16 +177,9 @@ def mutant(row, base, work, logs, timeout, keep):
     log = logs / f"{row['id']}.log"
     log.unlink(missing_ok=True)
     try:
-        path = copy / row["file"]
-        if not path.exists():
-            return GONE, None, 0.0, f"{row['file']} is missing"
-        lines = path.read_text().splitlines(keepends=True)
-        index = locate(lines, row)
-        if index is None:
-            return GONE, None, 0.0, "old text not in the file, or two places equally near"
-        lines[index] = lines[index].replace(row["old"], row["new"], 1)
-        path.write_text("".join(lines))
-        line = index + 1
+        line, missing = apply_row(copy, row)
+        if missing:
+            return GONE, None, 0.0, missing
 
         code, seconds = run_command(ELABORATION, copy, log, ELABORATION_TIMEOUT)
         if code != 0:
@@ -183,6 +190,20 @@ def mutant(row, base, work, logs, timeout, keep):
     finally:
         if not keep:
             shutil.rmtree(copy, ignore_errors=True)
+
+
+def baselines(pool, rows, base, work, logs, timeout):
+    """Run each row's test once on the unmodified copy; returns whether each passed."""
+    tests = sorted({row["test"] for row in rows})
+    futures = {pool.submit(baseline, test, base, work, logs, timeout): test for test in tests}
+    healthy = {}
+    for future in concurrent.futures.as_completed(futures):
+        test = futures[future]
+        passed, seconds, log = future.result()
+        healthy[test] = passed
+        print(f"baseline {'PASS' if passed else 'FAIL'} {test} ({seconds:.0f} s)"
+              + ("" if passed else f", see {log}"), flush=True)
+    return healthy
 
 
 def select(rows, names, run_all):
@@ -223,15 +244,7 @@ def main():
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs))
 
     # Every catching test must pass without its fault first
-    tests = sorted({row["test"] for row in rows})
-    futures = {pool.submit(baseline, test, base, work, logs, args.timeout): test for test in tests}
-    healthy = {}
-    for future in concurrent.futures.as_completed(futures):
-        test = futures[future]
-        passed, seconds, log = future.result()
-        healthy[test] = passed
-        print(f"baseline {'PASS' if passed else 'FAIL'} {test} ({seconds:.0f} s)"
-              + ("" if passed else f", see {log}"), flush=True)
+    healthy = baselines(pool, rows, base, work, logs, args.timeout)
     if args.baseline:
         pool.shutdown()
         shutil.rmtree(work, ignore_errors=True)
