@@ -344,6 +344,23 @@ package smn_pkg;
   localparam int unsigned DataCodeW = 72;
   localparam int unsigned InjectBitW = 7;
 
+  localparam int unsigned InjectMaskW = 1 << InjectBitW;
+
+  // Bits an injection inverts in a code word of code_w bits: the chosen bit, and for a two-bit
+  // error the next one up, wrapping to bit 0. Callers keep the low code_w bits.
+  function automatic logic [InjectMaskW-1:0] inject_flip_mask(
+      int unsigned code_w, logic [InjectBitW-1:0] bit_index, logic double_bit);
+    logic [InjectMaskW-1:0] mask;
+    mask = '0;
+    for (int unsigned i = 0; i < InjectMaskW; i++) begin
+      if (i < code_w) begin
+        mask[i] = (InjectBitW'(i) == bit_index)
+            || (double_bit && InjectBitW'((i == 0) ? code_w - 1 : i - 1) == bit_index);
+      end
+    end
+    return mask;
+  endfunction
+
   function automatic int unsigned tag_code_width(int unsigned num_slices, int unsigned sets);
     int unsigned slice_bits;
     int unsigned entry_bits;

@@ -72,14 +72,10 @@ module smn_data_encode
     end
   end
 
-  // The bits are decoded at the arm. A two-bit error takes the next bit up, wrapping to bit 0.
-  always_comb begin
-    for (int unsigned i = 0; i < WordCodeW; i++) begin
-      inject_mask[i] = (InjectBitW'(i) == inject_i.bit_index)
-          || (inject_i.kind == InjectDataDouble
-              && InjectBitW'((i == 0) ? WordCodeW - 1 : i - 1) == inject_i.bit_index);
-    end
-  end
+  // The bits are decoded at the arm
+  assign inject_mask = WordCodeW'(inject_flip_mask(
+      WordCodeW, inject_i.bit_index, inject_i.kind == InjectDataDouble
+  ));
 
   // A new arm replaces one that has not fired. A write accepted in the cycle of the arm still
   // takes the old one.

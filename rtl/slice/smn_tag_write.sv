@@ -122,15 +122,10 @@ module smn_tag_write
   assign inject_tag_arm = inject_i.arm
       && (inject_i.kind == InjectTagSingle || inject_i.kind == InjectTagDouble);
 
-  // The bits are decoded at the arm, so the row write only selects a stored mask. A two-bit
-  // error takes the next bit up, wrapping to bit 0.
-  always_comb begin
-    for (int unsigned i = 0; i < CodeW; i++) begin
-      inject_flip[i] = (InjectBitW'(i) == inject_i.bit_index)
-          || (inject_i.kind == InjectTagDouble
-              && InjectBitW'((i == 0) ? CodeW - 1 : i - 1) == inject_i.bit_index);
-    end
-  end
+  // The bits are decoded at the arm, so the row write only selects a stored mask
+  assign inject_flip = CodeW'(inject_flip_mask(
+      CodeW, inject_i.bit_index, inject_i.kind == InjectTagDouble
+  ));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
