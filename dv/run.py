@@ -2,6 +2,7 @@
 """Run the top-level tests, the model's unit tests and, on request, the unit testbenches."""
 
 import argparse
+import ast
 import concurrent.futures
 import os
 import re
@@ -22,6 +23,8 @@ MACRO_LIST = ROOT / "rtl" / "common" / "macros" / "macros.f"
 HARNESS_LIST = DV / "harness" / "harness.f"
 # Property checkers of the formal proofs, bound into the RTL they check
 CHECK_LIST = ROOT / "formal" / "checks.f"
+# Plusarg prefix that turns off one environment rule of the property checkers
+RULE_OFF = "smn_off_"
 TOPLEVEL = "smn_tb_top"
 DESIGN_TOP = "smn_llc_top"
 # Suffix of a test's run from a random two-state start
@@ -54,6 +57,32 @@ def discover(module):
     return names, parameters, int(timeout.group(1)) if timeout else None
 
 
+def rules_off(module, test):
+    """Environment rules that the test breaks on purpose, from its module's RULES_OFF.
+
+    A rule must be read by a checker of formal/checks.f, so a misspelt name fails the run
+    instead of leaving the rule on.
+    """
+    tree = ast.parse((TESTS / f"{module}.py").read_text())
+    declared = {}
+    for node in tree.body:
+        if (isinstance(node, ast.Assign) and len(node.targets) == 1
+                and getattr(node.targets[0], "id", None) == "RULES_OFF"):
+            declared = ast.literal_eval(node.value)
+    tests = discover(module)[0]
+    for name in declared:
+        if name not in tests:
+            raise ValueError(f"{module}.RULES_OFF names {name}, which is not a test")
+    rules = list(declared.get(test, ()))
+    if rules:
+        checkers = "".join(Path(line).read_text() for line in expand_list(CHECK_LIST, [], set())
+                           if line.endswith(".sv"))
+        for rule in rules:
+            if f'"{RULE_OFF}{rule}"' not in checkers:
+                raise ValueError(f"{module}.RULES_OFF: no checker reads the rule {rule}")
+    return rules
+
+
 def expand_list(path, out, seen):
     path = Path(path).resolve()
     if path in seen:
@@ -73,6 +102,7 @@ def expand_list(path, out, seen):
             out.append(line)
         else:
             out.append(str(line if os.path.isabs(line) else (base / line).resolve()))
+    return out
 
 
 def file_list(build):
@@ -123,7 +153,8 @@ def run_cocotb(module, test, parameters, build_root, timeout, variant=""):
     build.mkdir(parents=True)
     try:
         files = file_list(build)
-    except FileNotFoundError as error:
+        rules = rules_off(module, test)
+    except (FileNotFoundError, ValueError, SyntaxError) as error:
         return "fail", str(error), 0.0
     env = dict(os.environ)
     env["PYTHONPATH"] = os.pathsep.join([str(DV), str(TESTS), env.get("PYTHONPATH", "")])
@@ -142,6 +173,7 @@ def run_cocotb(module, test, parameters, build_root, timeout, variant=""):
     simulator = os.environ.get("SMN_COCOTB_SIM", str(ROOT / "tools" / "cocotb_sim.sh"))
     command = [simulator, TOPLEVEL, module, "-f", str(files)]
     command += [f"-G{key}={value}" for key, value in parameters.items()]
+    command += [f"+{RULE_OFF}{rule}" for rule in rules]
     start = time.monotonic()
     with open(build / "log.txt", "w") as log:
         try:

@@ -211,6 +211,12 @@ module smn_snoop_engine_check
       !request_valid_i || (request_i.cores & owed_cores_o[take_slot]) == '0);
 `endif
 
+`ifndef FORMAL
+  // A test that sends stray snoop data on purpose turns the rule off with +smn_off_DataAfterSnp
+  bit data_after_snp_off;
+  initial data_after_snp_off = $test$plusargs("smn_off_DataAfterSnp");
+`endif
+
   for (genvar t = 0; t < TRACKERS; t++) begin : g_data_sent
     core_vec_t asked;
     logic      stray;
@@ -226,7 +232,7 @@ module smn_snoop_engine_check
 `endif
 `else
     DataAfterSnp :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !stray);
+    assert property (@(posedge clk_i) disable iff (!rst_ni || data_after_snp_off) !stray);
 `endif
   end
 

@@ -7,8 +7,13 @@ shift 2
 model=${SMN_COVERAGE_MODEL:?no coverage model given, run dv/coverage/run_coverage.py}
 
 # The model is compiled once, so a test that asks for other parameters cannot run on it
+plusargs=()
 while [ $# -gt 0 ]; do
   case $1 in
+    +*)
+      plusargs+=("$1")
+      shift
+      ;;
     -f)
       shift 2
       ;;
@@ -38,4 +43,5 @@ exec "$model" \
   +verilator+seed+"${SMN_RANDOM_INIT_SEED:-1}" \
   +verilator+rand+reset+2 \
   +verilator+error+limit+1000 \
-  +verilator+coverage+file+coverage.dat
+  +verilator+coverage+file+coverage.dat \
+  "${plusargs[@]}"
