@@ -9,6 +9,7 @@
 module smn_slice
   import smn_pkg::*;
   import smn_slice_pkg::*;
+  import smn_reg_pkg::*;
 #(
     parameter int unsigned NUM_SLICES = 16,
     parameter int unsigned SETS = 2048,
@@ -142,6 +143,33 @@ module smn_slice
   data_write_t        array_write;
   logic        [63:0] array_write_old_value;
 
+  // Configuration edge register. The monitor drives cfg_i from across the
+  // die, so every unit but the tag pipe reads this copy. The victim
+  // selector registers its own fields straight from cfg_i, and that flop is
+  // already the one stage that ConfigDelay leaves for the slice.
+  localparam slice_cfg_t CfgReset = '{
+      mode: ModeDrrip,
+      masks_on: 1'b0,
+      way_mask: {NumClasses{WayMaskReset}},
+      quota: {NumClasses{QuotaReset}},
+      lfsr_seed: LfsrSeedReset,
+      lfsr_load: 1'b0,
+      agent_tracker_limit: TrackerLimitReset,
+      timeout: TimeoutReset,
+      scrub_enable: 1'b0,
+      scrub_interval: 16'h00FF
+  };
+
+  slice_cfg_t cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= CfgReset;
+    end else begin
+      cfg_q <= cfg_i;
+    end
+  end
+
   // Inbound WDAT and SRSP are registered at the slice's edge before any
   // decode, because the router drives them late in the cycle across the
   // whole die. Both are always taken, so no skid buffer is needed.
@@ -224,8 +252,8 @@ module smn_slice
   ) u_scrub_walk (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .enable_i    (cfg_i.scrub_enable),
-      .interval_i  (cfg_i.scrub_interval),
+      .enable_i    (cfg_q.scrub_enable),
+      .interval_i  (cfg_q.scrub_interval),
       .step_valid_o(scrub_valid),
       .step_o      (scrub_step),
       .step_taken_i(scrub_taken)
@@ -240,7 +268,7 @@ module smn_slice
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
       .init_done_i             (tag_init_done),
-      .cfg_i                   (cfg_i),
+      .cfg_i                   (cfg_q),
       .req_valid_i             (req_valid_i),
       .req_i                   (req_i),
       .req_ready_o             (req_ready_o),
@@ -322,7 +350,7 @@ module smn_slice
   ) u_tracker (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
-      .cfg_i                    (cfg_i),
+      .cfg_i                    (cfg_q),
       .alloc_valid_i            (alloc_valid),
       .alloc_i                  (alloc),
       .free_o                   (tracker_free),
@@ -391,7 +419,7 @@ module smn_slice
   ) u_snoop_engine (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
-      .cfg_i                (cfg_i),
+      .cfg_i                (cfg_q),
       .request_valid_i      (snoop_request_valid),
       .request_i            (snoop_request),
       .request_ready_o      (snoop_request_ready),
