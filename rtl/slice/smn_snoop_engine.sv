@@ -307,7 +307,6 @@ module smn_snoop_engine
   opcode_e                          done_opcode;
   core_vec_t                        done_waiting;
   core_vec_t                        done_short;
-  core_id_t                         done_silent_core;
 
   always_comb begin
     done_timed_out = 1'b0;
@@ -330,17 +329,6 @@ module smn_snoop_engine
         done_dirty |= (beats_q[t] == 2'b11) && !waiting_q[t][data_core_q[t]];
         done_kept |= kept_q[t];
         done_line |= line_q[t];
-      end
-    end
-  end
-
-  // The core named in a timeout record is the lowest one that never answered
-  // or never sent the data it announced
-  always_comb begin
-    done_silent_core = '0;
-    for (int c = NumCores - 1; c >= 0; c--) begin
-      if (done_waiting[c] || done_short[c]) begin
-        done_silent_core = core_id_t'(c);
       end
     end
   end
@@ -642,6 +630,46 @@ module smn_snoop_engine
   // Error records
   // ---------------------------------------------------------------------
 
+  // A timeout record is registered raw before it goes to the error port,
+  // because the done grant is found by reducing every slot's waiting vector
+  // late in the cycle. The silent core is picked from the register.
+  logic         timeout_valid_q;
+  core_vec_t    timeout_silent_q;
+  opcode_e      timeout_opcode_q;
+  line_addr_t   timeout_line_q;
+  logic         record_ready;
+  core_id_t     timeout_core;
+
+  assign timeout_ready = !timeout_valid_q || record_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_valid_q <= 1'b0;
+    end else if (done_take && done_timed_out) begin
+      timeout_valid_q <= 1'b1;
+    end else if (record_ready) begin
+      timeout_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (done_take && done_timed_out) begin
+      timeout_silent_q <= done_waiting | done_short;
+      timeout_opcode_q <= done_opcode;
+      timeout_line_q   <= done_line;
+    end
+  end
+
+  // The lowest core that never answered or never sent the data it announced
+  always_comb begin
+    timeout_core = '0;
+    for (int c = NumCores - 1; c >= 0; c--) begin
+      if (timeout_silent_q[c]) begin
+        timeout_core = core_id_t'(c);
+      end
+    end
+  end
+
   error_event_t answer_record;
   error_event_t data_record;
   error_event_t timeout_record;
@@ -657,11 +685,11 @@ module smn_snoop_engine
     data_record.kind = EvProtocol;
     data_record.agent = wdat_i.agent;
     timeout_record = '0;
-    timeout_record.valid = done_any && done_timed_out;
+    timeout_record.valid = timeout_valid_q;
     timeout_record.kind = EvTimeout;
-    timeout_record.agent = agent_id_t'(done_silent_core);
-    timeout_record.opcode = done_opcode;
-    timeout_record.line_addr = done_line;
+    timeout_record.agent = agent_id_t'(timeout_core);
+    timeout_record.opcode = timeout_opcode_q;
+    timeout_record.line_addr = timeout_line_q;
   end
 
   smn_error_record u_error_record (
@@ -671,7 +699,7 @@ module smn_snoop_engine
       .second_i     (data_record),
       .other_valid_i(timeout_record.valid),
       .other_i      (timeout_record),
-      .other_ready_o(timeout_ready),
+      .other_ready_o(record_ready),
       .event_o      (error_event_o)
   );
 
