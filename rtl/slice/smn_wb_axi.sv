@@ -251,14 +251,38 @@ module smn_wb_axi
   logic [     WbIdW:0] w_read_row;
   logic [AxiDataW-1:0] w_read_data;
 
+  // Writes reach the macro from a register of their own. Snoop data is
+  // matched to its entry in the snoop engine across the slice, so without
+  // this stage the macro's write pins ended a long wire. A beat is read
+  // back at the earliest two cycles after this register, once its AW has
+  // gone out (see WriteBeforeRead).
+  logic                write_valid_q;
+  logic [     WbIdW:0] write_row_q;
+  logic [   BeatW-1:0] write_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= data_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (data_write) begin
+      write_row_q  <= {data_beat.wb_id, data_beat.beat};
+      write_data_q <= data_beat.data;
+    end
+  end
+
   smn_ram_1r1w #(
       .WIDTH(BeatW),
       .DEPTH(Entries * BeatsPerLine)
   ) u_data (
       .clk_i  (clk_i),
-      .we_i   (data_write),
-      .waddr_i({data_beat.wb_id, data_beat.beat}),
-      .wdata_i(data_beat.data),
+      .we_i   (write_valid_q),
+      .waddr_i(write_row_q),
+      .wdata_i(write_data_q),
       .re_i   (w_read),
       .raddr_i(w_read_row),
       .rdata_o(w_read_data)
@@ -643,6 +667,7 @@ module smn_wb_axi
   `SMN_ASSERT(SnoopDataBeforeClaim, wb_data_valid_i[1] |-> !snoop_claimed)
   `SMN_ASSERT(ArrayDataClaimed, wb_data_valid_i[0] |-> claimed_q[wb_data_i[0].wb_id])
   `SMN_ASSERT(DataBeforeAw, data_write |-> !(aw_load && aw_entry == data_beat.wb_id))
+  `SMN_ASSERT(WriteBeforeRead, w_read |-> !(write_valid_q && write_row_q == w_read_row))
   `SMN_ASSERT(CommitOpenEntry, wb_commit_valid_i |-> state_q[wb_commit_id_i] == EntryOpen)
   `SMN_ASSERT(CommitIdInRange, wb_commit_valid_i |-> 32'(wb_commit_id_i) < Entries)
   `SMN_ASSERT(OrderNoOverflow, 32'(order_count_q) <= Entries)
