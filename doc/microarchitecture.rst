@@ -306,6 +306,13 @@ in a register, and a core-by-tracker matrix of snoops still to send. Each
 core's SNP output picks round robin among its pending bits. Answers and
 data are matched by handle and core, and the slot reports done when every
 snooped core has answered and any announced data has arrived, or on timeout.
+A slot's timeout record (silent cores, opcode and line) is registered in the
+cycle the slot closes and goes to the unit's error port from that register,
+where the lowest silent core is picked. The done grant comes from a
+reduction over every slot, so the record's path to the port would otherwise
+run through it. A record therefore reaches the monitor one cycle later than
+the slot's close, and a second timeout can close while the first record
+leaves.
 
 The RSP queue is one pending message per tracker, offered to the router per
 destination. Each destination's pick and its message are registered a cycle
@@ -593,6 +600,14 @@ Because a line stays locked until its write's B, the slice never has two
 writes to one line outstanding, and never reads a line that is being
 written.
 
+The data RAM of the buffer is written from a register of address, data and
+enable placed beside the macro. Snoop data is matched to its entry in the
+snoop engine, which sits elsewhere in the slice, so the macro's write pins
+would otherwise end a long wire after that match. The beat flags change in
+the beat's own cycle, so AW can be loaded the next cycle, but W reads a
+beat at the earliest three cycles after it arrived, two after the
+registered write (``WriteBeforeRead`` asserts it).
+
 
 Victim selection
 ================
@@ -742,6 +757,14 @@ error answer and the decoded write, so the access phase never waits and every
 write lands at the end of it from flops. Configuration reaches the slices
 through registers timed so that a write is seen by victim selection exactly
 ``ConfigDelay`` cycles after the APB transfer completes.
+
+The monitor's last stage leaves ``cfg_o`` three cycles after the access
+phase, and each slice adds one register. The victim selector's own
+configuration register takes ``cfg_i`` as it comes, and the slice's edge
+register (``cfg_q`` in ``smn_slice``) feeds the arbiter, the trackers, the
+snoop engine and the scrub walk. Every setting therefore applies exactly
+``ConfigDelay`` cycles after its write, and no path from the configuration
+port goes further than one flop.
 
 Victim event counts
 -------------------
