@@ -376,6 +376,7 @@ module smn_snoop_engine
 
   logic                      snp_grant_ok;
   core_id_t                  snp_core;
+  logic                      snp_picked;
   logic       [TRACKERS-1:0] snp_pick;
   logic                      snp_valid_q;
   slice_snp_t                snp_q;
@@ -406,6 +407,7 @@ module smn_snoop_engine
       .payload_i        (snp_slot_offer),
       .pending_o        (snp_pending_o),
       .grant_i          (snp_grant_i),
+      .granted_valid_o  (snp_picked),
       .granted_o        (snp_pick),
       .granted_index_o  (snp_pick_index),
       .granted_payload_o(snp_offer)
@@ -418,7 +420,7 @@ module smn_snoop_engine
     if (!rst_ni) begin
       snp_valid_q <= 1'b0;
     end else begin
-      snp_valid_q <= |snp_pick;
+      snp_valid_q <= snp_picked;
     end
   end
 

@@ -30,6 +30,7 @@ module smn_tracker_offer
     input  grant_t             grant_i,
 
     // Entry taken by the grant, in the grant's cycle
+    output logic               granted_valid_o,
     output logic [ENTRIES-1:0] granted_o,
     output logic [ IndexW-1:0] granted_index_o,
     output T                   granted_payload_o
@@ -55,6 +56,7 @@ module smn_tracker_offer
   } offer_t;
 
   logic      [DestSlots-1:0][ENTRIES-1:0] pick_q;
+  logic      [DestSlots-1:0]              picked_q;
   offer_t    [DestSlots-1:0]              offer_q;
   logic      [    DESTS-1:0]              pending_q;
   logic      [    DESTS-1:0][ IndexW-1:0] pointer_q;
@@ -75,6 +77,9 @@ module smn_tracker_offer
         & ((held_dest_q == agent_id_t'(unsigned'(d))) ? ~held_q : '1);
   end
 
+  // The grant's valid comes from one flop per destination rather than from
+  // the granted pick, because it enables every flop of the outgoing message
+  assign granted_valid_o = grant_ok && picked_q[grant_i.agent];
   assign granted_o = grant_ok ? pick_q[grant_i.agent] : '0;
   assign granted_offer = offer_q[grant_i.agent];
   assign granted_index_o = granted_offer.index;
@@ -84,6 +89,7 @@ module smn_tracker_offer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_q    <= '0;
+      picked_q  <= '0;
       offer_q   <= '0;
       pending_q <= '0;
     end else begin
@@ -102,6 +108,7 @@ module smn_tracker_offer
         end
         offer.payload = T'(payload);
         pick_q[d] <= grant_here[d] ? '0 : next;
+        picked_q[d] <= !grant_here[d] && |remaining[d];
         offer_q[d] <= offer;
 
         // The pending bit leaves the granted entry out at once, so that the
@@ -139,6 +146,7 @@ module smn_tracker_offer
                                     |-> grant_i.agent != $past(grant_i.agent))
   `SMN_ASSERT(GrantOffered, grant_i.valid |-> |granted_o || $past(|withdraw_i))
   `SMN_ASSERT(OneGranted, $onehot0(granted_o))
+  `SMN_ASSERT(GrantedValid, granted_valid_o == |granted_o)
   `SMN_ASSERT(GrantedIndex, |granted_o |-> granted_o[granted_index_o])
   `SMN_ASSERT_KNOWN(GrantValidKnown, grant_i.valid)
 

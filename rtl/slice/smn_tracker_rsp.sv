@@ -31,6 +31,7 @@ module smn_tracker_rsp
   localparam int unsigned TrackerBits = (TRACKERS > 1) ? unsigned'($clog2(TRACKERS)) : 1;
 
   logic       [NumAgents-1:0][TRACKERS-1:0] waiting;
+  logic                                     rsp_picked;
   logic       [ TRACKERS-1:0]               rsp_pick;
   slice_rsp_t                               rsp_message;
   logic                                     rsp_valid_q;
@@ -62,6 +63,7 @@ module smn_tracker_rsp
       .payload_i        (message_i),
       .pending_o        (rsp_pending_o),
       .grant_i          (rsp_grant_i),
+      .granted_valid_o  (rsp_picked),
       .granted_o        (rsp_pick),
       .granted_index_o  (rsp_index),
       .granted_payload_o(rsp_message)
@@ -74,12 +76,12 @@ module smn_tracker_rsp
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
     end else begin
-      rsp_valid_q <= |rsp_pick;
+      rsp_valid_q <= rsp_picked;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (|rsp_pick) begin
+    if (rsp_picked) begin
       rsp_q <= rsp_message;
     end
   end
