@@ -152,6 +152,7 @@ module smn_snoop_engine_equiv
       u_original.owed_core_q == u_mutated.owed_core_q &&
       u_original.send_q == u_mutated.send_q &&
       u_original.u_snp_offer.pick_q == u_mutated.u_snp_offer.pick_q &&
+      u_original.u_snp_offer.picked_q == u_mutated.u_snp_offer.picked_q &&
       u_original.u_snp_offer.offer_q == u_mutated.u_snp_offer.offer_q &&
       u_original.u_snp_offer.pending_q == u_mutated.u_snp_offer.pending_q &&
       u_original.u_snp_offer.pointer_q == u_mutated.u_snp_offer.pointer_q &&
@@ -167,7 +168,19 @@ module smn_snoop_engine_equiv
       u_original.u_error_record.held_q == u_mutated.u_error_record.held_q &&
       u_original.u_error_record.event_q == u_mutated.u_error_record.event_q &&
       u_original.u_error_record.lost_q == u_mutated.u_error_record.lost_q &&
+      u_original.timeout_valid_q == u_mutated.timeout_valid_q &&
+      (!u_original.timeout_valid_q || (u_original.timeout_silent_q == u_mutated.timeout_silent_q &&
+       u_original.timeout_opcode_q == u_mutated.timeout_opcode_q &&
+       u_original.timeout_line_q == u_mutated.timeout_line_q)) &&
       (!u_original.snp_valid_q || u_original.snp_q == u_mutated.snp_q);
+
+  // Each destination's registered valid is the OR of its pick, as in the design
+  logic [NumCores-1:0] picked_matches;
+
+  for (genvar d = 0; d < NumCores; d++) begin : g_picked
+    assign picked_matches[d] =
+        u_original.u_snp_offer.picked_q[d] == |u_original.u_snp_offer.pick_q[d];
+  end
 
   for (genvar t = 0; t < TRACKERS; t++) begin : g_timer
     assign same_timer[t] = !(u_original.active_q[t] && !u_original.complete[t]) ||
@@ -175,7 +188,8 @@ module smn_snoop_engine_equiv
   end
 
   SameState :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) same_state && &same_timer);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) same_state && &same_timer &&
+                   &picked_matches);
 
   // The cover task must reach a cycle in which the copy's timer has moved apart from the design's
   TimersApart :
