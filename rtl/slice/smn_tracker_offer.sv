@@ -131,10 +131,11 @@ module smn_tracker_offer
       if (grant_ok) begin
         held_dest_q <= grant_i.agent;
       end
+      // A destination's own offer is the granted one, so the grant only
+      // enables the pointer and never steers its value
       for (int unsigned d = 0; d < DESTS; d++) begin
-        if (grant_here[d] && |pick_q[d]) begin
-          pointer_q[d] <= (32'(granted_offer.index) == ENTRIES - 1) ? '0
-              : granted_offer.index + 1'b1;
+        if (grant_here[d] && picked_q[d]) begin
+          pointer_q[d] <= (32'(offer_q[d].index) == ENTRIES - 1) ? '0 : offer_q[d].index + 1'b1;
         end
       end
     end
