@@ -334,6 +334,13 @@ pending bit still shows tracker 7, and tracker 7 is offered from cycle 12,
 the first cycle in which the router can grant core 2 again. A snoop slot
 that times out is left out of the next pick at once.
 
+Each destination also keeps a flop that is set while its pick holds an
+entry. The grant reads it for the outgoing valid, and on RSP for the load
+enable of the message register, instead of reducing the 48 bits of the
+granted pick. The destination's round-robin pointer steps from its own
+registered offer, so the grant only enables it. The SNP message register
+still loads on the reduced pick.
+
 Trackers
 --------
 
