@@ -2,8 +2,9 @@
 //
 // Every tracker holds at most one RSP message, and each destination agent
 // picks among the trackers that have one for it, round robin from a pointer
-// of its own. The picks are made a cycle ahead and registered, so the
-// router's grant only selects among flops.
+// of its own. Requests and messages are registered on the way in, and the
+// picks are made from those a cycle ahead and registered again, so neither
+// the trackers' logic nor the router's grant reaches the pick in one cycle.
 
 `include "smn_assert.svh"
 
@@ -30,6 +31,8 @@ module smn_tracker_rsp
 
   localparam int unsigned TrackerBits = (TRACKERS > 1) ? unsigned'($clog2(TRACKERS)) : 1;
 
+  logic       [ TRACKERS-1:0]               request_q;
+  slice_rsp_t [ TRACKERS-1:0]               message_q;
   logic       [NumAgents-1:0][TRACKERS-1:0] waiting;
   logic                                     rsp_picked;
   logic       [ TRACKERS-1:0]               rsp_pick;
@@ -37,11 +40,27 @@ module smn_tracker_rsp
   logic                                     rsp_valid_q;
   slice_rsp_t                               rsp_q;
 
+  // Input register. The 48 trackers sit across the slice from the offer, so
+  // each request and message takes a cycle to reach it. A request granted
+  // in this cycle is dropped here, because its tracker clears it only in
+  // the next cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_q <= '0;
+    end else begin
+      request_q <= request_i & ~issued_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    message_q <= message_i;
+  end
+
   // Waiting messages by destination
   always_comb begin
     for (int unsigned a = 0; a < NumAgents; a++) begin
       for (int unsigned t = 0; t < TRACKERS; t++) begin
-        waiting[a][t] = request_i[t] && (message_i[t].agent == agent_id_t'(a));
+        waiting[a][t] = request_q[t] && (message_q[t].agent == agent_id_t'(a));
       end
     end
   end
@@ -60,7 +79,7 @@ module smn_tracker_rsp
       .rst_ni           (rst_ni),
       .candidate_i      (waiting),
       .withdraw_i       ('0),
-      .payload_i        (message_i),
+      .payload_i        (message_q),
       .pending_o        (rsp_pending_o),
       .grant_i          (rsp_grant_i),
       .granted_valid_o  (rsp_picked),
@@ -90,6 +109,11 @@ module smn_tracker_rsp
   assign rsp_o = rsp_q;
 
   `SMN_ASSERT(IssuedWhenAsked, (issued_o & ~request_i) == '0)
+
+  // A tracker holds its message unchanged until it is issued
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_check
+    `SMN_ASSERT(MessageHeld, request_q[t] && request_i[t] |-> message_q[t] == message_i[t])
+  end
   `SMN_ASSERT(IssuedToItsAgent, |issued_o |-> rsp_message.agent == rsp_grant_i.agent)
   `SMN_ASSERT_VALID_KNOWN(RspOutKnown, rsp_valid_o, rsp_o)
 
