@@ -318,7 +318,14 @@ The RSP queue is one pending message per tracker, offered to the router per
 destination. Each destination's pick and its message are registered a cycle
 ahead, with a pending bit per destination that leaves the slice from a flop.
 The grant comes from a router register and selects a registered pick, and
-the message leaves in the next cycle.
+the message leaves in the next cycle. The trackers' requests and messages
+are registered at the queue's input, because the 48 trackers are spread
+across the slice and their request logic already fills half a cycle. A
+tracker's first message therefore reaches the router one cycle later than
+it would without that register. A Comp that follows its tracker's DBIDResp
+loses nothing, because the offer leaves a granted entry out of the next
+pick anyway. A request granted in a cycle is dropped at the input register
+in that cycle, so it is never offered twice.
 
 The RSP queue and the SNP output use the same offer logic
 (``smn_tracker_offer``). The grant arrives late in the cycle, so it only
