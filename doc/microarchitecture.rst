@@ -306,12 +306,26 @@ in a register, and a core-by-tracker matrix of snoops still to send. Each
 core's SNP output picks round robin among its pending bits. Answers and
 data are matched by handle and core, and the slot reports done when every
 snooped core has answered and any announced data has arrived, or on timeout.
+A slot's timeout record (silent cores, opcode and line) is registered in the
+cycle the slot closes and goes to the unit's error port from that register,
+where the lowest silent core is picked. The done grant comes from a
+reduction over every slot, so the record's path to the port would otherwise
+run through it. A record therefore reaches the monitor one cycle later than
+the slot's close, and a second timeout can close while the first record
+leaves.
 
 The RSP queue is one pending message per tracker, offered to the router per
 destination. Each destination's pick and its message are registered a cycle
 ahead, with a pending bit per destination that leaves the slice from a flop.
 The grant comes from a router register and selects a registered pick, and
-the message leaves in the next cycle.
+the message leaves in the next cycle. The trackers' requests and messages
+are registered at the queue's input, because the 48 trackers are spread
+across the slice and their request logic already fills half a cycle. A
+tracker's first message therefore reaches the router one cycle later than
+it would without that register. A Comp that follows its tracker's DBIDResp
+loses nothing, because the offer leaves a granted entry out of the next
+pick anyway. A request granted in a cycle is dropped at the input register
+in that cycle, so it is never offered twice.
 
 The RSP queue and the SNP output use the same offer logic
 (``smn_tracker_offer``). The grant arrives late in the cycle, so it only
@@ -326,6 +340,13 @@ tracker 3 granted in cycle 10, core 2 has no pick in cycle 11 while its
 pending bit still shows tracker 7, and tracker 7 is offered from cycle 12,
 the first cycle in which the router can grant core 2 again. A snoop slot
 that times out is left out of the next pick at once.
+
+Each destination also keeps a flop that is set while its pick holds an
+entry. The grant reads it for the outgoing valid, and on RSP for the load
+enable of the message register, instead of reducing the 48 bits of the
+granted pick. The destination's round-robin pointer steps from its own
+registered offer, so the grant only enables it. The SNP message register
+still loads on the reduced pick.
 
 Trackers
 --------
@@ -593,6 +614,14 @@ Because a line stays locked until its write's B, the slice never has two
 writes to one line outstanding, and never reads a line that is being
 written.
 
+The data RAM of the buffer is written from a register of address, data and
+enable placed beside the macro. Snoop data is matched to its entry in the
+snoop engine, which sits elsewhere in the slice, so the macro's write pins
+would otherwise end a long wire after that match. The beat flags change in
+the beat's own cycle, so AW can be loaded the next cycle, but W reads a
+beat at the earliest three cycles after it arrived, two after the
+registered write (``WriteBeforeRead`` asserts it).
+
 
 Victim selection
 ================
@@ -742,6 +771,14 @@ error answer and the decoded write, so the access phase never waits and every
 write lands at the end of it from flops. Configuration reaches the slices
 through registers timed so that a write is seen by victim selection exactly
 ``ConfigDelay`` cycles after the APB transfer completes.
+
+The monitor's last stage leaves ``cfg_o`` three cycles after the access
+phase, and each slice adds one register. The victim selector's own
+configuration register takes ``cfg_i`` as it comes, and the slice's edge
+register (``cfg_q`` in ``smn_slice``) feeds the arbiter, the trackers, the
+snoop engine and the scrub walk. Every setting therefore applies exactly
+``ConfigDelay`` cycles after its write, and no path from the configuration
+port goes further than one flop.
 
 Victim event counts
 -------------------
