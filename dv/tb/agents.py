@@ -597,6 +597,13 @@ class PortDriver:
         self.rdat_payload = [getattr(dut, f"a{n}_rdat") for n in range(NUM_AGENTS)]
         self.rsp_payload = [getattr(dut, f"a{n}_rsp") for n in range(NUM_AGENTS)]
         self.snp_payload = [getattr(dut, f"a{n}_snp") for n in range(NUM_CORES)]
+        self.rdat_valid_handle = dut.rdat_valid
+        self.rsp_valid_handle = dut.rsp_valid
+        self.snp_valid_handle = dut.snp_valid
+        self.credit_handles = [(getattr(dut, name), name, attr, limit)
+                               for name, attr, limit in (("req_credit", "req_credits", REQ_CREDITS),
+                                                         ("wdat_credit", "wdat_credits", WDAT_CREDITS),
+                                                         ("srsp_credit", "srsp_credits", SRSP_CREDITS))]
         self.driven = {}
         self.rdat_ready = 0
         self.rsp_ready = 0
@@ -640,16 +647,12 @@ class PortDriver:
 
     @staticmethod
     def _read(handle):
-        value = handle.value
+        # We parse the simulator's bit string ourselves, because building a LogicArray
+        # for every read cost more than the rest of the cycle. X or Z gives None.
         try:
-            return value.to_unsigned()
+            return int(handle._handle.get_signal_val_binstr(), 2)
         except ValueError:
             return None
-        except AttributeError:
-            try:
-                return int(value)
-            except ValueError:
-                return None
 
     def _known(self, handle, what):
         value = self._read(handle)
@@ -668,7 +671,7 @@ class PortDriver:
             env.scoreboard.request_accepted(txn)
         self.sent_reqs = []
 
-        fire = self._known(self.dut.rdat_valid, "rdat_valid") & self.rdat_ready
+        fire = self._known(self.rdat_valid_handle, "rdat_valid") & self.rdat_ready
         agent = 0
         while fire:
             if fire & 1:
@@ -677,7 +680,7 @@ class PortDriver:
                 agents[agent].on_rdat(fields)
             fire >>= 1
             agent += 1
-        fire = self._known(self.dut.rsp_valid, "rsp_valid") & self.rsp_ready
+        fire = self._known(self.rsp_valid_handle, "rsp_valid") & self.rsp_ready
         agent = 0
         while fire:
             if fire & 1:
@@ -686,10 +689,11 @@ class PortDriver:
                 agents[agent].on_rsp(fields)
             fire >>= 1
             agent += 1
-        snp_valid = self._known(self.dut.snp_valid, "snp_valid")
-        for index in range(NUM_CORES):
-            if snp_valid >> index & 1:
-                self.snp_head_since.setdefault(index, cycle)
+        snp_valid = self._known(self.snp_valid_handle, "snp_valid")
+        if snp_valid:
+            for index in range(NUM_CORES):
+                if snp_valid >> index & 1:
+                    self.snp_head_since.setdefault(index, cycle)
         fire = snp_valid & self.snp_ready
         agent = 0
         while fire:
@@ -702,10 +706,8 @@ class PortDriver:
             agent += 1
 
         # credits
-        for name, attr, limit in (("req_credit", "req_credits", REQ_CREDITS),
-                                  ("wdat_credit", "wdat_credits", WDAT_CREDITS),
-                                  ("srsp_credit", "srsp_credits", SRSP_CREDITS)):
-            pulses = self._known(getattr(self.dut, name), name)
+        for handle, name, attr, limit in self.credit_handles:
+            pulses = self._known(handle, name)
             agent = 0
             while pulses:
                 if pulses & 1:
