@@ -475,6 +475,9 @@ VALID_STEP = 40  # longest tracker hold of a step on a valid way, idle slice
 # counting pipeline and our polling, so a found time may pass its bound by this.
 SEEN_MARGIN = 100
 POLL_SLACK = 16
+# The walk tests fill up to 180 lines one at a time before the walk starts. None of
+# their checks depends on memory timing, so memory answers them in 20 cycles.
+FILL_LATENCY = 20
 
 
 def scrub_bound(env, interval, steps, valid=0, loaded=False):
@@ -585,7 +588,7 @@ async def collect_logged(env, wanted, limit):
 @cocotb.test()
 async def test_scrub_walk_finds_errors(dut):
     """Double-bit data errors spread over the walk of every slice, its last way included."""
-    env = await setup(dut)
+    env = await setup(dut, latency=FILL_LATENCY)
     wanted = {}
     valid = 0
     quarter = env.sets // env.num_slices
@@ -638,7 +641,7 @@ async def test_scrub_walk_finds_errors(dut):
 @cocotb.test()
 async def test_scrub_corrects_single_bit_errors(dut):
     """One-bit errors in Clean and Dirty lines of every slice: counted once, rewritten, data kept."""
-    env = await setup(dut)
+    env = await setup(dut, latency=FILL_LATENCY)
     last_set = env.sets - 1
     places = []
     for slice_index in range(env.num_slices):
@@ -697,8 +700,8 @@ async def test_scrub_corrects_single_bit_errors(dut):
 
 @cocotb.test()
 async def test_scrub_interval_and_enable(dut):
-    """Steps INTERVAL + 1 apart at 65535 and 1999; clearing ENABLE stops the walk, setting it goes on."""
-    env = await setup(dut, max_cycles=300_000, hang_cycles=200_000)
+    """Steps INTERVAL + 1 apart at 65535 and 499; clearing ENABLE stops the walk, setting it goes on."""
+    env = await setup(dut, latency=FILL_LATENCY, max_cycles=300_000, hang_cycles=200_000)
     slice_index = 1
     valid = 9
     await plant(env, slice_index, 0, valid, bad={0, 1, 3, 6, 7})
@@ -715,7 +718,7 @@ async def test_scrub_interval_and_enable(dut):
     assert long + 1 - POLL_SLACK <= spacing <= long + 1 + wait + SEEN_MARGIN, spacing
 
     # a short interval, between ways 3 and 6
-    short = 1999
+    short = 499
     await scrub_on(env, short)
     times, seen = await watch_count(env, 4, scrub_bound(env, short, 5, valid) + SEEN_MARGIN)
     await scrub_off(env, short)
@@ -787,7 +790,7 @@ async def test_scrub_beside_full_rate_traffic(dut):
 @cocotb.test()
 async def test_scrub_during_range_flush(dut):
     """Scrub enabled while a CleanInvalid range runs: both finish, and DONE shows only the flush."""
-    env = await setup(dut, private_capacity=1000, max_cycles=400_000)
+    env = await setup(dut, latency=FILL_LATENCY, private_capacity=1000, max_cycles=400_000)
     outside = []
     for slice_index in range(env.num_slices):
         lines = await plant(env, slice_index, 100 + 20 * slice_index, 3, bad={2})
@@ -860,7 +863,7 @@ async def test_scrub_during_range_flush(dut):
 @cocotb.test()
 async def test_reset_in_mid_scrub(dut):
     """Reset in the middle of a walk: registers back to reset values, old lines gone, walk restarts."""
-    env = await setup(dut)
+    env = await setup(dut, latency=FILL_LATENCY)
     for slice_index in range(env.num_slices):
         await plant(env, slice_index, 1, 1, bad={0})
         await plant(env, slice_index, 240, 1, bad={0})
