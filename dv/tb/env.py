@@ -82,10 +82,7 @@ class Env:
 
     # processes
     async def start(self, reset_cycles=10):
-        # The clock toggles in the simulator's own scheduler rather than in a coroutine,
-        # which saves two Python wake-ups a cycle. It starts low, so the first rising edge
-        # comes after the reset value has reached the outputs.
-        Clock(self.dut.clk, CLOCK_PERIOD_NS, unit="ns", impl="gpi").start(start_high=False)
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_PERIOD_NS, unit="ns").start())
         cocotb.start_soon(self._run())
         await self.reset(reset_cycles)
 
