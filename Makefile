@@ -13,7 +13,7 @@ BUILDS        := FULL REDUCED
 include tools/flow.mk
 include syn/synth.mk
 
-.PHONY: all ci lint elab test coverage formal model mutants assertion-bugs synth clean
+.PHONY: all ci lint elab test coverage formal model mutants assertion-bugs synth soak clean
 
 all: lint elab test
 
@@ -54,6 +54,23 @@ test:
 
 coverage:
 	python3 dv/coverage/run_coverage.py --build $(BUILD) $(if $(JOBS),-j $(JOBS))
+
+# The random soak test on SOAK_SEEDS seeds from SOAK_FIRST_SEED, SOAK_JOBS at once, each
+# SOAK_LENGTH requests per core long, outside CI. Fails if any seed fails.
+SOAK_SEEDS ?= 8
+SOAK_FIRST_SEED ?= 1
+SOAK_JOBS ?= 2
+SOAK_LENGTH ?= 60
+
+soak:
+	@mkdir -p $(BUILD)/soak
+	@seq $(SOAK_FIRST_SEED) $$(($(SOAK_FIRST_SEED) + $(SOAK_SEEDS) - 1)) | xargs -P $(SOAK_JOBS) -I{} \
+	  sh -c 'SMN_SEED={} SMN_SOAK_LENGTH=$(SOAK_LENGTH) SMN_SIM_CACHE=$(abspath $(BUILD))/simcache \
+	    python3 dv/run.py test_soak.test_soak -j 1 --start $(START) --build $(BUILD)/soak/seed{} \
+	    > $(BUILD)/soak/seed{}.txt 2>&1; echo "seed {}: $$(tail -n 1 $(BUILD)/soak/seed{}.txt)"'
+	@failed=0; for seed in $$(seq $(SOAK_FIRST_SEED) $$(($(SOAK_FIRST_SEED) + $(SOAK_SEEDS) - 1))); do \
+	  grep -q "^1 passed, 0 failed" $(BUILD)/soak/seed$$seed.txt || failed=$$((failed + 1)); done; \
+	  echo "$$failed of $(SOAK_SEEDS) seeds failed"; test $$failed -eq 0
 
 # SymbiYosys proofs of small units; every task must pass
 formal:
