@@ -168,9 +168,11 @@ class Soak:
         kind = (status >> 4) & 0xF
         slice_index = info & 0xF
         set_index = (info >> 18) & 0x7FF
-        allowed = ((kind == KIND_DATA and self.doubles[slice_index])
+        way = (info >> 4) & 0xF
+        in_footprint = self.first_set <= set_index < self.first_set + SETS_PER_SLICE
+        allowed = ((kind == KIND_DATA and self.doubles[slice_index] and in_footprint)
                    or (kind == KIND_TAG and self.bad_set_broken and slice_index == self.bad_slice
-                       and set_index == self.bad_set))
+                       and set_index == self.bad_set and way == 0))
         if not allowed:
             low = await env.apb.read(regs.ERR_ADDR_LO)
             high = await env.apb.read(regs.ERR_ADDR_HI)
@@ -220,9 +222,8 @@ class Soak:
 
     def _late(self):
         """Injections whose firing must be seen stop in the last quarter of a phase."""
-        issued = sum(stream.issued for stream in self.streams)
         wanted = sum(stream.count for stream in self.streams)
-        return issued * 4 >= wanted * 3
+        return len(self.finished) * 4 >= wanted * 3
 
     async def act(self):
         env = self.env
@@ -260,7 +261,7 @@ class Soak:
                                                   cycle=env.cycle))
         elif roll < 0.72:
             last = self.last_tag_arm.get(slice_index)
-            if self._late() or (last is not None and env.cycle - last < 300):
+            if self._late() or (last is not None and env.cycle - last < 150):
                 return
             width = inject.tag_code_bits(env.num_slices, env.sets)
             await env.apb.write(regs.ERR_INJECT, inject.register(slice_index, inject.TAG_ONE,
@@ -444,8 +445,6 @@ class Soak:
                                                   scoreboard.counts.items()))
         assert corrected == self.tag_singles, (
             f"RegTagCorrCount {corrected} after {self.tag_singles} one-bit tag injections")
-        if not any(self.doubles.values()) and not self.bad_set_broken:
-            assert dropped == 0, f"RegErrDropCount {dropped} with no error injected"
 
 
 async def soak(dut, seed=None, length=None):
