@@ -10,7 +10,7 @@ from tb.counts import IRQ_CORE_MASK, RANDOM, CROSS
 from tb.env import setup
 from tb.messages import Op, Priv, Err, NUM_AGENTS, NUM_CORES
 from tb.model import apply_atomic
-from tb.traffic import directory_probe
+from tb.traffic import ConcurrentCore, directory_probe
 from test_random import EveryTypeCore, io_stream, split_footprint
 
 RUN_TIMEOUT = 3600
@@ -70,6 +70,8 @@ class Soak:
         self.streams = []
         self.traffic_done = False
         self.claimed = 0
+        # actions a run can leave out while a known fault in them stands (flush_way)
+        self.left_out = set(os.environ.get("SMN_SOAK_LEAVE_OUT", "").split(","))
         self._hook_scoreboard()
         for agent in env.agents:
             agent.on_complete = self._completed(agent.on_complete)
@@ -202,6 +204,7 @@ class Soak:
             value = (rng.randrange(env.num_slices) | rng.randrange(16) << 4
                      | (self.first_set + rng.randrange(SETS_PER_SLICE)) << 16)
             await env.apb.write(regs.FLUSH_WAY, value)
+            detail = f"RegFlushWay {value:#x}"
         else:
             first_tag = rng.randint(1, TAGS)
             last_tag = min(TAGS, first_tag + rng.randint(0, 1))
@@ -209,7 +212,9 @@ class Soak:
             last = last_tag << 10 | (self.first_set + SETS_PER_SLICE) << 2 | 3
             first_line = min(self.lines, key=lambda line: abs(line - first))
             await self._set_range(min(first, first_line), last)
+            detail = f"lines {min(first, first_line):#x} to {last:#x}"
         await env.apb.write(regs.FLUSH_CTRL, START | kind << 1)
+        env.log.info("flush of kind %d (%s) started at cycle %d", kind, detail, env.cycle)
         self.flush = (kind, env.cycle)
         self.flushes[kind] += 1
 
@@ -272,7 +277,9 @@ class Soak:
             kinds = [FLUSH_CLEAN_SHARED]
             if not self.counting:
                 # a flush step's SnpInvalidate would pass for a victim in the count check
-                kinds += [FLUSH_CLEAN_INVALID, FLUSH_WAY]
+                kinds.append(FLUSH_CLEAN_INVALID)
+                if "flush_way" not in self.left_out:
+                    kinds.append(FLUSH_WAY)
             await self.start_flush(rng.choice(kinds))
 
     async def chaos(self):
@@ -471,3 +478,40 @@ async def soak(dut, seed=None, length=None):
 async def test_soak(dut):
     """Seed from SMN_SEED and length from SMN_SOAK_LENGTH (requests per core)."""
     await soak(dut)
+
+
+# Failing seeds and their reduced cases
+
+@cocotb.test()
+async def test_soak_seed_8(dut):
+    """Seed 8 at length 20: a way flush in mid-traffic."""
+    await soak(dut, seed=8, length=20)
+
+
+@cocotb.test()
+async def test_flush_way_under_traffic(dut):
+    """Every way of one busy set flushed in turn while 16 cores read, write and evict its lines."""
+    env = await setup(dut, private_capacity=10, store_after_unique=0.6, max_cycles=60_000)
+    slice_index, set_index = 0, 40
+    lines = env.lines_in_set(slice_index, set_index, 24)
+    streams = [ConcurrentCore(env, core, lines, 20, depth=4) for core in range(NUM_CORES)]
+    for stream in streams:
+        env.hooks.append(stream.tick)
+    way = 0
+    flushed = 0
+    while any(stream.issued < stream.count for stream in streams):
+        await env.apb.write(regs.FLUSH_WAY, slice_index | way << 4 | set_index << 16)
+        await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_WAY << 1)
+        start = env.cycle
+        env.log.info("flush of way %d started at cycle %d", way, start)
+        while (status := await env.apb.read(regs.FLUSH_STATUS)) & BUSY:
+            assert env.cycle - start < FLUSH_LIMIT, f"way flush still busy after {FLUSH_LIMIT} cycles"
+        assert status == DONE, f"way flush ended with RegFlushStatus {status:#x}"
+        way = (way + 1) % 16
+        flushed += 1
+    for stream in streams:
+        env.hooks.remove(stream.tick)
+    await env.quiesce()
+    env.scoreboard.check_quiet()
+    env.report("ways flushed under traffic", flushed)
+    await directory_probe(env, lines)
