@@ -76,7 +76,7 @@ class Soak:
         for agent in env.agents:
             agent.on_complete = self._completed(agent.on_complete)
 
-    # completed requests, for the error check of each phase
+    # completed requests
     def _completed(self, previous):
         def record(txn):
             self.finished.append(txn)
@@ -84,7 +84,7 @@ class Soak:
                 previous(txn)
         return record
 
-    # two-bit data errors: which line took each armed injection
+    # two-bit data error owners
     def _candidates(self, line):
         scoreboard = self.env.scoreboard
         base = scoreboard.current(line)
@@ -160,7 +160,9 @@ class Soak:
         scoreboard.read_data = read_data
         scoreboard.memory_write = memory_write
 
-    # configuration and maintenance, the only user of APB while traffic runs
+    # APB actions under traffic
+    # Only the chaos loop drives APB while a phase runs, because two coroutines on the one
+    # driver would interleave their transfers.
     async def poll_log(self):
         env = self.env
         status = await env.apb.read(regs.ERR_STATUS)
@@ -209,10 +211,10 @@ class Soak:
             first_tag = rng.randint(1, TAGS)
             last_tag = min(TAGS, first_tag + rng.randint(0, 1))
             first = first_tag << 10 | self.first_set << 2
+            # the end runs into the broken set, one past the footprint
             last = last_tag << 10 | (self.first_set + SETS_PER_SLICE) << 2 | 3
-            first_line = min(self.lines, key=lambda line: abs(line - first))
-            await self._set_range(min(first, first_line), last)
-            detail = f"lines {min(first, first_line):#x} to {last:#x}"
+            await self._set_range(first, last)
+            detail = f"lines {first:#x} to {last:#x}"
         await env.apb.write(regs.FLUSH_CTRL, START | kind << 1)
         env.log.info("flush of kind %d (%s) started at cycle %d", kind, detail, env.cycle)
         self.flush = (kind, env.cycle)
