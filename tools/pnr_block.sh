@@ -76,13 +76,14 @@ if [ $status -ne 0 ]; then
 fi
 
 # Slack at each corner and unrouted nets. The flow's shell runs with
-# pipefail, so a laypnr failure behind its tee still fails make; the exit
-# code of laypnr itself is taken from make's error line.
+# pipefail, so a laypnr failure behind its tee still fails make, and the
+# exit code of laypnr itself is taken from make's error line. Under make pnr
+# that line reads make[1] rather than make, so the level is optional.
 "${flow[@]}" run RUN_SCRIPT="$config/signoff.tcl" SIGNOFF_REPORT="$out/signoff.txt" \
   > "$out/signoff.log" 2>&1
 status=$?
 if [ $status -ne 0 ]; then
-  code=$(sed -n 's/^make: \*\*\* \[.*\] Error \([0-9]*\)$/\1/p' "$out/signoff.log" | tail -n 1)
+  code=$(sed -n 's/^make\(\[[0-9]*\]\)\{0,1\}: \*\*\* \[.*\] Error \([0-9]*\)$/\2/p' "$out/signoff.log" | tail -n 1)
   status=${code:-$status}
   tail -n 10 "$out/signoff.log"
 elif [ ! -s "$out/signoff.txt" ]; then
