@@ -29,6 +29,14 @@ foreach corner $corners {
   read_spef -corner $corner $results/6_final.spef
 }
 
+# A port without a delay or an endpoint without a clock is never timed and
+# would not lower the worst slack, so either stops the report
+if {![check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints \
+        -no_clock -loops]} {
+  puts stderr "signoff.tcl: constraints leave ports or endpoints untimed"
+  exit 5
+}
+
 set report [open $out w]
 
 # Slack at each corner. A check with no timed path gives a huge slack, which
