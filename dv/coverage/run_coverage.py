@@ -10,6 +10,7 @@ import importlib.util
 import os
 import re
 import resource
+import shutil
 import subprocess
 import sys
 import time
@@ -20,6 +21,11 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 THRESHOLD = 90.0
 GROUPS = ("directed", "random", "perf")
+
+# Groups of C++ files compiled as one, and the compiler's optimization. The
+# start-up code runs once, so it is not optimized.
+OUTPUT_GROUPS = 48
+OPTIMIZATION = ("OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1")
 
 # Verilator marks each arm of an if, case or ?: with one of these
 ARM_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
@@ -49,7 +55,7 @@ def relative(path):
 
 
 # model build
-def source_digest(command, files):
+def source_digest(command, files, configs):
     digest = hashlib.sha256("\n".join(command).encode())
     version = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
     digest.update(version.encode())
@@ -59,17 +65,56 @@ def source_digest(command, files):
             includes += sorted(Path(line[len("+incdir+"):]).glob("*.svh"))
         elif not line.startswith(("-", "+")):
             includes.append(Path(line))
-    for path in includes + [HERE / "model.vlt", HERE / "smn_cov_start.sv"]:
+    for path in includes + configs + [HERE / "smn_cov_start.sv"]:
         digest.update(str(path).encode())
         digest.update(path.read_bytes())
     return digest.hexdigest()
 
 
-def build_model(build, jobs):
+def uncounted_config(model, files, exclusions):
+    """Verilator config that drops the counters of files left out as a whole.
+
+    Their points would only be thrown away at the merge, and the property
+    checkers alone made a sixth of the C++. Their assertions still run.
+    """
+    sources = [line for line in files.read_text().splitlines()
+               if line and not line.startswith(("-", "+"))]
+    lines = ["`verilator_config"]
+    for source in sources:
+        if exclusions.whole(relative(source)):
+            lines.append(f'coverage_off -file "{source}"')
+    config = model / "uncounted.vlt"
+    config.write_text("\n".join(lines) + "\n")
+    return config
+
+
+def group_support(obj, jobs):
+    """Make arguments that compile the symbol table's set-up files in a few groups.
+
+    Verilator's own grouping leaves out these support files, which are about
+    300 small files of scope set-up and tear-down, at 0.4 s each.
+    """
+    listing = (obj / "Vtop_classes.mk").read_text()
+    match = re.search(r"^VM_SUPPORT_SLOW \+= \\\n((?:  \S+ \\\n)*)", listing, re.M)
+    names = match.group(1).replace("\\", " ").split() if match else []
+    if len(names) <= jobs:
+        return []
+    groups = []
+    size = -(-len(names) // jobs)
+    for index in range(0, len(names), size):
+        group = f"Vtop__support_group_{index // size}__Slow"
+        (obj / f"{group}.cpp").write_text(
+            "".join(f'#include "{name}.cpp"\n' for name in names[index:index + size]))
+        groups.append(group)
+    return [f"VM_SUPPORT_SLOW={' '.join(groups)}"]
+
+
+def build_model(build, jobs, exclusions):
     """Compile the model once; reuse it while the sources and options are unchanged."""
     model = build / "model"
     model.mkdir(parents=True, exist_ok=True)
     files = runner.file_list(model)
+    uncounted = uncounted_config(model, files, exclusions)
     libraries = cocotb_config("--lib-dir")
     main = Path(cocotb_config("--share")) / "lib" / "verilator" / "verilator.cpp"
     parameters = [f"-G{key}={value}" for key, value in runner.REDUCED.items()]
@@ -81,35 +126,49 @@ def build_model(build, jobs):
         "--coverage-line", "--coverage-user",
         "--x-assign", "unique", "--x-initial", "unique",
         "-Wno-fatal", "--verilate-jobs", str(jobs),
-        # Modules stay classes of their own, so the 192 trackers and the other
-        # repeated units share one copy of their code and coverage set-up.
+        # Modules stay classes of their own, so instances with the same
+        # parameters share one copy of their code and coverage set-up.
         # Inlined, the model was over 700 MB of C++.
         "-fno-inline",
         # Split long functions: the coverage set-up of 192 trackers is otherwise
         # one huge function per file, which takes the C++ compiler over ten
         # minutes each.
         "--output-split-cfuncs", "500",
-        *parameters, str(HERE / "model.vlt"), "-f", str(files), str(HERE / "smn_cov_start.sv"),
-        str(main),
+        # The 2,000-odd small files each load the 140 MB precompiled header,
+        # which cost 0.4 s of CPU per file, so they are compiled in groups.
+        "--output-groups", str(OUTPUT_GROUPS),
+        *parameters, str(HERE / "model.vlt"), str(uncounted), "-f", str(files),
+        str(HERE / "smn_cov_start.sv"), str(main),
     ]
     binary = model / "obj" / "Vtop"
     stamp = model / "stamp"
-    digest = source_digest(command, files)
+    # the job count changes how the model is built, not the model
+    jobs_at = command.index("--verilate-jobs")
+    digest = source_digest(command[:jobs_at] + command[jobs_at + 2:], files,
+                           [HERE / "model.vlt", uncounted])
     if binary.exists() and stamp.exists() and stamp.read_text() == digest:
         print(f"model is up to date: {binary}", flush=True)
         return binary, parameters
     stamp.unlink(missing_ok=True)
+    shutil.rmtree(model / "obj", ignore_errors=True)
 
-    # The start-up code runs once, so it is not optimized
-    make = ["make", "-C", str(model / "obj"), "-f", "Vtop.mk", f"-j{jobs}",
-            "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+    make = ["make", "-C", str(model / "obj"), "-f", "Vtop.mk", f"-j{jobs}", *OPTIMIZATION]
     for name, step in (("verilate", command), ("compile", make)):
-        start = time.monotonic()
+        if name == "compile":
+            step = step + group_support(model / "obj", jobs)
+        start, cpu = time.monotonic(), child_cpu()
         with open(model / f"{name}.log", "w") as log:
             result = subprocess.run(step, cwd=model, stdout=log, stderr=subprocess.STDOUT)
-        print(f"{name}: {time.monotonic() - start:.0f} s, exit {result.returncode}", flush=True)
+        print(f"{name}: {time.monotonic() - start:.0f} s, {child_cpu() - cpu:.0f} s CPU, "
+              f"exit {result.returncode}", flush=True)
         if result.returncode != 0:
             raise SystemExit(f"model build failed, see {model / (name + '.log')}")
+        if name == "verilate":
+            sources = list((model / "obj").glob("*.cpp"))
+            grouped = [path for path in sources if path.name.startswith("Vtop_vm_classes")]
+            size = sum(path.stat().st_size for path in sources if path not in grouped)
+            print(f"verilate: {len(sources) - len(grouped)} C++ files of {size / 1e6:.0f} MB "
+                  f"in {len(grouped)} groups", flush=True)
     warnings = [line for line in (model / "verilate.log").read_text().splitlines()
                 if line.startswith("%Warning")]
     for line in warnings:
@@ -172,6 +231,8 @@ def run_tests(runs, binary, parameters, build, jobs, timeout):
     os.environ["SMN_COVERAGE_PARAMETERS"] = " ".join(parameters)
     tests = build / "tests"
     results = {}
+    # the longest tests of the last run start first, so the tail runs side by side
+    runs = runner.longest_first(runs, tests)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
         futures = {pool.submit(run_one, module, test, values, tests, limit or timeout):
                    f"{module}.{test}" for module, test, values, limit in runs}
@@ -491,9 +552,10 @@ def main():
         if not record.exists():
             raise SystemExit("no earlier run to report on")
         passed = record.read_text().split()
+        uncounted_config(build / "model", runner.file_list(build / "model"), exclusions)
         results = {name: ("pass", "", 0.0) for name in passed}
     else:
-        binary, parameters = build_model(build, args.jobs)
+        binary, parameters = build_model(build, args.jobs, exclusions)
         built, built_cpu = time.monotonic(), child_cpu()
         results = run_tests(runs, binary, parameters, build, args.jobs, args.timeout)
         # CPU time as well as wall time, because the wall time depends on the load
