@@ -67,11 +67,19 @@ flow=(make -f "$FLOW_HOME/Makefile"
   SYNTH_NETLIST_FILES="$out/synth/netlist.v"
   OPENROAD_EXE="$(command -v laypnr)"
   NUM_CORES="$cores")
-"${flow[@]}" "${flow_keep[@]}" >> "$out/flow.log" 2>&1
+"${flow[@]}" "${flow_keep[@]}" ${PNR_STOP:-} >> "$out/flow.log" 2>&1
 status=$?
 record layout $status
 if [ $status -ne 0 ]; then
   tail -n 30 "$out/flow.log"
+  exit 1
+fi
+
+# With PNR_STOP set to one of the flow's targets (floorplan, place, cts, grt)
+# the run ends there, for a look at congestion before the whole layout. The
+# steps file then has no signoff or equivalence line, so the figures fail.
+if [ -n "${PNR_STOP:-}" ]; then
+  echo "pnr_block.sh: stopped after the flow's $PNR_STOP target"
   exit 1
 fi
 
