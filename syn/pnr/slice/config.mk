@@ -12,14 +12,35 @@ MACROS = fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeram7_128x64 \
 export ADDITIONAL_LEFS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
 
 export CORNER           = WC
 export CORNERS          = WC BC
 export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION = 40
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN      = 2
-export PLACE_DENSITY    = 0.55
+# Floorplan: data bands at the bottom and top, tags in the middle
+export DIE_AREA         = 0 0 580 680
+export CORE_AREA        = 2 2 578 678
+export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/slice/macros.tcl
+export MACRO_PLACE_HALO = 2 2
+
+# Ports on the left and right edges beside the middle of the die, where no
+# macro covers M4
+export PLACE_PINS_ARGS  = -exclude top:* -exclude bottom:* \
+  -exclude left:0-176 -exclude left:504-680 \
+  -exclude right:0-176 -exclude right:504-680
+
+# Placement
+export PLACE_DENSITY    = 0.45
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+
+# Setup repair takes on the worst fifth of the failing ends after the tree
+# and after global routing, to keep the run short. With all of them the
+# repair after the tree took 7.5 minutes. The worst end is always repaired.
+export TNS_END_PERCENT  = 20
+
+# Routing
+export MAX_ROUTING_LAYER = M9
+export FASTROUTE_TCL    = $(PNR_CONFIG_DIR)/slice/fastroute.tcl
+export LAYER_PARASITICS_FILE = $(PNR_CONFIG_DIR)/slice/layer_rc.tcl
