@@ -44,3 +44,4 @@ export TNS_END_PERCENT  = 20
 export MAX_ROUTING_LAYER = M9
 export FASTROUTE_TCL    = $(PNR_CONFIG_DIR)/slice/fastroute.tcl
 export LAYER_PARASITICS_FILE = $(PNR_CONFIG_DIR)/slice/layer_rc.tcl
+export PRE_DETAIL_ROUTE_TCL = $(PNR_CONFIG_DIR)/slice/pin_edges.tcl
