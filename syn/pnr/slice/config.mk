@@ -40,6 +40,13 @@ export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 # repair after the tree took 7.5 minutes. The worst end is always repaired.
 export TNS_END_PERCENT  = 20
 
+# Hold is repaired 40 ps past zero after the tree and after global routing.
+# The routed tree spreads 80 ps at WC, where the estimate before routing
+# showed 22 ps, and the port paths, which are timed from the reference
+# flop's clock, see that spread in full. With no margin an input missed hold
+# at WC by 0.3 ps on the extracted wires, with 15 ps another by 0.67 ps.
+export HOLD_SLACK_MARGIN = 40
+
 # Routing
 export MAX_ROUTING_LAYER = M9
 export FASTROUTE_TCL    = $(PNR_CONFIG_DIR)/slice/fastroute.tcl
