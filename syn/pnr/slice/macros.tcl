@@ -1,16 +1,7 @@
-# Slice macro placement
-#
-# Every RAM macro has its pins on one long edge, on M4. We turn the macros
-# only by mirroring (R0 has the pins on the left, MY on the right), so that
-# the pins stay on horizontal tracks, and set them in columns whose pin
-# edges face a channel of standard cells or the open core.
-#
-# The data banks fill a band along the bottom (banks 0 and 1) and the top
-# (banks 2 and 3) of the core. Each band holds eight pairs of macros facing
-# each other across a channel that opens onto the middle of the die. The
-# tag banks sit in the middle as four columns with two more channels, and
-# the register files stand against the outer faces of the tag columns with
-# their pins turned outward.
+# Slice macro placement: data bands at the bottom and top, tags in the middle
+
+# Macros are only mirrored, never turned, so that their M4 pins stay on
+# horizontal tracks. R0 has the pins on the left edge, MY on the right.
 
 set core [ord::get_db_core]
 set core_left [ord::dbu_to_microns [$core xMin]]
