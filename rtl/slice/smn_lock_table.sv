@@ -333,6 +333,16 @@ module smn_lock_table
   assign takes_way = done && (result_i.hit || result_i.action.allocate);
   assign evicts = done && result_i.action.allocate && result_i.victim_valid;
 
+  // A flush of one way that was handed the way from its queue holds the line
+  // in it in slot B already. When its pass hits that line, the lock moves to
+  // slot A together with its successors. Taking a fresh lock in A and handing
+  // B on would give the line two heads, and the step's CleanInvalid would then
+  // run beside the request woken behind it.
+  logic adopts_b;
+
+  assign adopts_b = takes_way && result_i.hit && !own_a_valid && own_b_valid &&
+                    own_b_line == result_i.line_addr;
+
   // A tracker handed a way from its queue holds the line in it in slot B. It
   // keeps that lock if it now evicts that very line, and otherwise passes the
   // line and the way on as soon as its pass settles, to the next miss of the
@@ -344,7 +354,7 @@ module smn_lock_table
   assign settles = done || (result_pass && result_i.outcome == OutcomeError) ||
                    (link && result_park_way);
   assign keeps_b = own_b_valid && evicts && own_b_line == result_i.victim_line;
-  assign moves_b = own_b_valid && !keeps_b && settles;
+  assign moves_b = own_b_valid && !keeps_b && !adopts_b && settles;
   assign keeps_way_b = own_way_b.valid && takes_way && result_i.way == own_way_b.way;
   assign leaves_way_b = own_way_b.valid && !keeps_way_b && settles;
 
@@ -358,11 +368,12 @@ module smn_lock_table
   link_t      b_after_next;
 
   assign a_after_valid = own_a_valid || installs_a;
-  assign a_after_line  = own_a_valid ? own_a_line : result_i.line_addr;
-  assign a_after_next  = own_a_valid ? own_a_next : '0;
-  assign b_after_valid = evicts || (own_b_valid && !moves_b);
-  assign b_after_line  = (evicts && !keeps_b) ? result_i.victim_line : own_b_line;
-  assign b_after_next  = (own_b_valid && !moves_b && !(evicts && !keeps_b)) ? own_b_next : '0;
+  assign a_after_line = own_a_valid ? own_a_line : result_i.line_addr;
+  assign a_after_next = own_a_valid ? own_a_next : adopts_b ? own_b_next : '0;
+  assign b_after_valid = evicts || (own_b_valid && !moves_b && !adopts_b);
+  assign b_after_line = (evicts && !keeps_b) ? result_i.victim_line : own_b_line;
+  assign b_after_next  = (own_b_valid && !moves_b && !adopts_b && !(evicts && !keeps_b)) ?
+      own_b_next : '0;
 
   // ---------------------------------------------------------------------
   // Next state
@@ -473,7 +484,11 @@ module smn_lock_table
     if (installs_a && !own_a_valid) begin
       a_valid_d[result_tracker] = 1'b1;
       a_line_d[result_tracker]  = result_i.line_addr;
-      a_next_d[result_tracker]  = '0;
+      a_next_d[result_tracker]  = adopts_b ? own_b_next : '0;
+    end
+    if (adopts_b) begin
+      b_valid_d[result_tracker] = 1'b0;
+      b_next_d[result_tracker]  = '0;
     end
     if (takes_way || link) begin
       set_d[result_tracker] = result_i.set[SetW-1:0];
@@ -690,6 +705,7 @@ module smn_lock_table
   `SMN_COVER(CoverWbSplice, wb_release_q && (|wb_pred_a || |wb_pred_b))
   `SMN_COVER(CoverMoveB, moves_b && handover[3].link.valid)
   `SMN_COVER(CoverKeepB, keeps_b)
+  `SMN_COVER(CoverAdoptB, adopts_b && own_b_next.valid)
   `SMN_COVER(CoverWayHandedDown, handover[0].link.valid && handover[0].way.valid)
   `SMN_COVER(CoverHandedWayKept, release_q && !release_data_q.keep_way && keep_way)
   `SMN_COVER(CoverWayQueueOnRelease, release_pass.valid && release_pass.line_valid)
