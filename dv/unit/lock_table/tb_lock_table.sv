@@ -349,7 +349,7 @@ module tb_lock_table;
                                   wb_id_t wblid, line_addr_t wblline, logic relv,
                                   lock_release_t rel, logic wbrelv, wb_id_t wbrel);
     logic pass, park, park_way, linked, replayed, done, takes_way, evicts, keeps_b, moves_b;
-    logic settles, keeps_way_b, leaves_way_b;
+    logic settles, keeps_way_b, leaves_way_b, adopts_b;
     int t, last, leaving_t, leaving_w, pos;
     line_addr_t old_b;
     way_t old_way_b;
@@ -436,11 +436,23 @@ module tb_lock_table;
     evicts = done && r.action.allocate && r.victim_valid;
     keeps_b = pass && m_b_valid[t] && evicts && m_b_line[t] == r.victim_line;
     settles = done || (pass && r.outcome == OutcomeError) || (linked && park_way);
-    moves_b = pass && m_b_valid[t] && !keeps_b && settles;
+    adopts_b = takes_way && r.hit && !m_a_valid[t] && m_b_valid[t] && m_b_line[t] == r.line_addr;
+    moves_b = pass && m_b_valid[t] && !keeps_b && !adopts_b && settles;
     keeps_way_b = pass && m_way_b_valid[t] && takes_way && r.way == m_way_b[t];
     leaves_way_b = pass && m_way_b_valid[t] && !keeps_way_b && settles;
     if (pass && (takes_way || linked)) begin
       m_set[t] = r.set;
+    end
+    // A way flush that hits the line it was handed with its way keeps that
+    // line's place and waiters, now in slot A
+    if (adopts_b) begin
+      pos = key_pos(r.line_addr, KeyB + t);
+      if (pos != 0)
+        fail($sformatf("model: key %0d adopts line %h from place %0d", KeyB + t, r.line_addr, pos));
+      else m_chain[r.line_addr][0] = t;
+      m_a_valid[t] = 1;
+      m_a_line[t]  = r.line_addr;
+      m_b_valid[t] = 0;
     end
     if (pass && (takes_way || (linked && (!park_way || r.kind == PassLookup)))) begin
       if (!m_a_valid[t]) begin
@@ -724,13 +736,17 @@ module tb_lock_table;
       return;
     end
 
-    // A flush of one way waits behind that way's line while the way is locked
+    // A flush of one way waits behind that way's line while the way is locked,
+    // and otherwise holds a valid way with the line in it like a hit
     if (tr_flush[t]) begin
+      p.way_slot = force_park[t];
       if (p.answer.way_locked[WayNumber[force_park[t]]]) begin
         p.outcome = OutcomeParkWay;
-        p.way_slot = force_park[t];
         p.park_line = c_line[p.set_slot][force_park[t]];
         p.park_holder = '0;
+      end else if (c_valid[p.set_slot][force_park[t]]) begin
+        p.hit  = 1;
+        p.line = c_line[p.set_slot][force_park[t]];
       end
       return;
     end
@@ -912,6 +928,9 @@ module tb_lock_table;
         tr_scrub[t] = tr_kind[t] == PassMaint && $urandom_range(1) == 0;
         scrub_slot[t] = int'($urandom_range(NumWays - 1));
         if (tr_scrub[t]) tr_line[t] = '0;
+        tr_flush[t]   = tr_kind[t] == PassMaint && !tr_scrub[t] && $urandom_range(1) == 0;
+        force_park[t] = tr_flush[t] ? int'($urandom_range(NumWays - 1)) : -1;
+        if (tr_flush[t]) tr_line[t] = '0;
         tr_has_way[t] = 0;
         tr_completed[t] = 0;
         tr_state[t] = TrPending;
@@ -1193,6 +1212,7 @@ module tb_lock_table;
     end
     if (dut.release_pass.valid) seen["way passed on release"]++;
     if (dut.result_pass_on.valid) seen["way passed at T5"]++;
+    if (dut.adopts_b) seen["way flush kept its handed line"]++;
     if (wb_release_valid) seen["writeback release"]++;
     if (|wake) seen["wake"]++;
 
@@ -1734,10 +1754,20 @@ module tb_lock_table;
     give_up(1, 1);
     settle();
     if (tr_wakes[6] != 1) fail("flush not woken");
-    if (tr_wakes[7] != 1 || tr_wake_cycle[7] <= tr_wake_cycle[6])
-      fail("request not after the flush");
     expect_state(6, TrActive, "flush done");
-    expect_state(7, TrActive, "request behind the flush");
+
+    // The woken flush holds the line, so the request stays behind it until
+    // the flush has invalidated the line and let it go
+    expect_state(7, TrParked, "request behind the flush");
+    issue(9, 2, line);
+    run_to_stage(9, 3);
+    if (answer.tail != holder_t'{wb: 1'b0, id: 6'd7}) fail("request not the line's tail");
+    settle();
+    give_up(6, 0);
+    settle();
+    if (tr_wakes[7] != 1) fail("request not woken by the flush");
+    expect_state(7, TrActive, "request after the flush");
+    expect_state(9, TrParked, "second request behind the first");
     end_test("flush_way_parks");
   endtask
 
