@@ -247,6 +247,11 @@ AXI B. The holders of one line form a FIFO through the successor links.
   therefore queue behind the miss, so it gets the way in its turn (R4).
   Falling through to a later tier instead would let misses in flight push
   the random tier onto shielded lines (R10).
+- A flush of one way waits in the same queue and is woken the same way.
+  When its replay hits the line it already holds in slot B, that lock moves
+  to slot A with its waiters, so requests queued on the line run after the
+  flush. Taking a fresh lock in A and handing B on would give the line two
+  heads, and the flush's CleanInvalid would run beside the woken request.
 - The woken miss takes the way on its replay and keeps the queue behind it.
   If it takes another way instead (the configuration changed) or ends in an
   error, it passes the way and the line straight on, to the next waiting
