@@ -426,3 +426,65 @@ names the check that now closes each gap, or says that it is still open.
      - The four streams repeat, up to six phases, until a cycle starts all
        four banks, and the test fails when none does.
      - ``test_coverage_banks.test_each_sink_on_its_own_bank``.
+
+Review before release
+---------------------
+
+Before release the block was run under a soak test that mixes every kind of
+traffic with flushes, scrub, configuration changes and error injection
+(``test_soak``), the slice was laid out a second time, and the last gaps of
+the coverage plan were closed. These are the findings and what checks each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 11 27 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - A way flush that waited in the way's queue is woken holding the line
+       in that way in slot B. Its replay hit the line, took a fresh lock in
+       slot A and handed slot B on, so the line had two heads. The flush's
+       CleanInvalid then ran beside the woken request, and the core-valid
+       bits went wrong (a non-holder snooped, a line kept by a core after a
+       CleanInvalid of everything).
+     - Coherence fault
+     - The replay moves the slot B lock and its waiters to slot A
+       (``adopts_b`` in ``smn_lock_table``, cover ``CoverAdoptB``).
+     - ``test_flush_races`` (both tests fail before the fix),
+       ``test_soak.test_flush_way_under_traffic``, the lock table unit
+       testbench with way flushes in its random traffic.
+   * - W2
+     - The stray-answer test broke the environment rule ``DataAfterSnp`` on
+       purpose, so it failed and its two cover points were reached by no
+       passing test.
+     - Test gap
+     - A test module names the rules it breaks in ``RULES_OFF``, and only
+       that test runs without them. The test now checks the error log,
+       memory traffic, directory and data itself.
+     - ``test_coverage_events.test_stray_answers_from_two_units``.
+   * - W3
+     - No top-level test let a stash CompAck time out or arrive late, or met
+       a dropped writeback with a waiting B response.
+     - Test gap
+     - Directed tests that fail when their cover condition is not reached.
+     - ``test_coverage_stash``, ``test_coverage_wb_drop``.
+   * - W4
+     - The slice's first layout missed setup from ``cfg_i`` into the snoop
+       engine, from the snoop slots into the error record and from the WDAT
+       register into the writeback RAM, all met in synthesis.
+     - Timing
+     - Registers at the slice's edge, before the error port and beside the
+       RAM, and a registered valid in the RSP and SNP offers.
+     - ``make synth-slice``, ``make pnr-slice``. The second layout still
+       misses at WC (README, known issues).
+   * - W5
+     - The layout's signoff step recorded the wrong exit code when the flow
+       ran under a nested make.
+     - False pass
+     - The block script reads the nested make's error line too, and signoff
+       fails on an unconstrained port or endpoint.
+     - ``make pnr`` (a signoff that exits 4 is recorded as 4).
