@@ -455,8 +455,9 @@ the coverage plan were closed. These are the findings and what checks each.
      - The replay moves the slot B lock and its waiters to slot A
        (``adopts_b`` in ``smn_lock_table``, cover ``CoverAdoptB``).
      - ``test_flush_races`` (both tests fail before the fix),
-       ``test_soak.test_flush_way_under_traffic``, the lock table unit
-       testbench with way flushes in its random traffic.
+       ``test_flush_review`` (six cases around the fix, five of which fail
+       before it), ``test_soak.test_flush_way_under_traffic``, the lock
+       table unit testbench with way flushes in its random traffic.
    * - W2
      - The stray-answer test broke the environment rule ``DataAfterSnp`` on
        purpose, so it failed and its two cover points were reached by no
