@@ -504,7 +504,10 @@ async def test_stash_comp_ack_wait_behind_bank_queue(dut):
     line is taken when the WriteStash is admitted, so neither can delay the data legally.
     """
     env = await setup(dut, seed=78)
-    timeout = 16
+    # Core 3 holds its SNP ready low until 10 cycles after the Comp, and a SnpStash
+    # not taken within the timeout of being queued is declined, so the timeout leaves
+    # room for the Comp's own path out of the slice.
+    timeout = 24
     bank_sets = [4 * index for index in range(1, 43)]
     lines = await fill_bank(env, 1, bank_sets)
     subject, target, rival = lines[-1], env.cores[3], env.cores[9]
