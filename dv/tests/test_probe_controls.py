@@ -1,0 +1,729 @@
+"""Monitor and control registers: fields, refused transfers, the error log, counts and reset."""
+
+import cocotb
+
+from tb import regs
+from tb.counts import COUNT_MAX
+from tb.env import setup
+from tb.messages import Op, Priv, Err, SRSP, SrspKind
+from tb.traffic import ConcurrentCore, final_sweep, run_concurrent
+
+START = 1
+FLUSH_WAY, FLUSH_CLEAN_SHARED, FLUSH_CLEAN_INVALID = 0, 1, 2
+BUSY, DONE, ERROR = 1, 2, 4
+ERR_VALID, ERR_OVERFLOW = 1, 1 << 8
+IRQ_ERROR = 1 << 16
+KIND_PROTOCOL, KIND_TIMEOUT = 7, 8
+INJECT_TAG_SINGLE, INJECT_DATA_SINGLE = 1, 4
+IO = 16
+
+
+def inject_value(slice_index, kind, bit=0, word=0, beat=0):
+    return slice_index | kind << 4 | bit << 8 | word << 16 | beat << 18
+
+
+def way_value(slice_index, set_index, way):
+    return slice_index | way << 4 | set_index << 16
+
+
+def tag_code_width(env):
+    tag = 40 - (env.num_slices.bit_length() - 1) - (env.sets.bit_length() - 1)
+    entry = tag + 29
+    return entry + (7 if entry <= 57 else 8)
+
+
+def reset_values(env):
+    """Every register with its reset value, RegStatus read once initialization is done."""
+    table = [(regs.ID, regs.ID_VALUE), (regs.STATUS, 1)]
+    for index in range(env.num_slices):
+        table += [(regs.per_slice(regs.SLICE_MODE, index), 0),
+                  (regs.per_slice(regs.LFSR_SEED, index), 0xACE1)]
+    for cls in range(16):
+        table += [(regs.per_class(regs.WAY_MASK, cls), 0xFFFF),
+                  (regs.per_class(regs.QUOTA, cls), 16),
+                  (regs.per_class(regs.RAND_THRESH, cls), 0),
+                  (regs.per_class(regs.XCORE_THRESH, cls), 0),
+                  (regs.per_class(regs.RAND_COUNT, cls), 0),
+                  (regs.per_class(regs.XCORE_COUNT, cls), 0)]
+    table += [(regs.SWAP_SELECT, 0), (regs.SWAP_DATA, 0), (regs.WINDOW_LENGTH, 0xFFFF_FFFF),
+              (regs.WINDOW_SEQ, 0), (regs.IO_IRQ_CORE, 0)]
+    for agent in range(17):
+        table += [(regs.per_agent(regs.CAUSED_COUNT, agent), 0),
+                  (regs.per_agent(regs.RECEIVED_COUNT, agent), 0)]
+    table += [(regs.TRACKER_LIMIT, 16), (regs.TIMEOUT, 4096), (regs.SCRUB_CTRL, 0x00FF_0000)]
+    for address in (regs.FLUSH_CTRL, regs.FLUSH_WAY, regs.FLUSH_START_LO, regs.FLUSH_START_HI,
+                    regs.FLUSH_END_LO, regs.FLUSH_END_HI, regs.FLUSH_STATUS,
+                    regs.ERR_STATUS, regs.ERR_INFO, regs.ERR_ADDR_LO, regs.ERR_ADDR_HI,
+                    regs.TAG_CORR_COUNT, regs.DATA_CORR_COUNT, regs.ERR_DROP_COUNT,
+                    regs.ERR_INJECT, regs.IRQ_STATUS, regs.IRQ_ENABLE, regs.RAND_ALARM,
+                    regs.XCORE_ALARM):
+        table.append((address, 0))
+    return table
+
+
+async def differences(env, table):
+    wrong = []
+    for address, expected in table:
+        got = await env.apb.read(address)
+        if got != expected:
+            wrong.append(f"{address:#06x} reads {got:#x}, expected {expected:#x}")
+    return wrong
+
+
+async def raw_write(env, address, value):
+    """A write whose PSLVERR is not judged here; returns it."""
+    _, error = await env.apb._transfer(address, True, value, 0xF)
+    return error
+
+
+def pins(env):
+    return int(env.dut.irq_core.value), int(env.dut.irq_error.value)
+
+
+async def wait_flush(env, limit=20_000):
+    start = env.cycle
+    while True:
+        status = await env.apb.read(regs.FLUSH_STATUS)
+        if not status & BUSY:
+            return status
+        if env.cycle - start > limit:
+            raise AssertionError(f"flush still busy after {limit} cycles")
+        await env.cycles(8)
+
+
+async def set_range(env, first, last):
+    await env.apb.write(regs.FLUSH_START_LO, (first << 6) & 0xFFFF_FFC0)
+    await env.apb.write(regs.FLUSH_START_HI, (first << 6) >> 32 & 0x3FFF)
+    await env.apb.write(regs.FLUSH_END_LO, (last << 6) & 0xFFFF_FFC0)
+    await env.apb.write(regs.FLUSH_END_HI, (last << 6) >> 32 & 0x3FFF)
+
+
+async def read_log(env):
+    status = await env.apb.read(regs.ERR_STATUS)
+    info = await env.apb.read(regs.ERR_INFO)
+    line = (await env.apb.read(regs.ERR_ADDR_HI)) << 32 | await env.apb.read(regs.ERR_ADDR_LO)
+    return status, info, line
+
+
+def info_fields(info):
+    return dict(slice=info & 0xF, agent=info >> 9 & 0x1F, opcode=info >> 14 & 0xF)
+
+
+@cocotb.test()
+async def test_registers_return_to_reset_under_traffic(dut):
+    """Every register at its reset value at power-up, and again after a reset that lands in
+    traffic, a range flush, an error and an armed injection."""
+    env = await setup(dut, ready_probability=0.8)
+    wrong = await differences(env, reset_values(env))
+    assert not wrong, "at power-up: " + "; ".join(wrong)
+    assert pins(env) == (0, 0), f"interrupt pins {pins(env)} at power-up"
+
+    # every writable register away from its reset value
+    program = []
+    for index in range(env.num_slices):
+        program += [(regs.per_slice(regs.SLICE_MODE, index), 3),
+                    (regs.per_slice(regs.LFSR_SEED, index), 0x1234 + index)]
+    for cls in range(16):
+        program += [(regs.per_class(regs.WAY_MASK, cls), 0xFFFF ^ (1 << (15 - cls))),
+                    (regs.per_class(regs.QUOTA, cls), cls),
+                    (regs.per_class(regs.RAND_THRESH, cls), 5000 + cls),
+                    (regs.per_class(regs.XCORE_THRESH, cls), 6000 + cls),
+                    (regs.per_class(regs.RAND_COUNT, cls), 100 + cls),
+                    (regs.per_class(regs.XCORE_COUNT, cls), 200 + cls)]
+    program += [(regs.WINDOW_LENGTH, 0x0010_0000), (regs.SWAP_SELECT, 0x13),
+                (regs.SWAP_DATA, 77), (regs.IO_IRQ_CORE, 9)]
+    for agent in range(17):
+        program += [(regs.per_agent(regs.CAUSED_COUNT, agent), 300 + agent),
+                    (regs.per_agent(regs.RECEIVED_COUNT, agent), 400 + agent)]
+    program += [(regs.TRACKER_LIMIT, 8), (regs.TIMEOUT, 3000), (regs.SCRUB_CTRL, 0x0010_0001),
+                (regs.FLUSH_WAY, way_value(1, 9, 4)), (regs.TAG_CORR_COUNT, 11),
+                (regs.DATA_CORR_COUNT, 12), (regs.ERR_DROP_COUNT, 13),
+                (regs.IRQ_ENABLE, 0x1_FFFF)]
+    for address, value in program:
+        await env.apb.write(address, value)
+    for index in range(env.num_slices):
+        env.model.configure(index, secure=True, masks_on=True)
+        env.model.load_seed(index, 0x1234 + index)
+    for cls in range(16):
+        env.model.set_way_mask(cls, 0xFFFF ^ (1 << (15 - cls)))
+        env.model.set_quota(cls, cls)
+    await env.cycles(regs.CONFIG_DELAY + 2)
+
+    # traffic, a long range flush, a protocol error and an armed tag injection
+    lines = []
+    for slice_index in range(env.num_slices):
+        lines += env.lines_in_set(slice_index, 61, 12)
+    streams = [ConcurrentCore(env, core, lines, 400, depth=6, cls=core % 4)
+               for core in range(12)]
+    for stream in streams:
+        env.hooks.append(stream.tick)
+    await set_range(env, 0x7_0000, 0x7_0000 + 4095)
+    await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_SHARED << 1)
+    stray = env.cores[15].issue(Op.READ_UNIQUE, env.lines_in_set(2, 80, 1)[0], core_id=4)
+    await env.apb.write(regs.ERR_INJECT, inject_value(1, INJECT_TAG_SINGLE, bit=3))
+    await env.cycles(700)
+    before = {name: await env.apb.read(address) for name, address in
+              (("flush", regs.FLUSH_STATUS), ("log", regs.ERR_STATUS),
+               ("seq", regs.WINDOW_SEQ))}
+    for stream in streams:
+        env.hooks.remove(stream.tick)
+    assert stray.done.is_set() and stray.err == Err.PROTOCOL, "the illegal request got no error"
+    assert before["flush"] & BUSY and before["log"] & ERR_VALID and before["seq"] >= 1, \
+        f"nothing for the reset to clear: {before}"
+    assert pins(env)[1] == 1, "irq_error_o low with the log valid and enabled"
+
+    await env.reset(cycles=3)
+    await env.wait_credits()
+    wrong = await differences(env, reset_values(env))
+    assert not wrong, "after the reset under traffic: " + "; ".join(wrong)
+    assert pins(env) == (0, 0), f"interrupt pins {pins(env)} after the reset"
+
+    # the cache works with the reset configuration
+    streams = [ConcurrentCore(env, core, lines, 12, depth=4) for core in range(0, 16, 3)]
+    await run_concurrent(env, streams)
+    await final_sweep(env, lines[::3])
+
+
+@cocotb.test()
+async def test_register_fields_and_reserved_bits(dut):
+    """Reserved bits read as zero, fields keep every bit, the strobes and PPROT are ignored,
+    and the swap register keeps the value it latched."""
+    env = await setup(dut)
+    ns, sets = env.num_slices, env.sets
+    cases = [
+        (regs.per_slice(regs.SLICE_MODE, 0), 0xFFFF_FFFF, 0x3),
+        (regs.per_slice(regs.LFSR_SEED, ns - 1), 0xFFFF_1234, 0x1234),
+        (regs.per_class(regs.WAY_MASK, 2), 0xABCD_0F0F, 0x0F0F),
+        (regs.per_class(regs.QUOTA, 3), 0xFFFF_FFE5, 5),
+        (regs.per_class(regs.QUOTA, 4), 0xFFFF_FFF0, 16),
+        (regs.TRACKER_LIMIT, 0xFFFF_FFC5, 5),
+        (regs.TIMEOUT, 0xFFFF_0123, 0x123),
+        (regs.SCRUB_CTRL, 0xFFFF_FFFE, 0xFFFF_0000),
+        (regs.FLUSH_CTRL, 0xFFFF_FFFC, FLUSH_CLEAN_INVALID << 1),
+        (regs.FLUSH_WAY, 0xF800_FF00 | way_value(ns - 1, sets - 1, 15),
+         way_value(ns - 1, sets - 1, 15)),
+        (regs.FLUSH_START_LO, 0xFFFF_FFFF, 0xFFFF_FFC0),
+        (regs.FLUSH_START_HI, 0xFFFF_FFFF, 0x3FFF),
+        (regs.FLUSH_END_LO, 0xFFFF_FFFF, 0xFFFF_FFC0),
+        (regs.FLUSH_END_HI, 0xFFFF_FFFF, 0x3FFF),
+        (regs.ERR_INJECT, 0xFFF8_0080 | inject_value(1, 0, 0x7F, 3, 1), inject_value(1, 0, 0x7F, 3, 1)),
+        (regs.ERR_INJECT, inject_value(0, INJECT_TAG_SINGLE, 5, 2, 1),
+         inject_value(0, INJECT_TAG_SINGLE, 5, 2, 1)),
+    ]
+    wrong = []
+    for address, value, expected in cases:
+        await env.apb.write(address, value)
+        got = await env.apb.read(address)
+        if got != expected:
+            wrong.append(f"{address:#06x}: wrote {value:#x}, read {got:#x}, expected {expected:#x}")
+    await env.apb.write(regs.SCRUB_CTRL, 0x00FF_0000)
+    status = await env.apb.read(regs.FLUSH_STATUS)
+    if status:
+        wrong.append(f"RegFlushStatus {status:#x} after a RegFlushCtrl write without START")
+
+    # status registers with nothing set: only W1C bits are writable, and they only clear
+    for address in (regs.ERR_STATUS, regs.IRQ_STATUS, regs.FLUSH_STATUS, regs.RAND_ALARM,
+                    regs.XCORE_ALARM):
+        await raw_write(env, address, 0xFFFF_FFFF)
+        got = await env.apb.read(address)
+        if got:
+            wrong.append(f"{address:#06x} reads {got:#x} after all ones were written")
+
+    # the strobes and PPROT change nothing
+    await env.apb.write(regs.per_class(regs.WAY_MASK, 6), 0x1234, strobe=0)
+    await env.apb.write(regs.per_class(regs.RAND_THRESH, 6), 0x89AB_CDEF, strobe=0x1)
+    dut.pprot.value = 0x7
+    await env.apb.write(regs.per_class(regs.XCORE_THRESH, 6), 0x0102_0304, strobe=0x8)
+    dut.pprot.value = 0
+    for address, expected in ((regs.per_class(regs.WAY_MASK, 6), 0x1234),
+                              (regs.per_class(regs.RAND_THRESH, 6), 0x89AB_CDEF),
+                              (regs.per_class(regs.XCORE_THRESH, 6), 0x0102_0304)):
+        got = await env.apb.read(address)
+        if got != expected:
+            wrong.append(f"{address:#06x}: read {got:#x} after a strobed write of {expected:#x}")
+
+    # swap: the latched value stays readable after RegSwapSelect moves
+    await env.apb.write(regs.per_class(regs.RAND_COUNT, 5), 11)
+    await env.apb.write(regs.per_class(regs.XCORE_COUNT, 5), 22)
+    await env.apb.write(regs.SWAP_SELECT, 5)
+    await env.apb.write(regs.SWAP_DATA, 0xDEAD_BEEF)
+    await env.apb.write(regs.SWAP_SELECT, 0x10 | 5)
+    expected = [(regs.SWAP_DATA, 11), (regs.per_class(regs.RAND_COUNT, 5), 0xDEAD_BEEF),
+                (regs.per_class(regs.XCORE_COUNT, 5), 22)]
+    wrong += [f"first swap: {item}" for item in await differences(env, expected)]
+    await env.apb.write(regs.SWAP_DATA, 44)
+    expected = [(regs.SWAP_DATA, 22), (regs.per_class(regs.RAND_COUNT, 5), 0xDEAD_BEEF),
+                (regs.per_class(regs.XCORE_COUNT, 5), 44)]
+    wrong += [f"second swap: {item}" for item in await differences(env, expected)]
+    assert not wrong, "; ".join(wrong)
+
+
+@cocotb.test()
+async def test_refused_transfers_change_nothing(dut):
+    """Unmapped, misaligned and out-of-range addresses, read-only registers and invalid field
+    values: PSLVERR, a read of zero, and no register changes, aliases included."""
+    env = await setup(dut)
+    ns = env.num_slices
+
+    # distinctive values where an aliased write would land
+    for index in range(ns):
+        await env.apb.write(regs.per_slice(regs.SLICE_MODE, index), 1)
+    for agent in range(17):
+        await env.apb.write(regs.per_agent(regs.CAUSED_COUNT, agent), 0x100 + agent)
+    await env.apb.write(regs.ERR_INJECT, inject_value(0, 0, 9))
+    watched = [address for address, _ in reset_values(env)
+               if address not in (regs.STATUS, regs.WINDOW_SEQ)]
+    snapshot = [(address, await env.apb.read(address)) for address in watched]
+
+    unmapped = [0x0001, 0x0101, 0x0142, 0x0203, 0x0241, 0x0301, 0x0385, 0x0391, 0x0401,
+                0x0502, 0x0505, 0x0521, 0x0525, 0x0611, 0x0621, 0x0705, 0x0703,
+                0x0008, 0x0180, 0x01FC, 0x0388, 0x038C, 0x039C, 0x0444, 0x047C, 0x04C4,
+                0x04FC, 0x050C, 0x0510, 0x051C, 0x053C, 0x061C, 0x0624, 0x0710, 0x0800,
+                0x1000, 0x8000, 0xFFFC]
+    for index in range(ns, 16):
+        unmapped += [regs.per_slice(regs.SLICE_MODE, index), regs.per_slice(regs.LFSR_SEED, index)]
+    wrong = []
+    for address in unmapped:
+        value, error = await env.apb._transfer(address, False, 0, 0)
+        if not error or value:
+            wrong.append(f"read of {address:#06x}: PSLVERR {int(error)}, data {value:#x}")
+        if not await raw_write(env, address, 0x5A5A_5A5A):
+            wrong.append(f"write to {address:#06x} taken without PSLVERR")
+
+    read_only = [regs.ID, regs.STATUS, regs.WINDOW_SEQ, regs.ERR_INFO, regs.ERR_ADDR_LO,
+                 regs.ERR_ADDR_HI]
+    invalid = [
+        (regs.per_slice(regs.LFSR_SEED, 0), 0xFFFF_0000),
+        (regs.per_class(regs.WAY_MASK, 1), 0x0001_0000),
+        (regs.per_class(regs.QUOTA, 2), 0x0000_0031),
+        (regs.TIMEOUT, 0xFFFF_0000),
+        (regs.TRACKER_LIMIT, 0x40),
+        (regs.TRACKER_LIMIT, 0x3F),
+        (regs.TRACKER_LIMIT, env.trackers - 1),
+        (regs.ERR_INJECT, inject_value(0, 3, 72)),
+        (regs.ERR_INJECT, inject_value(0, 2, tag_code_width(env))),
+        (regs.ERR_INJECT, inject_value(0, 5)),
+        (regs.FLUSH_WAY, way_value(ns, 0, 0)),
+        (regs.FLUSH_WAY, way_value(0, env.sets, 0)),
+        (regs.FLUSH_CTRL, 3 << 1),
+    ]
+    for address in read_only:
+        if not await raw_write(env, address, 0xFFFF_FFFF):
+            wrong.append(f"write to read-only {address:#06x} taken without PSLVERR")
+    for address, value in invalid:
+        if not await raw_write(env, address, value):
+            wrong.append(f"invalid {value:#x} to {address:#06x} taken without PSLVERR")
+
+    for address, before in snapshot:
+        after = await env.apb.read(address)
+        if after != before:
+            wrong.append(f"{address:#06x} changed from {before:#x} to {after:#x}")
+    assert await env.apb.read(regs.ID) == regs.ID_VALUE
+    assert not wrong, "; ".join(wrong)
+
+
+@cocotb.test()
+async def test_error_log_keeps_first_error(dut):
+    """A second error while VALID only sets OVERFLOW and is counted as dropped. The clear keeps
+    KIND and the fields, RegIrqStatus.ERROR is read-only, and irq_error_o follows the log."""
+    env = await setup(dut)
+    first_line = env.lines_in_set(1, 30, 1)[0]
+    second_line = env.lines_in_set(2, 31, 1)[0]
+    third_line = env.lines_in_set(3, 32, 1)[0]
+    await env.apb.write(regs.IRQ_ENABLE, IRQ_ERROR)
+    await env.apb.write(regs.ERR_DROP_COUNT, 0)
+
+    first = await env.cores[3].request(Op.READ_UNIQUE, first_line, core_id=5)
+    await env.quiesce()
+    second = await env.io.request(Op.READ_SHARED, second_line)
+    await env.quiesce()
+    await env.cycles(4)
+    assert first.err == Err.PROTOCOL and second.err == Err.PROTOCOL, (first.err, second.err)
+
+    wrong = []
+    status, info, line = await read_log(env)
+    fields = info_fields(info)
+    if status != ERR_VALID | KIND_PROTOCOL << 4 | ERR_OVERFLOW:
+        wrong.append(f"RegErrStatus {status:#x} after two errors")
+    if fields != dict(slice=1, agent=3, opcode=int(Op.READ_UNIQUE)) or line != first_line:
+        wrong.append(f"log holds {fields} line {line:#x}, not the first error "
+                     f"(slice 1, agent 3, ReadUnique, line {first_line:#x})")
+    drops = await env.apb.read(regs.ERR_DROP_COUNT)
+    if drops != 1:
+        wrong.append(f"RegErrDropCount {drops}, expected 1")
+    irq_status = await env.apb.read(regs.IRQ_STATUS)
+    if irq_status != IRQ_ERROR:
+        wrong.append(f"RegIrqStatus {irq_status:#x} with the log valid")
+    if pins(env) != (0, 1):
+        wrong.append(f"interrupt pins {pins(env)} with the log valid")
+
+    # neither RegIrqStatus.ERROR nor a zero clears the log
+    await raw_write(env, regs.IRQ_STATUS, IRQ_ERROR)
+    await raw_write(env, regs.ERR_STATUS, 0xFFFF_FFFE)
+    await env.cycles(2)
+    again = await read_log(env)
+    if again != (status, info, line):
+        wrong.append(f"log changed to {again} by writes that clear nothing")
+    if pins(env)[1] != 1:
+        wrong.append("irq_error_o dropped without a clear")
+
+    # the clear keeps KIND and the fields
+    await env.apb.write(regs.ERR_STATUS, ERR_VALID)
+    await env.cycles(2)
+    cleared = await read_log(env)
+    if cleared != (KIND_PROTOCOL << 4, info, line):
+        wrong.append(f"after the clear the log reads {cleared}")
+    if (await env.apb.read(regs.IRQ_STATUS)) != 0 or pins(env)[1] != 0:
+        wrong.append("RegIrqStatus.ERROR or irq_error_o still set after the clear")
+
+    # the next error is logged in full, without OVERFLOW
+    third = await env.cores[2].request(Op.WRITE_STASH, third_line)
+    await env.quiesce()
+    await env.cycles(4)
+    status, info, line = await read_log(env)
+    fields = info_fields(info)
+    if status != ERR_VALID | KIND_PROTOCOL << 4 or line != third_line \
+            or fields != dict(slice=3, agent=2, opcode=int(Op.WRITE_STASH)):
+        wrong.append(f"third error: {third.err.name}, status {status:#x}, {fields}, line {line:#x}")
+    if await env.apb.read(regs.ERR_DROP_COUNT) != 1:
+        wrong.append("a logged error was counted as dropped")
+    await env.apb.write(regs.IRQ_ENABLE, 0)
+    await env.cycles(2)
+    if pins(env)[1] != 0:
+        wrong.append("irq_error_o high with ERROR disabled")
+    assert not wrong, "; ".join(wrong)
+
+
+@cocotb.test()
+async def test_error_counts_saturate(dut):
+    """RegDataCorrCount, RegTagCorrCount and RegErrDropCount take a written value and saturate
+    at 2^32 - 1 rather than wrap."""
+    env = await setup(dut, ordered=True)
+    wrong = []
+
+    # data: a one-bit check-bit error read three times from 2^32 - 2
+    line = env.lines_in_set(2, 50, 1)[0]
+    await env.apb.write(regs.ERR_INJECT, inject_value(2, INJECT_DATA_SINGLE, 64))
+    await env.cycles(regs.CONFIG_DELAY + 4)
+    await env.run(IO, Op.READ_ONCE, line)
+    await env.apb.write(regs.DATA_CORR_COUNT, COUNT_MAX - 1)
+    if await env.apb.read(regs.DATA_CORR_COUNT) != COUNT_MAX - 1:
+        wrong.append("RegDataCorrCount did not take the written value")
+    for core in (4, 5, 6):
+        txn = await env.run(core, Op.READ_SHARED, line)
+        if txn.err != Err.NONE:
+            wrong.append(f"core {core} read flagged {txn.beat_err}")
+    await env.cycles(8)
+    got = await env.apb.read(regs.DATA_CORR_COUNT)
+    if got != COUNT_MAX:
+        wrong.append(f"RegDataCorrCount {got:#x} after three corrections from 2^32 - 2")
+
+    # tag: a corrected pass from 2^32 - 1
+    lines = env.lines_in_set(1, 14, 3)
+    for each in lines:
+        await env.run(IO, Op.READ_ONCE, each)
+    await env.apb.write(regs.TAG_CORR_COUNT, COUNT_MAX)
+    await env.apb.write(regs.ERR_INJECT, inject_value(1, INJECT_TAG_SINGLE, 40))
+    await env.cycles(regs.CONFIG_DELAY + 4)
+    await env.run(3, Op.READ_SHARED, lines[1])
+    await env.run(7, Op.READ_SHARED, lines[0])
+    await env.run(8, Op.READ_SHARED, lines[2])
+    await env.cycles(8)
+    got = await env.apb.read(regs.TAG_CORR_COUNT)
+    if got != COUNT_MAX:
+        wrong.append(f"RegTagCorrCount {got:#x} after a correction from 2^32 - 1")
+
+    # drops: three errors with the log clear, counted from 2^32 - 2
+    env.ordered = False
+    await env.apb.write(regs.ERR_DROP_COUNT, COUNT_MAX - 1)
+    stray = env.lines_in_set(0, 70, 3)
+    for index, each in enumerate(stray):
+        txn = await env.io.request(Op.READ_SHARED, each)
+        await env.quiesce()
+        if txn.err != Err.PROTOCOL:
+            wrong.append(f"illegal I/O ReadShared {index} answered {txn.err.name}")
+    await env.cycles(4)
+    got = await env.apb.read(regs.ERR_DROP_COUNT)
+    if got != COUNT_MAX:
+        wrong.append(f"RegErrDropCount {got:#x} after two drops from 2^32 - 2")
+    status = await env.apb.read(regs.ERR_STATUS)
+    if status & (ERR_VALID | ERR_OVERFLOW) != ERR_VALID | ERR_OVERFLOW:
+        wrong.append(f"RegErrStatus {status:#x} after three errors")
+    assert not wrong, "; ".join(wrong)
+
+
+@cocotb.test()
+async def test_timeout_change_applies_to_running_wait(dut):
+    """A raised RegTimeout lets a running CompAck wait go on, and a lowered one below what the
+    wait has lasted ends it within a few cycles."""
+    env = await setup(dut)
+    await env.apb.write(regs.TIMEOUT, 150)
+    await env.cycles(regs.CONFIG_DELAY + 4)
+    line = env.lines_in_set(0, 90, 1)[0]
+    env.cores[2].withhold_comp_ack = True
+    await env.cores[2].request(Op.READ_SHARED, line)
+    env.cores[2].withhold_comp_ack = False
+    data_cycle = env.cycle
+    await env.apb.write(regs.TIMEOUT, 3000)
+    raised = env.cycle
+    assert raised - data_cycle < 100, f"the raise came {raised - data_cycle} cycles after the data"
+
+    follower = env.cores[6].issue(Op.READ_UNIQUE, line)
+    await env.until(data_cycle + 800)
+    status = await env.apb.read(regs.ERR_STATUS)
+    assert not status & ERR_VALID, f"RegErrStatus {status:#x}: the wait ended under the old 150"
+    assert not follower.done.is_set(), \
+        f"the ReadUnique finished at {follower.done_cycle - data_cycle} cycles, CompAck missing"
+
+    await env.apb.write(regs.TIMEOUT, 50)
+    lowered = env.cycle
+    await follower.done.wait()
+    waited = follower.done_cycle - lowered
+    env.report("cycles from the lowered timeout to the waiting ReadUnique's end", waited)
+    assert follower.grant == Priv.E and env.cores[2].state(line) == Priv.I
+    assert waited < 200, f"the ReadUnique ended {waited} cycles after the timeout was lowered"
+    await env.quiesce()
+    status, info, logged = await read_log(env)
+    fields = info_fields(info)
+    assert status & 0xF1 == ERR_VALID | KIND_TIMEOUT << 4 and logged == line \
+        and fields["agent"] == 2 and fields["opcode"] == int(Op.READ_SHARED), \
+        f"log {status:#x} {fields} line {logged:#x}"
+
+
+@cocotb.test()
+async def test_flush_status_bits(dut):
+    """DONE and ERROR clear only by their own W1C bit, BUSY ignores writes, a start clears DONE
+    at once, and RegFlushCtrl without START starts nothing."""
+    env = await setup(dut)
+    wrong = []
+
+    # a way flush of an empty way
+    await env.apb.write(regs.FLUSH_WAY, way_value(0, 3, 5))
+    await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_WAY << 1)
+    status = await wait_flush(env)
+    if status != DONE:
+        wrong.append(f"status {status:#x} after a way flush")
+    if await env.apb.read(regs.FLUSH_CTRL) != 0:
+        wrong.append("RegFlushCtrl START did not read as zero")
+    for value in (0, BUSY, ERROR, 0xFFFF_FFF9):
+        await raw_write(env, regs.FLUSH_STATUS, value)
+        status = await env.apb.read(regs.FLUSH_STATUS)
+        if status != DONE:
+            wrong.append(f"writing {value:#x} to RegFlushStatus left {status:#x}")
+    await env.apb.write(regs.FLUSH_CTRL, FLUSH_CLEAN_INVALID << 1)
+    await env.cycles(8)
+    status = await env.apb.read(regs.FLUSH_STATUS)
+    if status != DONE or await env.apb.read(regs.FLUSH_CTRL) != FLUSH_CLEAN_INVALID << 1:
+        wrong.append(f"RegFlushCtrl without START changed the status to {status:#x}")
+
+    # a long range: the start clears DONE, and BUSY shows at the next read
+    await set_range(env, 0x6_0000, 0x6_0000 + 2047)
+    await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_INVALID << 1)
+    status = await env.apb.read(regs.FLUSH_STATUS)
+    if status != BUSY:
+        wrong.append(f"status {status:#x} right after a 2048-line start, expected BUSY alone")
+    await raw_write(env, regs.FLUSH_STATUS, 0xFFFF_FFFF)
+    status = await env.apb.read(regs.FLUSH_STATUS)
+    if not status & BUSY:
+        wrong.append(f"status {status:#x} after all ones were written during the flush")
+    status = await wait_flush(env)
+    if status != DONE:
+        wrong.append(f"status {status:#x} at the end of the range flush")
+
+    # a failed write: ERROR and DONE clear one at a time
+    slice_index, set_index = 2, 19
+    line = env.lines_in_set(slice_index, set_index, 1)[0]
+    await env.run(4, Op.READ_UNIQUE, line)
+    env.cores[4].store(line)
+    await env.evict(4, line)
+    env.memory.write_errors = {line}
+    await set_range(env, line, line)
+    await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_SHARED << 1)
+    status = await wait_flush(env)
+    if status != DONE | ERROR:
+        wrong.append(f"status {status:#x} after a failed CleanShared write")
+    await env.apb.write(regs.FLUSH_STATUS, ERROR)
+    status = await env.apb.read(regs.FLUSH_STATUS)
+    if status != DONE:
+        wrong.append(f"writing ERROR left {status:#x}")
+    await env.apb.write(regs.FLUSH_STATUS, DONE)
+    status = await env.apb.read(regs.FLUSH_STATUS)
+    if status != 0:
+        wrong.append(f"writing DONE left {status:#x}")
+    await env.apb.write(regs.ERR_STATUS, ERR_VALID)
+
+    # the line stayed Dirty, so a good flush now writes it
+    env.memory.write_errors = set()
+    await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_SHARED << 1)
+    status = await wait_flush(env)
+    if status != DONE:
+        wrong.append(f"status {status:#x} after the good CleanShared")
+    await env.quiesce()
+    if env.memory.store.line(line) != env.scoreboard.current(line):
+        wrong.append("memory does not hold the line after the good CleanShared")
+    await final_sweep(env, [line])
+    assert not wrong, "; ".join(wrong)
+
+
+@cocotb.test()
+async def test_errors_of_several_slices_in_one_cycle(dut):
+    """Stray CompAcks from four cores to four slices in one cycle, the log clear: one is logged
+    whole with OVERFLOW, and the other three are counted as dropped."""
+    env = await setup(dut)
+    await env.apb.write(regs.ERR_DROP_COUNT, 0)
+    slices = min(env.num_slices, 4)
+    for core in range(slices):
+        env.cores[core].srsp_queue.append(SRSP.pack(kind=SrspKind.COMP_ACK,
+                                                    slice=slices - 1 - core, handle=7,
+                                                    state=0, data_follows=0))
+    await env.quiesce()
+    await env.cycles(40)
+    status, info, line = await read_log(env)
+    fields = info_fields(info)
+    drops = await env.apb.read(regs.ERR_DROP_COUNT)
+    env.report("slice logged from four stray CompAcks in one cycle", fields["slice"])
+    assert status == ERR_VALID | KIND_PROTOCOL << 4 | ERR_OVERFLOW, f"RegErrStatus {status:#x}"
+    assert fields["agent"] == slices - 1 - fields["slice"] and fields["opcode"] == 0 \
+        and line == 0, f"logged {fields} line {line:#x}, which is none of the four errors"
+    assert fields["slice"] == 0, f"slice {fields['slice']} logged, not the lowest"
+    assert drops == slices - 1, f"RegErrDropCount {drops}, expected {slices - 1}"
+
+
+@cocotb.test()
+async def test_flush_beside_requests_holding_trackers(dut):
+    """Sixteen cores send 48 misses to slice 0 and keep their CompAcks back. Requests get at most
+    TRACKERS - 2 trackers, so a range flush in the slice still finishes on the two kept back."""
+    env = await setup(dut)
+    await env.apb.write(regs.TIMEOUT, 60000)
+    await env.apb.write(regs.TRACKER_LIMIT, env.trackers - 2)
+    await env.cycles(regs.CONFIG_DELAY + 4)
+
+    # a Dirty line to flush
+    line = env.lines_in_set(0, 5, 1)[0]
+    await env.run(4, Op.READ_UNIQUE, line)
+    env.cores[4].store(line)
+    await env.evict(4, line)
+
+    # three misses per core, each held by its missing CompAck
+    misses = []
+    for core in env.cores:
+        core.withhold_comp_ack = True
+        for index in range(3):
+            other = env.lines_in_set(0, 20 + 3 * core.index + index, 1, first_tag=40)[0]
+            misses.append(core.issue(Op.READ_SHARED, other))
+    start = env.cycle
+    while sum(txn.done.is_set() for txn in misses) < env.trackers - 2 and env.cycle - start < 3000:
+        await env.cycles(20)
+    await env.cycles(200)
+    served = sum(txn.done.is_set() for txn in misses)
+    env.report("misses served while every CompAck is held", served)
+
+    await set_range(env, line, line)
+    await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_INVALID << 1)
+    flushed = env.cycle
+    status = await wait_flush(env, limit=3000)
+    took = env.cycle - flushed
+    env.report("cycles for the one-line flush beside held trackers", took)
+    in_memory = env.memory.store.line(line) == env.scoreboard.current(line)
+
+    for core in env.cores:
+        core.withhold_comp_ack = False
+    for txn in misses:
+        if txn.done.is_set():
+            env.agents[txn.agent].send_comp_ack(txn)
+    for txn in misses:
+        await txn.done.wait()
+    await env.quiesce()
+    assert served <= env.trackers - 2, f"{served} misses held trackers, above TRACKERS - 2"
+    assert status == DONE and in_memory, f"flush status {status:#x}, line in memory {in_memory}"
+    await final_sweep(env, [line])
+
+
+@cocotb.test()
+async def test_range_step_waits_for_victim_write(dut):
+    """A range flush of a line whose victim write still awaits its B ends only after the B."""
+    env = await setup(dut, latency=40)
+    await env.set_all_modes(masks=True)
+    await env.set_way_mask(0, 0x0001)
+    env.memory.write_latency = 600
+    wrong = []
+    for round_index, kind in enumerate((FLUSH_CLEAN_SHARED, FLUSH_CLEAN_INVALID)):
+        line, other = env.lines_in_set(1, 150 + round_index, 2)
+        await set_range(env, line, line)
+        await env.cores[2].request(Op.READ_UNIQUE, line)
+        env.cores[2].store(line)
+        times = {}
+
+        def watch():
+            pending = env.memory.outstanding_writes(line)
+            if pending and "write" not in times:
+                times["write"] = env.cycle
+            if not pending and "write" in times and "b" not in times:
+                times["b"] = env.cycle
+
+        env.hooks.append(watch)
+        miss = env.cores[4].issue(Op.READ_SHARED, other)
+        for _ in range(3000):
+            if "write" in times:
+                break
+            await env.cycles(1)
+        assert "write" in times, "the victim was never written to memory"
+        await env.apb.write(regs.FLUSH_CTRL, START | kind << 1)
+        started = env.cycle
+        status = await wait_flush(env, limit=5000)
+        seen = env.cycle
+        await miss.done.wait()
+        await env.quiesce()
+        env.hooks.remove(watch)
+        if status != DONE:
+            wrong.append(f"kind {kind}: status {status:#x}")
+        if "b" not in times or seen <= times["b"]:
+            wrong.append(f"kind {kind}: flush started in cycle {started} was done by cycle "
+                         f"{seen}, the victim's B came in cycle {times.get('b')}")
+        await env.cores[4].wait_evicted(other)
+    env.memory.write_latency = env.latency
+    assert not wrong, "; ".join(wrong)
+
+
+@cocotb.test()
+async def test_victim_snoop_timeout_logged(dut):
+    """Core 5 holds its SNP ready low on a victim's SnpInvalidate. The wait counts from the
+    queued snoop, the log names the victim line and the miss's opcode, and the late answer is
+    dropped and counted."""
+    env = await setup(dut, latency=40)
+    await env.set_all_modes(masks=True)
+    await env.set_way_mask(0, 0x0001)
+    await env.apb.write(regs.TIMEOUT, 100)
+    await env.cycles(regs.CONFIG_DELAY + 4)
+    victim, line = env.lines_in_set(3, 77, 2)
+    await env.cores[5].request(Op.READ_SHARED, victim)
+    assert env.cores[5].state(victim) != Priv.I
+
+    env.cores[5].snp_held = True
+    start = env.cycle
+    miss = await env.io.request(Op.READ_ONCE, line)
+    waited = miss.done_cycle - start
+    env.report("cycles of the ReadOnce whose victim snoop was never taken", waited)
+    await env.until(start + 300)
+    status, info, logged = await read_log(env)
+    fields = info_fields(info)
+    drops = await env.apb.read(regs.ERR_DROP_COUNT)
+
+    env.cores[5].snp_held = False
+    await env.quiesce()
+    await env.cycles(20)
+    late_status = await env.apb.read(regs.ERR_STATUS)
+    late_drops = await env.apb.read(regs.ERR_DROP_COUNT)
+    assert miss.err == Err.NONE and waited < 100 + 400, (miss.err, waited)
+    assert status == ERR_VALID | KIND_TIMEOUT << 4 and logged == victim \
+        and fields == dict(slice=3, agent=5, opcode=int(Op.READ_ONCE)), \
+        f"log {status:#x} {fields} line {logged:#x}, expected the victim {victim:#x}"
+    assert late_status & ERR_OVERFLOW and late_drops == drops + 1, \
+        f"after the late answer: RegErrStatus {late_status:#x}, drops {drops} then {late_drops}"
+
+    # core 5's bit was cleared, so a ReadUnique snoops nobody
+    mark = len(env.scoreboard.snoop_log)
+    txn = await env.cores[7].request(Op.READ_UNIQUE, victim)
+    assert txn.grant == Priv.E and not env.scoreboard.snoop_log[mark:], \
+        f"grant {txn.grant}, snoops {env.scoreboard.snoop_log[mark:]}"
+    await env.quiesce()
