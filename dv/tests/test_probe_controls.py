@@ -1,6 +1,7 @@
 """Monitor and control registers: fields, refused transfers, the error log, counts and reset."""
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from tb import regs
 from tb.counts import COUNT_MAX
@@ -526,6 +527,13 @@ async def test_flush_status_bits(dut):
     status = await env.apb.read(regs.FLUSH_STATUS)
     if not status & BUSY:
         wrong.append(f"status {status:#x} after all ones were written during the flush")
+
+    # a refused start while BUSY leaves KIND as it was
+    if not await raw_write(env, regs.FLUSH_CTRL, START | FLUSH_CLEAN_SHARED << 1):
+        wrong.append("a start while BUSY was taken without PSLVERR")
+    kind = await env.apb.read(regs.FLUSH_CTRL)
+    if kind != FLUSH_CLEAN_INVALID << 1:
+        wrong.append(f"RegFlushCtrl reads {kind:#x} after a refused start while BUSY")
     status = await wait_flush(env)
     if status != DONE:
         wrong.append(f"status {status:#x} at the end of the range flush")
@@ -727,3 +735,169 @@ async def test_victim_snoop_timeout_logged(dut):
     assert txn.grant == Priv.E and not env.scoreboard.snoop_log[mark:], \
         f"grant {txn.grant}, snoops {env.scoreboard.snoop_log[mark:]}"
     await env.quiesce()
+
+
+@cocotb.test()
+async def test_error_meeting_the_log_clear(dut):
+    """A stray CompAck sent a little earlier each round than the clear of a full log. Every error
+    is either logged after the clear or counted as dropped, never both and never neither."""
+    env = await setup(dut)
+    stray = SRSP.pack(kind=SrspKind.COMP_ACK, slice=2, handle=9, state=0, data_follows=0)
+    outcomes = []
+    wrong = []
+    for offset in range(0, 20):
+        if not (await env.apb.read(regs.ERR_STATUS)) & ERR_VALID:
+            env.cores[3].srsp_queue.append(stray)
+            await env.cycles(40)
+        dropped = await env.apb.read(regs.ERR_DROP_COUNT)
+        env.cores[3].srsp_queue.append(stray)
+        await env.cycles(offset)
+        await env.apb.write(regs.ERR_STATUS, ERR_VALID)
+        await env.cycles(40)
+        status = await env.apb.read(regs.ERR_STATUS)
+        counted = await env.apb.read(regs.ERR_DROP_COUNT) - dropped
+        logged = status & ERR_VALID
+        outcomes.append((offset, logged, counted))
+        if logged + counted != 1:
+            wrong.append(f"offset {offset}: logged {logged}, counted {counted}")
+        elif logged and status & ERR_OVERFLOW:
+            wrong.append(f"offset {offset}: OVERFLOW set beside the one error after the clear")
+    env.report("clear offsets at which the stray error was logged",
+               [offset for offset, logged, _ in outcomes if logged])
+    assert not wrong, "; ".join(wrong)
+    assert any(logged for _, logged, _ in outcomes) and not all(logged for _, logged, _ in outcomes), \
+        f"the sweep did not cross the clear: {outcomes}"
+
+
+@cocotb.test()
+async def test_configuration_written_during_initialization(dut):
+    """A way mask, masks on and a data injection written while the slices initialize take effect
+    for the first requests."""
+    env = await setup(dut, ordered=True)
+    await env.reset(cycles=3)
+    await env.apb.write(regs.per_class(regs.WAY_MASK, 2), 0x0100)
+    await env.apb.write(regs.per_slice(regs.SLICE_MODE, 0), regs.SLICE_MODE_MASKS)
+    await env.apb.write(regs.ERR_INJECT, inject_value(1, INJECT_DATA_SINGLE, 64))
+    initializing = not (await env.apb.read(regs.STATUS)) & 1
+    env.model.set_way_mask(2, 0x0100)
+    env.model.configure(0, masks_on=True)
+    await env.wait_credits()
+    assert initializing, "the writes did not land during initialization"
+
+    # class 2 has way 8 alone in slice 0, so each miss evicts the one before
+    lines = env.lines_in_set(0, 10, 3)
+    for core, line in zip((3, 4, 5), lines):
+        await env.run(core, Op.READ_SHARED, line, 2)
+    for core, line in zip((3, 4), lines):
+        assert env.cores[core].state(line) == Priv.I, f"core {core} kept {line:#x}"
+
+    # the first fill of slice 1 took the injection
+    line = env.lines_in_set(1, 12, 1)[0]
+    await env.run(IO, Op.READ_ONCE, line)
+    await env.run(6, Op.READ_SHARED, line)
+    await env.cycles(8)
+    assert await env.apb.read(regs.DATA_CORR_COUNT) == 1, "the injection armed during init was lost"
+
+
+@cocotb.test()
+async def test_fields_of_other_kinds_read_zero(dut):
+    """Protocol, data and protocol errors logged in turn: every field the new kind does not use
+    reads zero, whatever the previous entry left there."""
+    env = await setup(dut, ordered=True)
+    data_line = env.lines_in_set(3, 5, 1)[0]
+    await env.apb.write(regs.ERR_INJECT, inject_value(3, 3, bit=0, word=0, beat=1))
+    await env.cycles(regs.CONFIG_DELAY + 4)
+    await env.run(2, Op.READ_SHARED, data_line)
+    env.scoreboard.data_errors.clear()
+    await env.evict(2, data_line)
+    _, set_index, way = env.model.locate(data_line)
+    env.ordered = False
+    wrong = []
+
+    # protocol error: no set, way or beat
+    protocol_line = env.lines_in_set(1, 44, 1)[0]
+    await env.cores[3].request(Op.READ_UNIQUE, protocol_line, core_id=5)
+    await env.quiesce()
+    status, info, line = await read_log(env)
+    expected = 1 | int(Op.READ_UNIQUE) << 14 | 3 << 9
+    if status != ERR_VALID | KIND_PROTOCOL << 4 or info != expected or line != protocol_line:
+        wrong.append(f"first protocol error: status {status:#x} info {info:#x} line {line:#x}, "
+                     f"expected info {expected:#x} line {protocol_line:#x}")
+    await env.apb.write(regs.ERR_STATUS, ERR_VALID)
+
+    # data error: no agent, opcode or address
+    txn = await env.cores[4].request(Op.READ_SHARED, data_line)
+    await env.quiesce()
+    status, info, line = await read_log(env)
+    expected = 3 | way << 4 | 1 << 8 | set_index << 18
+    if txn.beat_err.get(1) != Err.DATA or status != ERR_VALID | 4 << 4 or info != expected \
+            or line != 0:
+        wrong.append(f"data error: beats {txn.beat_err}, status {status:#x} info {info:#x} "
+                     f"line {line:#x}, expected info {expected:#x} line 0")
+    await env.apb.write(regs.ERR_STATUS, ERR_VALID)
+
+    # protocol error again: the data error's set, way and beat are gone
+    protocol_line = env.lines_in_set(2, 45, 1)[0]
+    await env.io.request(Op.READ_SHARED, protocol_line)
+    await env.quiesce()
+    status, info, line = await read_log(env)
+    expected = 2 | int(Op.READ_SHARED) << 14 | IO << 9
+    if status != ERR_VALID | KIND_PROTOCOL << 4 or info != expected or line != protocol_line:
+        wrong.append(f"second protocol error: status {status:#x} info {info:#x} line {line:#x}, "
+                     f"expected info {expected:#x} line {protocol_line:#x}")
+    assert not wrong, "; ".join(wrong)
+
+
+async def back_to_back(env, transfers):
+    """APB transfers with PSEL held high from one to the next, so each setup phase follows the
+    previous access phase directly. Returns (data, PSLVERR) of each."""
+    dut = env.dut
+    results = []
+    for address, write, data in transfers:
+        dut.psel.value = 1
+        dut.penable.value = 0
+        dut.pwrite.value = int(write)
+        dut.paddr.value = address
+        dut.pwdata.value = data if write else 0
+        dut.pstrb.value = 0xF if write else 0
+        await RisingEdge(dut.clk)
+        dut.penable.value = 1
+        await RisingEdge(dut.clk)
+        assert int(dut.pready.value) == 1, f"PREADY low on the transfer to {address:#06x}"
+        results.append((None if write else dut.prdata.value.to_unsigned(),
+                        int(dut.pslverr.value)))
+    env.apb.idle()
+    return results
+
+
+@cocotb.test()
+async def test_back_to_back_transfers(dut):
+    """Reads, writes and refused transfers with no idle cycle between them."""
+    env = await setup(dut)
+    mask = regs.per_class(regs.WAY_MASK, 9)
+    quota = regs.per_class(regs.QUOTA, 9)
+    count = regs.per_class(regs.RAND_COUNT, 9)
+    transfers = [
+        ((mask, True, 0x1111), (None, 0)),
+        ((mask, False, 0), (0x1111, 0)),
+        ((mask, True, 0x2222), (None, 0)),
+        ((0x0203, True, 0x3333), (None, 1)),
+        ((mask, False, 0), (0x2222, 0)),
+        ((0x0FFC, False, 0), (0, 1)),
+        ((regs.ID, False, 0), (regs.ID_VALUE, 0)),
+        ((quota, True, 17), (None, 1)),
+        ((quota, False, 0), (16, 0)),
+        ((count, True, 33), (None, 0)),
+        ((regs.SWAP_SELECT, True, 9), (None, 0)),
+        ((regs.SWAP_DATA, True, 5), (None, 0)),
+        ((regs.SWAP_DATA, False, 0), (33, 0)),
+        ((count, False, 0), (5, 0)),
+        ((regs.ID, True, 0), (None, 1)),
+        ((mask, False, 0), (0x2222, 0)),
+    ]
+    results = await back_to_back(env, [transfer for transfer, _ in transfers])
+    wrong = [f"{index}: {transfer[0]:#06x} {'write' if transfer[1] else 'read'} gave {got}, "
+             f"expected {expected}"
+             for index, ((transfer, expected), got) in enumerate(zip(transfers, results))
+             if got != expected]
+    assert not wrong, "; ".join(wrong)
