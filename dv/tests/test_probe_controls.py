@@ -901,3 +901,74 @@ async def test_back_to_back_transfers(dut):
              for index, ((transfer, expected), got) in enumerate(zip(transfers, results))
              if got != expected]
     assert not wrong, "; ".join(wrong)
+
+
+async def hold_modified(env, lines, first_core=0):
+    txns = [env.cores[(first_core + index) % 16].issue(Op.READ_UNIQUE, line)
+            for index, line in enumerate(lines)]
+    for txn in txns:
+        await txn.done.wait()
+    for index, line in enumerate(lines):
+        env.cores[(first_core + index) % 16].store(line)
+    await env.quiesce()
+
+
+@cocotb.test()
+async def test_range_flush_across_address_boundaries(dut):
+    """Ranges across the RegFlushStartLo/Hi split (byte address 2^32) and ending at the last line
+    of the 40-bit space: exactly the range is flushed, the walk ends, and a failed write logs the
+    full line address."""
+    env = await setup(dut)
+    wrong = []
+
+    # across byte address 2^32, one held line either side of the range
+    boundary = 1 << 26
+    lines = list(range(boundary - 7, boundary + 7))
+    await hold_modified(env, lines)
+    await set_range(env, lines[1], lines[-2])
+    await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_INVALID << 1)
+    status = await wait_flush(env, limit=5000)
+    await env.quiesce()
+    if status != DONE:
+        wrong.append(f"status {status:#x} after the range across 2^32")
+    for index, line in enumerate(lines):
+        holder = env.cores[index % 16]
+        inside = 0 < index < len(lines) - 1
+        if inside and (holder.state(line) != Priv.I
+                       or env.memory.store.line(line) != env.scoreboard.current(line)):
+            wrong.append(f"line {line:#x} in the range: core {holder.index} "
+                         f"{holder.state(line).name}, memory latest "
+                         f"{env.memory.store.line(line) == env.scoreboard.current(line)}")
+        if not inside and holder.state(line) != Priv.M:
+            wrong.append(f"line {line:#x} outside the range lost by core {holder.index}")
+
+    # the last lines of the address space, the last write failing
+    top = (1 << 40) - 1
+    lines = list(range(top - 6, top + 1))
+    await hold_modified(env, lines, first_core=3)
+    env.memory.write_errors = {top}
+    await env.apb.write(regs.ERR_STATUS, ERR_VALID)
+    await set_range(env, lines[1], top)
+    await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_INVALID << 1)
+    status = await wait_flush(env, limit=5000)
+    await env.quiesce()
+    env.scoreboard.accept_loss(top)
+    env.memory.write_errors = set()
+    if status != DONE | ERROR:
+        wrong.append(f"status {status:#x} after the range at the top with a failed write")
+    status, info, logged = await read_log(env)
+    if status & 0xF1 != ERR_VALID | 6 << 4 or logged != top:
+        wrong.append(f"log {status:#x} line {logged:#x}, expected kind 6 line {top:#x}")
+    if env.cores[3].state(lines[0]) != Priv.M:
+        wrong.append(f"line {lines[0]:#x} below the range lost by core 3")
+    for index, line in enumerate(lines[1:-1], start=1):
+        if env.memory.store.line(line) != env.scoreboard.current(line):
+            wrong.append(f"memory does not hold line {line:#x}")
+
+    # the walk is over: a later flush starts and ends
+    await set_range(env, 0x1000, 0x1003)
+    await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_SHARED << 1)
+    status = await wait_flush(env, limit=2000)
+    if status != DONE:
+        wrong.append(f"status {status:#x} of the flush after the top range")
+    assert not wrong, "; ".join(wrong)
