@@ -3,11 +3,12 @@
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from tb import regs
+from tb import inject, regs
 from tb.counts import COUNT_MAX
 from tb.env import setup
 from tb.messages import Op, Priv, Err, SRSP, SrspKind
 from tb.traffic import ConcurrentCore, final_sweep, run_concurrent
+from test_data_errors import arm, corrected, scrub_first_step
 
 START = 1
 FLUSH_WAY, FLUSH_CLEAN_SHARED, FLUSH_CLEAN_INVALID = 0, 1, 2
@@ -972,3 +973,31 @@ async def test_range_flush_across_address_boundaries(dut):
     if status != DONE:
         wrong.append(f"status {status:#x} of the flush after the top range")
     assert not wrong, "; ".join(wrong)
+
+
+@cocotb.test()
+async def test_scrub_rewrite_leaves_injection_armed(dut):
+    """A one-bit injection armed before the walk rewrites a corrected line is not spent on that
+    rewrite. It goes to the next fill instead."""
+    env = await setup(dut, ordered=True)
+    slice_index = 1
+    line = env.lines_in_set(slice_index, 0, 1)[0]
+    later = env.lines_in_set(slice_index, 30, 1)[0]
+    await arm(env, slice_index, inject.DATA_ONE, 64)
+    await env.run(IO, Op.READ_ONCE, line)
+    await arm(env, slice_index, inject.DATA_ONE, 66, 2, 1)
+    start = await corrected(env)
+
+    async def counted():
+        return await env.apb.read(regs.DATA_CORR_COUNT) != start
+
+    assert await scrub_first_step(env, counted), "the walk did not correct set 0, way 0"
+    assert await corrected(env) - start == 1, "the scrub step counted more than one beat"
+
+    await env.run(4, Op.READ_SHARED, line)
+    after_read = await corrected(env) - start
+    await env.run(IO, Op.READ_ONCE, later)
+    await env.run(5, Op.READ_SHARED, later)
+    after_fill = await corrected(env) - start
+    assert after_read == 1, "the scrub rewrite took the armed injection"
+    assert after_fill == 2, f"the next fill did not take the armed injection ({after_fill - 1})"
