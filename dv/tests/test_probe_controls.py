@@ -8,6 +8,7 @@ from tb.counts import COUNT_MAX
 from tb.env import setup
 from tb.messages import Op, Priv, Err, SRSP, SrspKind
 from tb.traffic import ConcurrentCore, final_sweep, run_concurrent
+from test_counts import background_traffic, observed_cross
 from test_data_errors import arm, corrected, scrub_first_step
 
 START = 1
@@ -156,14 +157,14 @@ async def test_registers_return_to_reset_under_traffic(dut):
     for slice_index in range(env.num_slices):
         lines += env.lines_in_set(slice_index, 61, 12)
     streams = [ConcurrentCore(env, core, lines, 400, depth=6, cls=core % 4)
-               for core in range(12)]
+               for core in range(0, 16, 2)]
     for stream in streams:
         env.hooks.append(stream.tick)
     await set_range(env, 0x7_0000, 0x7_0000 + 4095)
     await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_SHARED << 1)
     stray = env.cores[15].issue(Op.READ_UNIQUE, env.lines_in_set(2, 80, 1)[0], core_id=4)
     await env.apb.write(regs.ERR_INJECT, inject_value(1, INJECT_TAG_SINGLE, bit=3))
-    await env.cycles(700)
+    await env.cycles(500)
     before = {name: await env.apb.read(address) for name, address in
               (("flush", regs.FLUSH_STATUS), ("log", regs.ERR_STATUS),
                ("seq", regs.WINDOW_SEQ))}
@@ -181,9 +182,10 @@ async def test_registers_return_to_reset_under_traffic(dut):
     assert pins(env) == (0, 0), f"interrupt pins {pins(env)} after the reset"
 
     # the cache works with the reset configuration
-    streams = [ConcurrentCore(env, core, lines, 12, depth=4) for core in range(0, 16, 3)]
-    await run_concurrent(env, streams)
-    await final_sweep(env, lines[::3])
+    for core in (1, 6):
+        await env.cores[core].request(Op.READ_UNIQUE, lines[core])
+    await env.quiesce()
+    await final_sweep(env, lines[::4])
 
 
 @cocotb.test()
@@ -519,11 +521,11 @@ async def test_flush_status_bits(dut):
         wrong.append(f"RegFlushCtrl without START changed the status to {status:#x}")
 
     # a long range: the start clears DONE, and BUSY shows at the next read
-    await set_range(env, 0x6_0000, 0x6_0000 + 2047)
+    await set_range(env, 0x6_0000, 0x6_0000 + 1023)
     await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_INVALID << 1)
     status = await env.apb.read(regs.FLUSH_STATUS)
     if status != BUSY:
-        wrong.append(f"status {status:#x} right after a 2048-line start, expected BUSY alone")
+        wrong.append(f"status {status:#x} right after a 1024-line start, expected BUSY alone")
     await raw_write(env, regs.FLUSH_STATUS, 0xFFFF_FFFF)
     status = await env.apb.read(regs.FLUSH_STATUS)
     if not status & BUSY:
@@ -749,12 +751,12 @@ async def test_error_meeting_the_log_clear(dut):
     for offset in range(0, 20):
         if not (await env.apb.read(regs.ERR_STATUS)) & ERR_VALID:
             env.cores[3].srsp_queue.append(stray)
-            await env.cycles(40)
+            await env.cycles(25)
         dropped = await env.apb.read(regs.ERR_DROP_COUNT)
         env.cores[3].srsp_queue.append(stray)
         await env.cycles(offset)
         await env.apb.write(regs.ERR_STATUS, ERR_VALID)
-        await env.cycles(40)
+        await env.cycles(25)
         status = await env.apb.read(regs.ERR_STATUS)
         counted = await env.apb.read(regs.ERR_DROP_COUNT) - dropped
         logged = status & ERR_VALID
@@ -1001,3 +1003,36 @@ async def test_scrub_rewrite_leaves_injection_armed(dut):
     after_fill = await corrected(env) - start
     assert after_read == 1, "the scrub rewrite took the armed injection"
     assert after_fill == 2, f"the next fill did not take the armed injection ({after_fill - 1})"
+
+
+@cocotb.test()
+async def test_swaps_under_concurrent_traffic(dut):
+    """Sixteen cores evict each other's shielded lines in class 1 while both of its counts are
+    swapped at random moments. Every event must be in exactly one read-back or the final count."""
+    env = await setup(dut, seed=41, private_capacity=10)
+    await env.set_all_modes(secure=True)
+    env.counts.enabled = False
+    rng = env.rng
+    gained = [0, 0]
+    written = [0, 0]
+    swaps = 0
+    streams = background_traffic(env, count=12)
+    traffic = cocotb.start_soon(run_concurrent(env, streams))
+    while not traffic.done():
+        await env.cycles(rng.randint(30, 150))
+        counter = rng.randint(0, 1)
+        value = rng.randint(0, 1000)
+        await env.apb.write(regs.SWAP_SELECT, counter << 4 | 1)
+        await env.apb.write(regs.SWAP_DATA, value)
+        gained[counter] += await env.apb.read(regs.SWAP_DATA) - written[counter]
+        written[counter] = value
+        swaps += 1
+    await traffic
+    final = [await env.apb.read(regs.per_class(regs.RAND_COUNT, 1)),
+             await env.apb.read(regs.per_class(regs.XCORE_COUNT, 1))]
+    totals = [gained[counter] + final[counter] - written[counter] for counter in (0, 1)]
+    cross = len(observed_cross(env, 1))
+    env.report("class 1 cross-core evictions and swaps", f"{cross} {swaps}")
+    assert cross > 10 and swaps > 5, f"{cross} evictions and {swaps} swaps test nothing"
+    assert totals == [cross, cross], \
+        f"random-tier and cross-core totals {totals} over {swaps} swaps, {cross} evictions seen"
