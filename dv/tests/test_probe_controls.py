@@ -193,10 +193,10 @@ async def test_register_fields_and_reserved_bits(dut):
     """Reserved bits read as zero, fields keep every bit, the strobes and PPROT are ignored,
     and the swap register keeps the value it latched."""
     env = await setup(dut)
-    ns, sets = env.num_slices, env.sets
+    slices, sets = env.num_slices, env.sets
     cases = [
         (regs.per_slice(regs.SLICE_MODE, 0), 0xFFFF_FFFF, 0x3),
-        (regs.per_slice(regs.LFSR_SEED, ns - 1), 0xFFFF_1234, 0x1234),
+        (regs.per_slice(regs.LFSR_SEED, slices - 1), 0xFFFF_1234, 0x1234),
         (regs.per_class(regs.WAY_MASK, 2), 0xABCD_0F0F, 0x0F0F),
         (regs.per_class(regs.QUOTA, 3), 0xFFFF_FFE5, 5),
         (regs.per_class(regs.QUOTA, 4), 0xFFFF_FFF0, 16),
@@ -204,13 +204,14 @@ async def test_register_fields_and_reserved_bits(dut):
         (regs.TIMEOUT, 0xFFFF_0123, 0x123),
         (regs.SCRUB_CTRL, 0xFFFF_FFFE, 0xFFFF_0000),
         (regs.FLUSH_CTRL, 0xFFFF_FFFC, FLUSH_CLEAN_INVALID << 1),
-        (regs.FLUSH_WAY, 0xF800_FF00 | way_value(ns - 1, sets - 1, 15),
-         way_value(ns - 1, sets - 1, 15)),
+        (regs.FLUSH_WAY, 0xF800_FF00 | way_value(slices - 1, sets - 1, 15),
+         way_value(slices - 1, sets - 1, 15)),
         (regs.FLUSH_START_LO, 0xFFFF_FFFF, 0xFFFF_FFC0),
         (regs.FLUSH_START_HI, 0xFFFF_FFFF, 0x3FFF),
         (regs.FLUSH_END_LO, 0xFFFF_FFFF, 0xFFFF_FFC0),
         (regs.FLUSH_END_HI, 0xFFFF_FFFF, 0x3FFF),
-        (regs.ERR_INJECT, 0xFFF8_0080 | inject_value(1, 0, 0x7F, 3, 1), inject_value(1, 0, 0x7F, 3, 1)),
+        (regs.ERR_INJECT, 0xFFF8_0080 | inject_value(1, 0, 0x7F, 3, 1),
+         inject_value(1, 0, 0x7F, 3, 1)),
         (regs.ERR_INJECT, inject_value(0, INJECT_TAG_SINGLE, 5, 2, 1),
          inject_value(0, INJECT_TAG_SINGLE, 5, 2, 1)),
     ]
@@ -267,10 +268,10 @@ async def test_refused_transfers_change_nothing(dut):
     """Unmapped, misaligned and out-of-range addresses, read-only registers and invalid field
     values: PSLVERR, a read of zero, and no register changes, aliases included."""
     env = await setup(dut)
-    ns = env.num_slices
+    slices = env.num_slices
 
     # distinctive values where an aliased write would land
-    for index in range(ns):
+    for index in range(slices):
         await env.apb.write(regs.per_slice(regs.SLICE_MODE, index), 1)
     for agent in range(17):
         await env.apb.write(regs.per_agent(regs.CAUSED_COUNT, agent), 0x100 + agent)
@@ -284,7 +285,7 @@ async def test_refused_transfers_change_nothing(dut):
                 0x0008, 0x0180, 0x01FC, 0x0388, 0x038C, 0x039C, 0x0444, 0x047C, 0x04C4,
                 0x04FC, 0x050C, 0x0510, 0x051C, 0x053C, 0x061C, 0x0624, 0x0710, 0x0800,
                 0x1000, 0x8000, 0xFFFC]
-    for index in range(ns, 16):
+    for index in range(slices, 16):
         unmapped += [regs.per_slice(regs.SLICE_MODE, index), regs.per_slice(regs.LFSR_SEED, index)]
     wrong = []
     for address in unmapped:
@@ -307,7 +308,7 @@ async def test_refused_transfers_change_nothing(dut):
         (regs.ERR_INJECT, inject_value(0, 3, 72)),
         (regs.ERR_INJECT, inject_value(0, 2, tag_code_width(env))),
         (regs.ERR_INJECT, inject_value(0, 5)),
-        (regs.FLUSH_WAY, way_value(ns, 0, 0)),
+        (regs.FLUSH_WAY, way_value(slices, 0, 0)),
         (regs.FLUSH_WAY, way_value(0, env.sets, 0)),
         (regs.FLUSH_CTRL, 3 << 1),
     ]
@@ -768,8 +769,8 @@ async def test_error_meeting_the_log_clear(dut):
     env.report("clear offsets at which the stray error was logged",
                [offset for offset, logged, _ in outcomes if logged])
     assert not wrong, "; ".join(wrong)
-    assert any(logged for _, logged, _ in outcomes) and not all(logged for _, logged, _ in outcomes), \
-        f"the sweep did not cross the clear: {outcomes}"
+    logged_at = [logged for _, logged, _ in outcomes]
+    assert any(logged_at) and not all(logged_at), f"the sweep did not cross the clear: {outcomes}"
 
 
 @cocotb.test()
