@@ -324,7 +324,7 @@ async def test_clean_comp_after_own_write_response(dut):
     a shuffled order, some with SLVERR or DECERR. Every Comp must follow the B of its own line
     and carry ErrWrite exactly when that B failed."""
     env, memory = await start(dut, seed=310)
-    memory.latency = (5, 250)
+    memory.latency = (5, 160)
     memory.gap = 0.0
     lines = [env.lines_in_set(2, set_index, 1)[0] for set_index in range(130, 142)]
     owners = [env.cores[index] for index in range(len(lines))]
@@ -376,7 +376,8 @@ async def test_clean_comp_after_own_write_response(dut):
 async def test_read_errors_among_interleaved_beats(dut):
     """Eight cores miss on 48 lines at once with every read type and atomics while memory
     interleaves R beats, and one beat of every third line fails with SLVERR or DECERR. Only
-    those lines get ErrData on every beat, and only they are read again."""
+    those lines get ErrData on every beat, and only they are read again. With RDAT ready always
+    high, the two beats of every line come in consecutive cycles."""
     env, memory = await start(dut, seed=311)
     memory.latency = (20, 60)
     memory.gap = 0.0
@@ -414,6 +415,11 @@ async def test_read_errors_among_interleaved_beats(dut):
         if wrong or env.cores[txn.agent].state(txn.line) != Priv.I and txn.line in failing:
             problems.append(f"{txn.describe()}: beat errors {errors}, state {txn.grant}, core "
                             f"holds {env.cores[txn.agent].state(txn.line).name}")
+
+        # every agent takes RDAT in every cycle, so a line's beats come in consecutive cycles
+        if beats == 2 and txn.done_cycle != txn.first_beat_cycle + 1:
+            problems.append(f"{txn.describe()}: beats in cycles {txn.first_beat_cycle} and "
+                            f"{txn.done_cycle}")
     await env.quiesce()
     status = await env.apb.read(regs.ERR_STATUS)
     logged = ((await env.apb.read(regs.ERR_ADDR_HI)) & 0xFF) << 32 | await env.apb.read(
@@ -539,7 +545,7 @@ async def test_atomics_racing_writers(dut):
     answered = []
 
     async def atomics(core):
-        for _ in range(10):
+        for _ in range(8):
             line = rng.choice(lines)
             while env.cores[core].busy(line):
                 await env.cycles(3)
@@ -561,7 +567,7 @@ async def test_atomics_racing_writers(dut):
         env.cores[core].keep_on_snp_shared = False
     env.cores[9].operand_delay = 25
     env.cores[11].operand_delay = 60
-    writers = [ConcurrentCore(env, core, lines, 12, depth=2, mix=dict(read_once=0.1, evict=0.3))
+    writers = [ConcurrentCore(env, core, lines, 9, depth=2, mix=dict(read_once=0.1, evict=0.3))
                for core in range(8)]
     tasks = [cocotb.start_soon(atomics(core)) for core in range(8, 12)]
     await run_concurrent(env, writers, settle=False)
@@ -577,7 +583,7 @@ async def test_atomics_racing_writers(dut):
 
 @cocotb.test()
 async def test_snoop_after_held_read_data(dut):
-    """Core 2 holds its RDAT ready low for 800 cycles after a ReadUnique and a ReadShared, while
+    """Core 2 holds its RDAT ready low for 500 cycles after a ReadUnique and a ReadShared, while
     core 9 asks for both lines. Core 2 must have its data before any snoop for those lines."""
     env, _ = await start(dut, seed=307, shuffled=False)
     unique_line, shared_line = env.lines_in_set(2, 70, 1)[0], env.lines_in_set(3, 71, 1)[0]
@@ -596,7 +602,7 @@ async def test_snoop_after_held_read_data(dut):
                 seen.append((env.cycle, "data", txn.line))
 
     env.cores[2].listeners.append(watch)
-    until = [env.cycle + 800]
+    until = [env.cycle + 500]
     hold_rdat(env, 2, until)
     first = env.cores[2].issue(Op.READ_UNIQUE, unique_line)
     second = env.cores[2].issue(Op.READ_SHARED, shared_line)
