@@ -268,7 +268,10 @@ and 40 writes can be outstanding on one master, and IDs are never reused
 before their last R beat or their B. Read data may return in any order across
 IDs, and beats of different IDs may be interleaved. Write data leaves in the
 order of the write addresses, without interleaving. ``m_axi_rready_o`` and
-``m_axi_bready_o`` can be low for a cycle at a time.
+``m_axi_bready_o`` are low only while the slice's two-entry R or B buffer is
+full. The R buffer drains into the line buffers, whose write port serves snoop
+data and array reads first, so under snoop and hit traffic
+``m_axi_rready_o`` can stay low for several cycles.
 
 A slice never has two writes to one line outstanding, and never reads a line
 while a write to it is outstanding, because the writeback entry keeps its
@@ -1923,8 +1926,10 @@ A WriteStash whose offer finishes without sending data gives the target's
 line back at that point, not at its retirement. A
 slice admits a request only while the agent's lines and its requests waiting
 in the slice stay below 8. An agent therefore holds at most 8 of the 48 lines
-of a slice's response queue, and has at most 8 requests that can return data
-in one slice at once, whatever its tracker limit. A WriteStash already on its
+of a slice's response queue, whatever its tracker limit. A line no longer
+counts once it has left the queue, and the agent's output FIFO in the router
+holds two more lines, so an agent that stops taking RDAT can have up to 10
+requests admitted by one slice whose data it has not yet taken. A WriteStash already on its
 way when its target reached the cap still comes in, so a target core can pass
 8 by at most 7 stash offers.
 

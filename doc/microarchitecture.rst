@@ -537,7 +537,7 @@ agent's room below 8, and the arbiter keeps the allowance within that room
 less the agent's requests still on their way. An agent therefore never holds
 more than 8 lines, and four agents that stop taking their data hold at most 32
 and leave 16 to the others. The price is that an agent has at most 8 requests
-that can return data in one slice at once. A WriteStash already on its way
+in one slice whose data has not left the response queue. A WriteStash already on its way
 when its target reached 8 still comes in.
 
 Read beats are decoded in the sink stage. Correctable errors are corrected on
