@@ -883,17 +883,20 @@ async def test_reset_in_mid_scrub(dut):
     assert scrub == regs.SCRUB_CTRL_RESET, f"RegScrubCtrl read {scrub:#x} after reset"
     assert corrected == 0 and flush_status == 0, (corrected, flush_status)
 
-    # initialization left every way invalid, so a whole walk counts nothing
+    # One walk shows both that the old lines are gone and that a new line is found. The
+    # new line sits halfway through the walk, which reaches it some 10,000 cycles after
+    # the fill, so any further correction comes from a line that is gone.
+    planted_set = env.sets // 2
+    lines = await plant(env, 2, planted_set, 1, bad={0})
     bound = scrub_bound(env, interval, env.sets * 16, 1)
-    _, seen = await watch_count(env, 1, bound + SEEN_MARGIN)
-    assert seen == 0, f"the walk after reset counted {seen} corrections in lines that are gone"
-    assert (await env.apb.read(regs.ERR_STATUS)) & 1 == 0
-
-    # a line planted now is found within one walk
-    lines = await plant(env, 2, 3, 1, bad={0})
-    _, seen = await watch_count(env, 1, bound + SEEN_MARGIN)
+    times, seen = await watch_count(env, 2, bound + SEEN_MARGIN)
     await scrub_off(env, interval)
+    assert seen <= 1, f"the walk after reset counted {seen} corrections, one line was planted"
     assert seen == 1, "a line planted after the reset was not corrected within one walk"
+    due = scrub_bound(env, interval, position(planted_set, 0) + 1, 1) + SEEN_MARGIN
+    assert times[0] <= due, f"the planted line was corrected {times[0]} cycles after its fill, " \
+        f"bound {due}"
+    assert (await env.apb.read(regs.ERR_STATUS)) & 1 == 0
     assert await read_gains(env, lines) == [0]
 
 
