@@ -791,13 +791,18 @@ async def test_scrub_beside_full_rate_traffic(dut):
 async def test_scrub_during_range_flush(dut):
     """Scrub enabled while a CleanInvalid range runs: both finish, and DONE shows only the flush."""
     env = await setup(dut, latency=FILL_LATENCY, private_capacity=1000, max_cycles=400_000)
-    outside = []
-    for slice_index in range(env.num_slices):
-        lines = await plant(env, slice_index, 100 + 20 * slice_index, 3, bad={2})
-        outside.append(lines[2])
-
     first = 0x5_0000
     lines = list(range(first, first + 256))
+
+    # The range fills sets 0 to 63 of every slice. The planted lines sit just beyond
+    # them, where the walk arrives thousands of cycles after the flush has ended.
+    outside = []
+    for slice_index in range(env.num_slices):
+        placed = await plant(env, slice_index, 64 + 4 * slice_index, 3, bad={2})
+        outside.append(placed[2])
+    range_sets = {env.model.map.set_of(line) for line in lines}
+    assert max(range_sets) < 64, f"the range reaches set {max(range_sets)}"
+
     streams = [ConcurrentCore(env, core, lines, 16, depth=6) for core in range(16)]
     for stream in streams:
         env.hooks.append(stream.tick)
