@@ -261,12 +261,15 @@ async def test_flush_invalid_values(dut):
     # one line is a valid range, and a start while busy is refused
     await set_range(env, 0x5000, 0x5000)
     await flush(env, FLUSH_CLEAN_INVALID)
-    await set_range(env, 0x6000, 0x6000 + 4095)
+    # An empty cache flushes about a line a cycle, so 1,024 lines stay BUSY well past
+    # the three transfers below.
+    await set_range(env, 0x6000, 0x6000 + 1023)
     await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_INVALID << 1)
-    assert (await env.apb.read(regs.FLUSH_STATUS)) & BUSY, "BUSY clear during a 4096-line flush"
+    assert (await env.apb.read(regs.FLUSH_STATUS)) & BUSY, "BUSY clear during a 1024-line flush"
     await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_WAY << 1, expect_error=True)
     await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_SHARED << 1, expect_error=True)
-    status, _ = await wait_flush(env, limit=50_000)
+    status, cycles = await wait_flush(env, limit=50_000)
+    env.report("cycles for a range flush of 1024 lines that the cache does not hold", cycles)
     assert status == DONE, f"status {status:#x}"
     await env.apb.write(regs.FLUSH_CTRL, START | 3 << 1, expect_error=True)
     assert await env.apb.read(regs.FLUSH_STATUS) == DONE, "a refused start cleared DONE"
