@@ -15,6 +15,9 @@ FLUSH_WAY, FLUSH_CLEAN_SHARED, FLUSH_CLEAN_INVALID = 0, 1, 2
 BUSY, DONE, ERROR = 1, 2, 4
 SCRUB_ENABLE = 1
 RUN_TIMEOUT = 1200
+# Fills made one at a time before a scenario, and the reads that check the lines
+# after it, get a 20-cycle memory latency. No check depends on when memory answers them.
+FILL_LATENCY = 20
 
 
 def way_value(slice_index, set_index, way):
@@ -62,6 +65,11 @@ def delta(env, before, key):
 
 def memory_is_latest(env, line):
     return env.memory.store.line(line) == env.scoreboard.current(line)
+
+
+def read_latency(env, cycles):
+    for part in env.memory.slices:
+        part.latency = cycles
 
 
 async def read_all(env, lines):
@@ -282,9 +290,11 @@ async def test_reset_in_mid_flush(dut):
     """Reset during a range flush, then a flush started in the first cycles APB can be written."""
     env = await setup(dut)
     lines = list(range(0x3_0000, 0x3_0000 + 2048))
+    read_latency(env, FILL_LATENCY)
     for core, line in enumerate(lines[:64:4]):
         await env.run(core % 16, Op.READ_UNIQUE, line)
         env.cores[core % 16].store(line)
+    read_latency(env, env.latency)
     await set_range(env, lines[0], lines[-1])
     await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_INVALID << 1)
     await env.cycles(150)
@@ -332,8 +342,10 @@ async def test_range_flush_of_lines_beside_others(dut):
     env = await setup(dut)
     inside = list(range(0x6_0000, 0x6_0000 + 16))
     outside = list(range(0x7_0000, 0x7_0000 + 16))
+    read_latency(env, FILL_LATENCY)
     for line in outside + inside:
         await env.run(16, Op.READ_ONCE, line)
+    read_latency(env, env.latency)
     await env.run(2, Op.READ_UNIQUE, outside[5])
     env.cores[2].store(outside[5])
     await env.evict(2, outside[5])
@@ -358,8 +370,10 @@ async def test_range_clean_shared_beside_others(dut):
     env = await setup(dut)
     inside = list(range(0x6_0000, 0x6_0000 + 16))
     outside = list(range(0x7_0000, 0x7_0000 + 16))
+    read_latency(env, FILL_LATENCY)
     for line in outside + inside:
         await env.run(16, Op.READ_ONCE, line)
+    read_latency(env, env.latency)
     dirty_inside, dirty_outside = inside[2::5], outside[1::5]
     for core, line in enumerate(dirty_inside + dirty_outside):
         await env.run(core, Op.READ_UNIQUE, line)
@@ -441,9 +455,11 @@ async def test_flush_steps_do_not_count_for_agent_zero(dut):
     await env.apb.write(regs.TRACKER_LIMIT, 2)
     await env.cycles(regs.CONFIG_DELAY + 4)
     lines = list(range(0x4_0000, 0x4_0000 + 1024))
+    read_latency(env, FILL_LATENCY)
     for core, line in enumerate(lines[:256:8]):
         await env.run(1 + core % 15, Op.READ_UNIQUE, line)
         env.cores[1 + core % 15].store(line)
+    read_latency(env, env.latency)
 
     first = env.cores[0]
     first.withhold_comp_ack = True
@@ -464,6 +480,7 @@ async def test_flush_steps_do_not_count_for_agent_zero(dut):
     await env.quiesce()
     assert served == 2, f"core 0 had {served} requests served at once with a limit of 2"
     assert not status & ERROR
+    read_latency(env, FILL_LATENCY)
     await final_sweep(env, lines[:256:8])
 
 
@@ -478,9 +495,6 @@ VALID_STEP = 40  # longest tracker hold of a step on a valid way, idle slice
 # counting pipeline and our polling, so a found time may pass its bound by this.
 SEEN_MARGIN = 100
 POLL_SLACK = 16
-# The walk tests fill up to 180 lines one at a time before the walk starts. None of
-# their checks depends on memory timing, so memory answers them in 20 cycles.
-FILL_LATENCY = 20
 
 
 def scrub_bound(env, interval, steps, valid=0, loaded=False):
