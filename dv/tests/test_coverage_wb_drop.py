@@ -15,6 +15,7 @@ REQUESTERS = (8, 9)
 # every round takes two sets of its own, so neither holds lines of an earlier round
 FIRST_SET = 180
 RUN_TIMEOUT = 1200
+SWEEP_LATENCY = 20
 
 
 def drop_watch(env):
@@ -38,6 +39,11 @@ def drop_watch(env):
 
     env.hooks.append(watch)
     return watch, counts
+
+
+def read_latency(env, cycles):
+    for part in env.memory.slices:
+        part.latency = cycles
 
 
 async def fill(env, owners, lines, dirty):
@@ -109,7 +115,12 @@ async def drop_round(env, first_set, counts):
 
     errors = [txn.describe() for txn in misses if txn.err != Err.NONE]
     assert not errors, f"misses answered with errors: {errors[:4]}"
+
+    # The sweep reads the lines one at a time and checks only their data, so memory
+    # answers its misses in 20 cycles. The next round gets the usual latency back.
+    read_latency(env, SWEEP_LATENCY)
     await final_sweep(env, dirty + clean + newcomers)
+    read_latency(env, env.latency)
     env.scoreboard.check_quiet()
     return held
 
