@@ -11,6 +11,7 @@ BANKS = 4
 PHASES = 6
 # six phases when the banks never line up
 RUN_TIMEOUT = 1800
+WARM_UP_LATENCY = 20
 
 
 def bank_watch(env):
@@ -25,6 +26,11 @@ def bank_watch(env):
 
     env.hooks.append(watch)
     return watch, histogram
+
+
+def read_latency(env, cycles):
+    for part in env.memory.slices:
+        part.latency = cycles
 
 
 def lines_by_bank(env, lines):
@@ -49,8 +55,12 @@ async def test_each_sink_on_its_own_bank(dut):
     env = await setup(dut, ordered=True, seed=58, hang_cycles=40_000, max_cycles=1_000_000)
     lines = [line for set_index in range(200, 208)
              for line in env.lines_in_set(SLICE, set_index, 16)]
+
+    # The warm-up misses only place the lines, so memory answers them in 20 cycles
+    read_latency(env, WARM_UP_LATENCY)
     for index, line in enumerate(lines):
         await env.run(env.cores[index % 16], Op.READ_ONCE, line)
+    read_latency(env, env.latency)
     groups = lines_by_bank(env, lines)
 
     # The model follows only ordered requests, and from here on no line moves
