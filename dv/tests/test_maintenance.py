@@ -15,6 +15,9 @@ FLUSH_WAY, FLUSH_CLEAN_SHARED, FLUSH_CLEAN_INVALID = 0, 1, 2
 BUSY, DONE, ERROR = 1, 2, 4
 SCRUB_ENABLE = 1
 RUN_TIMEOUT = 1200
+# Fills made one at a time before a scenario, and the reads that check the lines
+# after it, get a 20-cycle memory latency. No check depends on when memory answers them.
+FILL_LATENCY = 20
 
 
 def way_value(slice_index, set_index, way):
@@ -62,6 +65,11 @@ def delta(env, before, key):
 
 def memory_is_latest(env, line):
     return env.memory.store.line(line) == env.scoreboard.current(line)
+
+
+def read_latency(env, cycles):
+    for part in env.memory.slices:
+        part.latency = cycles
 
 
 async def read_all(env, lines):
@@ -261,12 +269,15 @@ async def test_flush_invalid_values(dut):
     # one line is a valid range, and a start while busy is refused
     await set_range(env, 0x5000, 0x5000)
     await flush(env, FLUSH_CLEAN_INVALID)
-    await set_range(env, 0x6000, 0x6000 + 4095)
+    # An empty cache flushes about a line a cycle, so 1,024 lines stay BUSY well past
+    # the three transfers below.
+    await set_range(env, 0x6000, 0x6000 + 1023)
     await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_INVALID << 1)
-    assert (await env.apb.read(regs.FLUSH_STATUS)) & BUSY, "BUSY clear during a 4096-line flush"
+    assert (await env.apb.read(regs.FLUSH_STATUS)) & BUSY, "BUSY clear during a 1024-line flush"
     await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_WAY << 1, expect_error=True)
     await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_SHARED << 1, expect_error=True)
-    status, _ = await wait_flush(env, limit=50_000)
+    status, cycles = await wait_flush(env, limit=50_000)
+    env.report("cycles for a range flush of 1024 lines that the cache does not hold", cycles)
     assert status == DONE, f"status {status:#x}"
     await env.apb.write(regs.FLUSH_CTRL, START | 3 << 1, expect_error=True)
     assert await env.apb.read(regs.FLUSH_STATUS) == DONE, "a refused start cleared DONE"
@@ -279,9 +290,11 @@ async def test_reset_in_mid_flush(dut):
     """Reset during a range flush, then a flush started in the first cycles APB can be written."""
     env = await setup(dut)
     lines = list(range(0x3_0000, 0x3_0000 + 2048))
+    read_latency(env, FILL_LATENCY)
     for core, line in enumerate(lines[:64:4]):
         await env.run(core % 16, Op.READ_UNIQUE, line)
         env.cores[core % 16].store(line)
+    read_latency(env, env.latency)
     await set_range(env, lines[0], lines[-1])
     await env.apb.write(regs.FLUSH_CTRL, START | FLUSH_CLEAN_INVALID << 1)
     await env.cycles(150)
@@ -329,8 +342,10 @@ async def test_range_flush_of_lines_beside_others(dut):
     env = await setup(dut)
     inside = list(range(0x6_0000, 0x6_0000 + 16))
     outside = list(range(0x7_0000, 0x7_0000 + 16))
+    read_latency(env, FILL_LATENCY)
     for line in outside + inside:
         await env.run(16, Op.READ_ONCE, line)
+    read_latency(env, env.latency)
     await env.run(2, Op.READ_UNIQUE, outside[5])
     env.cores[2].store(outside[5])
     await env.evict(2, outside[5])
@@ -355,8 +370,10 @@ async def test_range_clean_shared_beside_others(dut):
     env = await setup(dut)
     inside = list(range(0x6_0000, 0x6_0000 + 16))
     outside = list(range(0x7_0000, 0x7_0000 + 16))
+    read_latency(env, FILL_LATENCY)
     for line in outside + inside:
         await env.run(16, Op.READ_ONCE, line)
+    read_latency(env, env.latency)
     dirty_inside, dirty_outside = inside[2::5], outside[1::5]
     for core, line in enumerate(dirty_inside + dirty_outside):
         await env.run(core, Op.READ_UNIQUE, line)
@@ -438,9 +455,11 @@ async def test_flush_steps_do_not_count_for_agent_zero(dut):
     await env.apb.write(regs.TRACKER_LIMIT, 2)
     await env.cycles(regs.CONFIG_DELAY + 4)
     lines = list(range(0x4_0000, 0x4_0000 + 1024))
+    read_latency(env, FILL_LATENCY)
     for core, line in enumerate(lines[:256:8]):
         await env.run(1 + core % 15, Op.READ_UNIQUE, line)
         env.cores[1 + core % 15].store(line)
+    read_latency(env, env.latency)
 
     first = env.cores[0]
     first.withhold_comp_ack = True
@@ -461,6 +480,7 @@ async def test_flush_steps_do_not_count_for_agent_zero(dut):
     await env.quiesce()
     assert served == 2, f"core 0 had {served} requests served at once with a limit of 2"
     assert not status & ERROR
+    read_latency(env, FILL_LATENCY)
     await final_sweep(env, lines[:256:8])
 
 
@@ -475,9 +495,6 @@ VALID_STEP = 40  # longest tracker hold of a step on a valid way, idle slice
 # counting pipeline and our polling, so a found time may pass its bound by this.
 SEEN_MARGIN = 100
 POLL_SLACK = 16
-# The walk tests fill up to 180 lines one at a time before the walk starts. None of
-# their checks depends on memory timing, so memory answers them in 20 cycles.
-FILL_LATENCY = 20
 
 
 def scrub_bound(env, interval, steps, valid=0, loaded=False):
@@ -791,13 +808,18 @@ async def test_scrub_beside_full_rate_traffic(dut):
 async def test_scrub_during_range_flush(dut):
     """Scrub enabled while a CleanInvalid range runs: both finish, and DONE shows only the flush."""
     env = await setup(dut, latency=FILL_LATENCY, private_capacity=1000, max_cycles=400_000)
-    outside = []
-    for slice_index in range(env.num_slices):
-        lines = await plant(env, slice_index, 100 + 20 * slice_index, 3, bad={2})
-        outside.append(lines[2])
-
     first = 0x5_0000
     lines = list(range(first, first + 256))
+
+    # The range fills sets 0 to 63 of every slice. The planted lines sit just beyond
+    # them, where the walk arrives thousands of cycles after the flush has ended.
+    outside = []
+    for slice_index in range(env.num_slices):
+        placed = await plant(env, slice_index, 64 + 4 * slice_index, 3, bad={2})
+        outside.append(placed[2])
+    range_sets = {env.model.map.set_of(line) for line in lines}
+    assert max(range_sets) < 64, f"the range reaches set {max(range_sets)}"
+
     streams = [ConcurrentCore(env, core, lines, 16, depth=6) for core in range(16)]
     for stream in streams:
         env.hooks.append(stream.tick)
@@ -883,17 +905,20 @@ async def test_reset_in_mid_scrub(dut):
     assert scrub == regs.SCRUB_CTRL_RESET, f"RegScrubCtrl read {scrub:#x} after reset"
     assert corrected == 0 and flush_status == 0, (corrected, flush_status)
 
-    # initialization left every way invalid, so a whole walk counts nothing
+    # One walk shows both that the old lines are gone and that a new line is found. The
+    # new line sits halfway through the walk, which reaches it some 10,000 cycles after
+    # the fill, so any further correction comes from a line that is gone.
+    planted_set = env.sets // 2
+    lines = await plant(env, 2, planted_set, 1, bad={0})
     bound = scrub_bound(env, interval, env.sets * 16, 1)
-    _, seen = await watch_count(env, 1, bound + SEEN_MARGIN)
-    assert seen == 0, f"the walk after reset counted {seen} corrections in lines that are gone"
-    assert (await env.apb.read(regs.ERR_STATUS)) & 1 == 0
-
-    # a line planted now is found within one walk
-    lines = await plant(env, 2, 3, 1, bad={0})
-    _, seen = await watch_count(env, 1, bound + SEEN_MARGIN)
+    times, seen = await watch_count(env, 2, bound + SEEN_MARGIN)
     await scrub_off(env, interval)
+    assert seen <= 1, f"the walk after reset counted {seen} corrections, one line was planted"
     assert seen == 1, "a line planted after the reset was not corrected within one walk"
+    due = scrub_bound(env, interval, position(planted_set, 0) + 1, 1) + SEEN_MARGIN
+    assert times[0] <= due, f"the planted line was corrected {times[0]} cycles after its fill, " \
+        f"bound {due}"
+    assert (await env.apb.read(regs.ERR_STATUS)) & 1 == 0
     assert await read_gains(env, lines) == [0]
 
 
