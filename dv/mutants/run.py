@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import re
 import shutil
@@ -159,7 +160,10 @@ def apply_row(copy, row):
 
 def baseline(test, base, work, logs, timeout):
     """The catching test on the unmodified copy."""
+    # A single-simulation command is too long for a folder name, so it is cut and keeps a hash
     name = re.sub(r"[^A-Za-z0-9]+", "_", test).strip("_")
+    if len(name) > 80:
+        name = name[:64] + "_" + hashlib.sha1(test.encode()).hexdigest()[:12]
     copy = work / f"baseline-{name}"
     shutil.copytree(base, copy, symlinks=True)
     log = logs / f"baseline.{name}.log"
