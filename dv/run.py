@@ -147,6 +147,28 @@ def assertion_summary(log):
     return ": " + "; ".join(f"{key} (x{count})" for key, count in sorted(counts.items()))
 
 
+def run_timed(command, cwd, env, log, timeout):
+    """Exit code of the command, or None when it ran past the timeout, and its CPU seconds.
+
+    We reap the child with wait4 rather than through subprocess, because its resource
+    usage is the only CPU figure that does not depend on what else the machine runs.
+    """
+    process = subprocess.Popen(command, cwd=cwd, env=env, stdout=log, stderr=subprocess.STDOUT,
+                               start_new_session=True)
+    deadline = time.monotonic() + timeout if timeout else None
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if deadline is not None and time.monotonic() > deadline:
+            process.kill()
+            _, status, usage = os.wait4(process.pid, 0)
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.2)
+
+
 def run_cocotb(module, test, parameters, build_root, timeout, variant=""):
     build = build_root / f"{module}.{test}{variant}"
     shutil.rmtree(build, ignore_errors=True)
@@ -177,18 +199,17 @@ def run_cocotb(module, test, parameters, build_root, timeout, variant=""):
     start = time.monotonic()
     with open(build / "log.txt", "w") as log:
         try:
-            result = subprocess.run(command, cwd=build, env=env, stdout=log,
-                                    stderr=subprocess.STDOUT, timeout=timeout,
-                                    start_new_session=True)
-        except subprocess.TimeoutExpired:
-            return "fail", f"timed out after {timeout} s", time.monotonic() - start
+            returncode, cpu = run_timed(command, build, env, log, timeout)
         except OSError as error:
             return "fail", f"could not start the simulator: {error}", 0.0
     elapsed = time.monotonic() - start
+    (build / "cpu.txt").write_text(f"{cpu:.1f}\n")
+    if returncode is None:
+        return "fail", f"timed out after {timeout} s", elapsed
     (build / "elapsed.txt").write_text(f"{elapsed:.1f}\n")
     results = build / "results.xml"
     if not results.exists():
-        return "fail", f"no results file (exit {result.returncode}, see {build / 'log.txt'})", elapsed
+        return "fail", f"no results file (exit {returncode}, see {build / 'log.txt'})", elapsed
     try:
         cases = ElementTree.parse(results).getroot().iter("testcase")
         outcome = None
@@ -209,8 +230,8 @@ def run_cocotb(module, test, parameters, build_root, timeout, variant=""):
         return "fail", f"unreadable results file: {error}", elapsed
     if outcome is None:
         return "fail", "test missing from the results file", elapsed
-    if outcome[0] == "pass" and result.returncode != 0:
-        return "fail", (f"simulator exited {result.returncode} after the checks passed"
+    if outcome[0] == "pass" and returncode != 0:
+        return "fail", (f"simulator exited {returncode} after the checks passed"
                         f"{assertion_summary(build / 'log.txt')}"), elapsed
     return outcome[0], outcome[1], elapsed
 
@@ -228,16 +249,22 @@ def known_issue(issues, name, exact=False):
 
 
 def longest_first(jobs, build_root):
-    """Start the tests that took longest last time first, so the long tail runs side by side."""
+    """Start the tests that took longest last time first, so the long tail runs side by side.
+
+    The CPU time of the last run ranks a test where it was recorded, because the wall time
+    grows with the load of the machine. A test without a record ranks by its module's
+    timeout.
+    """
     def last_time(job):
         module, test = job[0], job[1]
         if test is None:
             return 0.0
-        record = build_root / f"{module}.{test}" / "elapsed.txt"
-        try:
-            return float(record.read_text())
-        except (OSError, ValueError):
-            return float(job[3] or 0)
+        for record in ("cpu.txt", "elapsed.txt"):
+            try:
+                return float((build_root / f"{module}.{test}" / record).read_text())
+            except (OSError, ValueError):
+                continue
+        return float(job[3] or 0)
     return sorted(jobs, key=last_time, reverse=True)
 
 
@@ -362,6 +389,15 @@ def main():
             for line in log.read_text(errors="replace").splitlines():
                 if line.startswith("MEASURED "):
                     print(f"{name}: {line[len('MEASURED '):]}")
+
+    cpu = []
+    for name in results:
+        try:
+            cpu.append(float((build_root / name / "cpu.txt").read_text()))
+        except (OSError, ValueError):
+            continue
+    if cpu:
+        print(f"{sum(cpu) / 60:.1f} CPU minutes in {len(cpu)} simulator runs")
 
     passed = failed = known = 0
     for name in sorted(results):
