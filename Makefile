@@ -22,9 +22,19 @@ all: lint elab test
 # mutants. The coverage run is the second start of every reduced-build test,
 # from random two-state values. The Verilator lint of the full build takes
 # about 4 GB, as does each full-size simulation, so the two are kept apart.
+# On fewer than 8 cores the job counts shrink, because every test and proof
+# limit is wall-clock time and more jobs than cores only stretch each run.
+CORES := $(shell nproc 2>/dev/null || echo 2)
+CI_SMALL := $(shell [ $(CORES) -lt 8 ] && echo 1)
+CI_TEST_JOBS := $(if $(CI_SMALL),2,5)
+CI_COVERAGE_JOBS := $(if $(CI_SMALL),1,3)
+CI_FORMAL_JOBS := $(if $(CI_SMALL),1,4)
+CI_MUTANT_JOBS := $(if $(CI_SMALL),2,$(CORES))
+
 ci:
-	$(MAKE) -j8 lint-slang-FULL lint-slang-REDUCED elab formal test coverage TEST_JOBS=5 JOBS=3
-	$(MAKE) -j3 lint-verilator-FULL lint-verilator-REDUCED mutants
+	$(MAKE) -j8 lint-slang-FULL lint-slang-REDUCED elab formal test coverage \
+	  TEST_JOBS=$(CI_TEST_JOBS) JOBS=$(CI_COVERAGE_JOBS) FORMAL_JOBS=$(CI_FORMAL_JOBS)
+	$(MAKE) -j3 lint-verilator-FULL lint-verilator-REDUCED mutants MUTANT_JOBS=$(CI_MUTANT_JOBS)
 
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
@@ -73,11 +83,15 @@ soak:
 	  echo "$$failed of $(SOAK_SEEDS) seeds failed"; test $$failed -eq 0
 
 # SymbiYosys proofs of small units; every task must pass
+FORMAL_JOBS ?= 4
+
 formal:
-	formal/run.sh $(BUILD)
+	FORMAL_JOBS=$(FORMAL_JOBS) formal/run.sh $(BUILD)
+
+MUTANT_JOBS ?= $(CORES)
 
 mutants:
-	python3 dv/mutants/run.py $(MUTANTS)
+	python3 dv/mutants/run.py -j $(MUTANT_JOBS) $(MUTANTS)
 
 # Planted bugs that must make the named checker assertions fire, outside CI
 assertion-bugs:
