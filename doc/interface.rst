@@ -1677,7 +1677,9 @@ slices initialize. ``PSLVERR`` is returned for:
 
 - An address that is not in the map, including bits 1:0 not zero and
   per-slice registers of slices at or above ``NUM_SLICES``.
-- A write to a read-only register.
+- A write to a read-only register. A register with at least one writable
+  field (RegFlushStatus, RegErrStatus and RegIrqStatus, for example) takes
+  every write, and its RO fields ignore the bits written to them.
 - A write of a value the register marks invalid.
 
 A transfer answered with ``PSLVERR`` changes nothing, and a read answered with
