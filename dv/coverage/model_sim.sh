@@ -33,8 +33,10 @@ done
 
 export COCOTB_TOPLEVEL=$toplevel
 export COCOTB_TEST_MODULES=$modules
-export PYGPI_PYTHON_BIN=$(cocotb-config --python-bin)
-export GPI_USERS="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)"
+# Each cocotb-config call starts Python through the pyenv shim (about 0.4 s of
+# CPU), so the runner asks once and passes the answers down.
+export PYGPI_PYTHON_BIN=${SMN_COCOTB_PYTHON:-$(cocotb-config --python-bin)}
+export GPI_USERS=${SMN_COCOTB_GPI_USERS:-"$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)"}
 export COCOTB_TRUST_INERTIAL_WRITES=1
 
 # A raised error limit lets the run finish after a failed assertion, so the

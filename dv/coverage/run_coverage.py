@@ -144,8 +144,8 @@ def build_model(build, jobs, exclusions):
     stamp = model / "stamp"
     # the job count changes how the model is built, not the model
     jobs_at = command.index("--verilate-jobs")
-    digest = source_digest(command[:jobs_at] + command[jobs_at + 2:], files,
-                           [HERE / "model.vlt", uncounted])
+    digest = source_digest(command[:jobs_at] + command[jobs_at + 2:] + list(OPTIMIZATION),
+                           files, [HERE / "model.vlt", uncounted])
     if binary.exists() and stamp.exists() and stamp.read_text() == digest:
         print(f"model is up to date: {binary}", flush=True)
         return binary, parameters
@@ -229,6 +229,9 @@ def run_tests(runs, binary, parameters, build, jobs, timeout):
     os.environ["SMN_COCOTB_SIM"] = str(HERE / "model_sim.sh")
     os.environ["SMN_COVERAGE_MODEL"] = str(binary)
     os.environ["SMN_COVERAGE_PARAMETERS"] = " ".join(parameters)
+    os.environ["SMN_COCOTB_PYTHON"] = cocotb_config("--python-bin")
+    os.environ["SMN_COCOTB_GPI_USERS"] = (f"{cocotb_config('--libpython')};"
+                                          f"{cocotb_config('--pygpi-entry-point')}")
     tests = build / "tests"
     results = {}
     # the longest tests of the last run start first, so the tail runs side by side
