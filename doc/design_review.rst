@@ -433,7 +433,11 @@ Review before release
 Before release the block was run under a soak test that mixes every kind of
 traffic with flushes, scrub, configuration changes and error injection
 (``test_soak``), the slice was laid out a second time, and the last gaps of
-the coverage plan were closed. These are the findings and what checks each.
+the coverage plan were closed. Two probe modules were then written from the
+specification and the top-level ports alone (``test_probe_coherence`` and
+``test_probe_controls``, 28 tests). They found no design fault, and three
+sentences of the specification that needed to change. These are the
+findings and what checks each.
 
 .. list-table::
    :header-rows: 1
@@ -489,3 +493,28 @@ the coverage plan were closed. These are the findings and what checks each.
      - The block script reads the nested make's error line too, and signoff
        fails on an unconstrained port or endpoint.
      - ``make pnr`` (a signoff that exits 4 is recorded as 4).
+   * - W6
+     - The interface said ``m_axi_rready_o`` is low for a cycle at a time.
+       Under snoop and hit traffic it stayed low for two cycles, while the R
+       buffer waited for the line buffers' write port.
+     - Specification
+     - The interface now says when R and B ready drop and that R ready can
+       stay low for several cycles.
+     - ``test_probe_coherence.test_memory_answers_out_of_order`` (reports
+       the longest stretch).
+   * - W7
+     - The interface said an agent has at most 8 requests that can return
+       data in one slice. A core that stops taking RDAT had 10 admitted,
+       because two lines wait in its output FIFO in the router and no longer
+       count.
+     - Specification
+     - The interface states the cap for lines in the response queue and the
+       two lines beyond it.
+     - ``test_probe_coherence.test_response_line_cap`` (expects 10).
+   * - W8
+     - The interface did not say whether a write to the RO fields of a
+       register with writable fields (RegErrStatus, for example) gets
+       ``PSLVERR``.
+     - Specification
+     - Such writes are taken and the RO fields ignore them.
+     - No test. Listed in the README's known issues.
