@@ -6,6 +6,8 @@ from tb.env import setup
 from tb.traffic import ConcurrentCore, final_sweep, run_concurrent
 
 WRITEBACK_ENTRIES = 40
+# about 570 CPU seconds, past the default limit on a loaded machine
+RUN_TIMEOUT = 1200
 
 
 @cocotb.test()

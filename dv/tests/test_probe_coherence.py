@@ -37,15 +37,22 @@ class ShuffledMemory:
         self.interleaved_reads = 0
         self.reordered_writes = 0
         self.write_responses = {}
+        self.serving = set()
         for part in env.memory.slices:
             part.read_if._process_read = lambda part=part: self._reads(part)
             part.write_if._process_write = lambda part=part: self._writes(part)
+            # The library starts its processes when it is built and restarts them only
+            # after an edge of rst_n. A start with rst_n already low has none, so we
+            # restart them here, or the library's in-order memory would keep serving.
+            part.read_if.assert_reset()
+            part.write_if.assert_reset()
 
     def _fail(self, message):
         self.env.scoreboard.fail(message)
 
     async def _reads(self, part):
         env = self.env
+        self.serving.add(("read", part.slice_index))
         port = part.read_if
         waiting = []
         busy_ids = set()
@@ -107,6 +114,7 @@ class ShuffledMemory:
 
     async def _writes(self, part):
         env = self.env
+        self.serving.add(("write", part.slice_index))
         port = part.write_if
         written = []
         busy_ids = set()
@@ -249,6 +257,10 @@ async def start(dut, shuffled=True, **settings):
     memory = ShuffledMemory(env) if shuffled else None
     await env.start()
     await env.wait_credits()
+    if memory is not None:
+        ports = len(env.memory.slices)
+        assert len(memory.serving) == 2 * ports, (
+            f"the shuffled memory serves {len(memory.serving)} of {2 * ports} ports")
     return env, memory
 
 
