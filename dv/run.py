@@ -326,7 +326,8 @@ def main():
     parser.add_argument("tests", nargs="*", default=["all"],
                         help="groups (" + ", ".join(GROUPS) + "), modules or module.test")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=600, help="seconds per test")
+    parser.add_argument("--timeout", type=int, default=1200,
+                        help="wall-clock seconds per test; each test also has a cycle watchdog")
     parser.add_argument("--build", default=os.environ.get("SMN_BUILD", str(ROOT / "build" / "dv")))
     parser.add_argument("--units", action="store_true", help="also run dv/unit/*/run.sh")
     parser.add_argument("--start", choices=sorted(STARTS), default="x",
