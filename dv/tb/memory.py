@@ -56,6 +56,21 @@ class LineStore:
             data = data[take:]
 
 
+async def write_burst(env, slice_index, w_channel, line, awlen):
+    """The W beats of one burst as the line's bytes, with full strobes and WLAST checked."""
+    beats = []
+    for beat in range(awlen + 1):
+        word = await w_channel.recv()
+        strobe = int(word.wstrb)
+        if strobe != (1 << 32) - 1:
+            env.scoreboard.fail(f"slice {slice_index}: partial write strobe {strobe:#x} "
+                                f"on line {line:#x}")
+        if bool(int(word.wlast)) != (beat == awlen):
+            env.scoreboard.fail(f"slice {slice_index}: WLAST wrong on beat {beat}")
+        beats.append(int(word.wdata))
+    return b"".join(beat.to_bytes(32, "little") for beat in beats)
+
+
 class LatencyRead(AxiRamRead):
     """AXI RAM read side, pipelined: every burst answers a fixed number of cycles after AR."""
 
@@ -160,17 +175,8 @@ class LatencyWrite(AxiRamWrite):
                                                 int(request.awlen), int(request.awsize),
                                                 int(request.awburst))
             owner.writes_outstanding[line] = awid
-            beats = []
-            for beat in range(int(request.awlen) + 1):
-                word = await self.w_channel.recv()
-                strobe = int(word.wstrb)
-                if strobe != (1 << 32) - 1:
-                    env.scoreboard.fail(f"slice {owner.slice_index}: partial write strobe "
-                                        f"{strobe:#x} on line {line:#x}")
-                if bool(int(word.wlast)) != (beat == int(request.awlen)):
-                    env.scoreboard.fail(f"slice {owner.slice_index}: WLAST wrong on beat {beat}")
-                beats.append(int(word.wdata))
-            data = b"".join(beat.to_bytes(32, "little") for beat in beats)
+            data = await write_burst(env, owner.slice_index, self.w_channel, line,
+                                     int(request.awlen))
             owner.write_count += 1
             env.scoreboard.memory_write(owner.slice_index, awid, line, data)
             due.append((env.cycle + env.memory.write_latency, awid, line, data))

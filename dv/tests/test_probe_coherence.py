@@ -8,6 +8,7 @@ from cocotbext.axi.constants import AxiResp
 
 from tb import regs
 from tb.env import Env
+from tb.memory import write_burst
 from tb.messages import LINE_BYTES, Err, Op, Priv, SnpKind, beat_of
 from tb.model import ATOMIC_CAS, atomic_bytes
 from tb.traffic import ConcurrentCore, directory_probe, run_concurrent
@@ -160,15 +161,8 @@ class ShuffledMemory:
                 self._fail(f"slice {part.slice_index} AW id {awid} reused before its B")
             busy_ids.add(awid)
             part.writes_outstanding[line] = awid
-            beats = []
-            for beat in range(int(request.awlen) + 1):
-                word = await port.w_channel.recv()
-                if int(word.wstrb) != (1 << 32) - 1:
-                    self._fail(f"slice {part.slice_index}: partial strobe on line {line:#x}")
-                if bool(int(word.wlast)) != (beat == int(request.awlen)):
-                    self._fail(f"slice {part.slice_index}: WLAST wrong on beat {beat}")
-                beats.append(int(word.wdata))
-            data = b"".join(beat.to_bytes(32, "little") for beat in beats)
+            data = await write_burst(env, part.slice_index, port.w_channel, line,
+                                     int(request.awlen))
             part.write_count += 1
             env.scoreboard.memory_write(part.slice_index, awid, line, data)
             written.append(dict(due=env.cycle + self.rng.randint(*self.latency), awid=awid,
