@@ -959,3 +959,95 @@ Budgets
      - 1.74 ns. A 32-bit add takes 1.1 ns at the slow corner and a macro
        read 0.22 ns, so victim choice, router allocation and counter updates
        take two stages each.
+
+
+Known limits
+============
+
+These are places where the design, as built, does less than a reader of the
+specification might expect, or keeps a rule that holds only because of how
+the rest of the slice behaves today. None of them loses data or hangs a
+well-behaved agent.
+
+Response queue and caps
+-----------------------
+
+Each agent may hold 8 of the 48 lines of a slice's response queue, so six
+agents that stop taking their data fill it, and the hits of every other
+agent in that slice then stop until one of them takes a line. Four such
+agents still leave 16 lines to the others.
+
+The answer to a stash accept that came after its offer lapsed is a line
+write with state I, and it takes a response-queue line outside the target's
+cap of 8. There is at most one such answer per tracker, because the tracker
+stays owed until that write is done and linked in the response queue.
+
+Errors and timeouts
+-------------------
+
+An uncorrectable data beat met by a victim, CleanShared, CleanInvalid or
+flush write goes to memory with its stored bits and no AXI error, and the
+beat is logged. We do not mark the write, because poison propagation is
+later work in the statement of work.
+
+RegErrDropCount counts every error event that the log turns away, but it
+records no kind, so software cannot tell what was lost.
+
+The CompAck wait starts at the header whose agent and transaction ID match
+the tracker's request. An agent that reuses an ID before its data has
+arrived, which the interface rules forbid, can therefore start the wait of
+its own older request early.
+
+A snoop that the SNP offer picks in the cycle its slot times out is still
+sent. The core's answer then arrives for a closed slot and is logged as
+unexpected. A stash offer that is declined at once, because its target
+still owes the tracker's snoop slot an answer, logs nothing of its own. The
+timeout that left the debt was logged when it happened.
+
+Locks and maintenance
+---------------------
+
+A miss keeps its victim line locked until the tracker retires, while the
+specification only needs it locked until the victim's snoops are answered
+and any write has its B. Requests for that line wait a little longer as a
+result, and nothing else changes.
+
+The arbiter counts scrub steps against the two trackers kept for
+maintenance, but not flush steps. With two scrub steps in trackers,
+requests can take every free tracker, and a flush step then waits for one
+to come free.
+
+A scrub pass ignores line locks. This is safe only because a cached line
+that is locked always has its way locked too, and that rule is checked by
+the lock table's consistency assertion (``ChainsConsistent``) in simulation
+alone. A scrub read at the head of a bank's read queue also holds up later
+tracker reads of that bank for about six cycles.
+
+When a woken way flush takes over its slot B lock, slot A takes slot B's
+successor link as it stands. A writeback entry spliced into that chain in
+the same cycle would be lost. This cannot happen today, because a
+writeback entry only links behind an eviction of its own line. A change to
+how writeback entries link must keep it that way.
+
+Secure victim selection
+-----------------------
+
+Besides the occupancy that the prime and reprime patterns still read (see
+the specification, section Prime and reprime patterns), two limits remain.
+The class of a request is not checked against its core, so an attacker
+that sends requests in the victim's class unshields the victim's lines. An
+attacker that stays below its class threshold in every window raises no
+alarm, and only the free-running RegCausedCount keeps its total.
+
+Offers
+------
+
+A tracker that queues a Comp in the cycle right after its DBIDResp was
+granted (a write that has already timed out) waits one more cycle, because
+the offer leaves the granted entry out of its pick for a cycle.
+
+Module size
+-----------
+
+``smn_tag_pipe`` has 617 lines of logic and ``smn_tracker_entry`` 600,
+which is at the limit past which we split a module.
