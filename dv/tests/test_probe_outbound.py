@@ -29,6 +29,7 @@ class OutboundLedger:
         self.outstanding = [dict() for _ in env.cores]
         self.granted = [dict() for _ in env.cores]
         self.open_line = {}
+        self.beat_gaps = 0
         self.transfers = dict.fromkeys(CHANNELS, 0)
         for agent in env.agents:
             agent.listeners.append(self.hear)
@@ -121,6 +122,7 @@ class OutboundLedger:
         for index, (cycle, slice_index, handle, txn_id, stash) in list(self.open_line.items()):
             if not driver.rdat_ready >> index & 1:
                 continue
+            self.beat_gaps += 1
             fields = None
             if valid >> index & 1:
                 fields = RDAT.unpack(driver._read(driver.rdat_payload[index]))
@@ -416,8 +418,10 @@ async def test_rdat_beats_back_to_back(dut):
     for txn in txns:
         assert txn.err == Err.NONE, f"{txn.describe()}: {txn.err.name}"
     env.report("probe RDAT beats checked", ledger.transfers["rdat"])
+    env.report("probe cycles after beat 0 with ready high", ledger.beat_gaps)
     env.report("probe held messages", watch.stalls)
     assert ledger.transfers["rdat"] >= 150
+    assert ledger.beat_gaps >= 40, f"ready was high after only {ledger.beat_gaps} first beats"
 
 
 @cocotb.test()
