@@ -308,12 +308,26 @@ async def test_snoop_round_robin_bound(dut):
     valid = env.driver._read(env.dut.snp_valid) or 0
     assert valid >> 5 & 1, "no snoop is offered to core 5 after 600 cycles"
 
+    # A REQ credit comes back when a request leaves the port for the slice, which shows
+    # when the later requests took trackers.
+    late_cores = [env.cores[3], env.cores[6]]
+    credits = [core.req_credits for core in late_cores]
+    admitted = []
+
+    def watch_credits():
+        for position, core in enumerate(late_cores):
+            if core.req_credits > credits[position]:
+                admitted.append(env.cycle)
+            credits[position] = core.req_credits
+
     opened = env.cycle
-    later = [env.cores[(3, 6)[index % 2]].issue(Op.CLEAN_INVALID, line)
+    later = [late_cores[index % 2].issue(Op.CLEAN_INVALID, line)
              for index, line in enumerate(lines[first:])]
+    env.hooks.append(watch_credits)
     target.ready_probability = 0.6
     target.snp_held = False
     await finish(env, ledger, batch + later)
+    env.hooks.remove(watch_credits)
 
     sent = ledger.sent_to(5, slice_index, opened)
     order = [entry[4] for entry in sent]
@@ -324,8 +338,13 @@ async def test_snoop_round_robin_bound(dut):
                    if handle in handles[:position]), len(handles))
     ahead = {line: order.index(line) for line in lines[:first]}
     worst = max(ahead, key=ahead.get)
+    last_early = sent[ahead[worst]][0]
+    overlap = len([cycle for cycle in admitted if cycle < last_early])
     env.report("probe snoops ahead of the last queued one", ahead[worst])
     env.report("probe first tracker to snoop core 5 twice at", repeat)
+    env.report("probe later requests admitted before it left", overlap)
+    assert overlap >= 4, (f"only {overlap} later requests took a tracker before the last "
+                          "early snoop left, so the order was not put to the test")
     assert ahead[worst] <= env.trackers - 1, \
         f"the snoop for line {worst:#x} waited behind {ahead[worst]} others"
     late = [line for line in lines[:first] if ahead[line] > repeat]
