@@ -518,3 +518,14 @@ findings and what checks each.
      - Specification
      - Such writes are taken and the RO fields ignore them.
      - No test. Listed in the README's known issues.
+   * - W9
+     - The interface said an agent that stops taking RDAT has at most 10
+       requests admitted by one slice. A core holding RDAT ready low had 12
+       of 14 AtomicAdd admitted, because the five-beat output FIFO in the
+       router takes four one-beat atomic answers but only two lines.
+     - Specification
+     - The interface gives the FIFO depth in beats and the most admitted
+       requests for two-beat answers (10), one-beat answers (12) and a mix
+       (11). The slice still holds at most 8 of the agent's lines.
+     - ``test_probe_outbound.test_response_line_cap_with_atomics`` (expects
+       at most 12).

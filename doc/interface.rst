@@ -1928,12 +1928,30 @@ A WriteStash whose offer finishes without sending data gives the target's
 line back at that point, not at its retirement. A
 slice admits a request only while the agent's lines and its requests waiting
 in the slice stay below 8. An agent therefore holds at most 8 of the 48 lines
-of a slice's response queue, whatever its tracker limit. A line no longer
-counts once it has left the queue, and the agent's output FIFO in the router
-holds two more lines, so an agent that stops taking RDAT can have up to 10
-requests admitted by one slice whose data it has not yet taken. A WriteStash already on its
-way when its target reached the cap still comes in, so a target core can pass
-8 by at most 7 stash offers.
+of a slice's response queue, whatever its tracker limit.
+
+A line no longer counts once it has left the queue for the agent's output
+FIFO in the router. That FIFO holds 5 beats, and the router grants it a line
+only while at least 2 places are free. It can therefore hold 2 lines of two
+beats, or 4 atomic answers of one beat each, or 3 answers when both kinds
+are mixed. An agent that stops taking RDAT can have this many requests
+admitted by one slice whose data it has not yet taken:
+
+============================== ========
+Answers                        Admitted
+============================== ========
+Two beats (reads, stash data)  10
+One beat (atomics)             12
+Both kinds                     11
+============================== ========
+
+For example, core 3 holds ``rdat_ready_i`` low and sends 14 AtomicAdd to
+slice 0. The slice admits 12 of them. Four answers wait in the output FIFO
+and the other 8 hold their lines in the response queue. The last 2 atomics
+wait in the port's request buffer until core 3 takes data again.
+
+A WriteStash already on its way when its target reached the cap still comes
+in, so a target core can pass 8 by at most 7 stash offers.
 
 Every slice tells the router, per agent, how many more requests it can
 admit: the tracker limit less the agent's busy trackers and its requests
