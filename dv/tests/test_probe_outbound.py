@@ -534,10 +534,12 @@ async def test_response_line_cap_with_atomics(dut):
     stays high, so every admitted atomic gets its DBIDResp, sends its operand and queues its
     single RDAT beat.
 
-    From "Slice configuration": an atomic takes one of the agent's 8 response lines, and with
-    the two lines of the agent's output FIFO in the router at most 10 requests of an agent
-    that stops taking RDAT are admitted by one slice. No more than 10 DBIDResps may reach
-    core 3 during the hold, and every atomic must finish with its old value once it ends.
+    From "Slice configuration": an atomic takes one of the agent's 8 response lines until its
+    beat leaves the response queue. The agent's output FIFO in the router holds 5 beats and
+    takes a line only with 2 places free, so it holds at most 4 one-beat answers, and at most
+    12 atomics of an agent that stops taking RDAT are admitted by one slice. No more than 12
+    DBIDResps may reach core 3 during the hold, and every atomic must finish with its old
+    value once it ends.
     """
     env, ledger, _ = await start(dut, seed=407)
     lines = distinct_sets(env, 0, 14, first_set=150)
@@ -560,5 +562,12 @@ async def test_response_line_cap_with_atomics(dut):
     await finish(env, ledger, atomics)
     for txn in atomics:
         assert txn.err == Err.NONE and txn.response == "atomic", f"{txn.describe()}: {txn.err.name}"
-    assert held <= 8 + 2, f"{held} atomics of core 3 were admitted by slice 0 with RDAT held"
-    assert held >= 8, f"only {held} atomics admitted, fewer than the 8 response lines"
+
+    # A line is granted into the output FIFO only with two places free, so one-beat answers
+    # fill all places but one
+    response_lines = 8
+    fifo_beats = 5
+    most_admitted = response_lines + fifo_beats - 1
+    assert held <= most_admitted, (f"{held} atomics of core 3 were admitted by slice 0 with RDAT "
+                                   f"held, at most {most_admitted} allowed")
+    assert held >= response_lines, f"only {held} atomics admitted, fewer than the 8 response lines"
