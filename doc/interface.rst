@@ -1932,10 +1932,10 @@ of a slice's response queue, whatever its tracker limit.
 
 A line no longer counts once it has left the queue for the agent's output
 FIFO in the router. That FIFO holds 5 beats, and the router grants it a line
-only while at least 2 places are free. It can therefore hold 2 lines of two
-beats, or 4 atomic answers of one beat each, or 3 answers when both kinds
-are mixed. An agent that stops taking RDAT can have this many requests
-admitted by one slice whose data it has not yet taken:
+only while at least 2 places are free. It therefore holds at most 2 lines
+of two beats, 4 atomic answers of one beat each, or 3 answers when both
+kinds are mixed. An agent that stops taking RDAT can have at most this many
+requests admitted by one slice whose data it has not yet taken:
 
 ============================== ========
 Answers                        Admitted
