@@ -436,8 +436,10 @@ traffic with flushes, scrub, configuration changes and error injection
 the coverage plan were closed. Two probe modules were then written from the
 specification and the top-level ports alone (``test_probe_coherence`` and
 ``test_probe_controls``, 28 tests). They found no design fault, and three
-sentences of the specification that needed to change. These are the
-findings and what checks each.
+sentences of the specification that needed to change. A third probe module
+after the release (``test_probe_outbound``, the messages toward the agents)
+found a fourth such sentence (W9). These are the findings and what checks
+each.
 
 .. list-table::
    :header-rows: 1
