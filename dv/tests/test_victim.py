@@ -6,6 +6,15 @@ from tb import regs
 from tb.env import setup
 from tb.messages import Op, Priv, Tier
 
+# Victim choices made one request at a time do not depend on when memory answers,
+# so those tests and the fills ahead of the others get a 20-cycle memory.
+FILL_LATENCY = 20
+
+
+def read_latency(env, cycles):
+    for part in env.memory.slices:
+        part.latency = cycles
+
 
 async def probe(env, lines, agent=16):
     """ReadOnce every line: the model predicts which hit, so residency is checked too."""
@@ -15,7 +24,7 @@ async def probe(env, lines, agent=16):
 
 @cocotb.test()
 async def test_drrip_follower_and_leaders(dut):
-    env = await setup(dut, ordered=True, seed=5)
+    env = await setup(dut, ordered=True, seed=5, latency=FILL_LATENCY)
     # follower, SRRIP leader and BRRIP leader of slice 0 (256 sets: 0 and 63 lead)
     for set_index in (5, 0, 63):
         lines = env.lines_in_set(0, set_index, 24)
@@ -31,7 +40,7 @@ async def test_drrip_follower_and_leaders(dut):
 
 @cocotb.test()
 async def test_psel_moves_followers(dut):
-    env = await setup(dut, ordered=True, seed=6)
+    env = await setup(dut, ordered=True, seed=6, latency=FILL_LATENCY)
     # misses in the SRRIP leader push PSEL up, then misses in the BRRIP leader pull it down
     leader = env.lines_in_set(2, 0, 22)
     brrip = env.lines_in_set(2, 63, 22)
@@ -51,7 +60,7 @@ async def test_psel_moves_followers(dut):
 
 @cocotb.test()
 async def test_secure_tiers(dut):
-    env = await setup(dut, ordered=True, seed=7)
+    env = await setup(dut, ordered=True, seed=7, latency=FILL_LATENCY)
     await env.set_all_modes(secure=True)
     await env.set_quota(2, 3)
     lines = env.lines_in_set(1, 11, 26)
@@ -72,7 +81,7 @@ async def test_secure_tiers(dut):
 
 @cocotb.test()
 async def test_random_tier_and_seed(dut):
-    env = await setup(dut, ordered=True, seed=8)
+    env = await setup(dut, ordered=True, seed=8, latency=FILL_LATENCY)
     await env.set_all_modes(secure=True)
     await env.set_seed(3, 0x1D2C)
     lines = env.lines_in_set(3, 21, 24)
@@ -88,7 +97,7 @@ async def test_random_tier_and_seed(dut):
 
 @cocotb.test()
 async def test_way_masks(dut):
-    env = await setup(dut, ordered=True, seed=9)
+    env = await setup(dut, ordered=True, seed=9, latency=FILL_LATENCY)
     await env.set_all_modes(secure=False, masks=True)
     await env.set_way_mask(3, 0x000F)
     await env.set_way_mask(4, 0xFFF0)
@@ -106,7 +115,7 @@ async def test_way_masks(dut):
 @cocotb.test()
 async def test_set_pinning(dut):
     """Fifteen attackers in class 1 with quota 4 against a victim core in class 2 with quota 8."""
-    env = await setup(dut, ordered=True, seed=10, private_capacity=64)
+    env = await setup(dut, ordered=True, seed=10, private_capacity=64, latency=FILL_LATENCY)
     await env.set_all_modes(secure=True)
     await env.set_quota(1, 4)
     await env.set_quota(2, 8)
@@ -230,8 +239,10 @@ async def test_random_pick_on_snooped_way(dut):
     await env.set_all_modes(secure=True)
     slice_index, set_index = 2, 30
     lines = env.lines_in_set(slice_index, set_index, 17)
+    read_latency(env, FILL_LATENCY)
     for index, line in enumerate(lines[:16]):
         await env.run(8 + index % 8, Op.READ_SHARED, line, 0)
+    read_latency(env, env.latency)
     replacement = env.model.slices[slice_index].replacement
     start = replacement.lfsr & 0xF
     row = row_of(env, slice_index, set_index)
@@ -275,8 +286,10 @@ async def test_tag_error_on_chosen_victim(dut):
     # from seed 0x0008 the first pick starts at way 8 and the second at way 0
     await env.set_seed(slice_index, 0x0008)
     lines = env.lines_in_set(slice_index, set_index, 18)
+    read_latency(env, FILL_LATENCY)
     for index, line in enumerate(lines[:16]):
         await env.run(8 + index % 8, Op.READ_SHARED, line, 0)
+    read_latency(env, env.latency)
     await env.apb.write(regs.ERR_INJECT, slice_index | 1 << 4)
     await env.cycles(regs.CONFIG_DELAY + 2)
 
@@ -312,8 +325,10 @@ async def test_mask_change_with_misses_in_flight(dut):
     slice_index, set_index = 0, 40
     lines = env.lines_in_set(slice_index, set_index, 22)
     # every way held, so every eviction shows as a snoop
+    read_latency(env, FILL_LATENCY)
     for index, line in enumerate(lines[:16]):
         await env.run(8 + index % 8, Op.READ_SHARED, line, 0)
+    read_latency(env, env.latency)
     row = row_of(env, slice_index, set_index)
     way_of = {row[way].line: way for way in range(16)}
     env.ordered = False
@@ -345,8 +360,10 @@ async def test_quota_change_with_misses_in_flight(dut):
     await env.set_all_modes(secure=True)
     slice_index, set_index = 3, 45
     lines = env.lines_in_set(slice_index, set_index, 25)
+    read_latency(env, FILL_LATENCY)
     for index, line in enumerate(lines[:16]):
         await env.cores[8 + index % 8].request(Op.READ_SHARED, line, 2)
+    read_latency(env, env.latency)
     misses = [env.cores[core].issue(Op.READ_SHARED, line, 4)
               for core, line in zip(range(6), lines[16:])]
     await env.cycles(3)
