@@ -407,6 +407,55 @@ example, a core that holds ``rdat_ready_i`` low and keeps sending reads to
 slice 3 ends with its whole request buffer waiting for slice 3 and no REQ
 credit left, while every other agent keeps the full use of slice 3.
 
+Between the router and the slices
+---------------------------------
+
+These ports are internal to the LLC, but the timing between the two blocks
+sets the latency at the agent ports, and the router's unit testbench and
+proof model a slice by it. Every input of a slice from the router is
+registered at the slice's edge before any logic, and every output toward the
+router leaves a flop (``rdat_o`` leaves the response queue's RAM read
+register and header flops). The table gives the handshakes in cycles, with
+the cycle of the handshake or grant at the port as 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port
+     - Timing
+   * - ``req_valid_i``, ``req_i``, ``req_ready_o``
+     - A request is taken in a cycle in which both valid and ready are high.
+       The slice holds it in its edge register in cycle 1 and can issue it
+       to the tag pipe in cycle 2. The ready is registered and is high only
+       while the input buffer has room for the request in the edge register
+       and for one more.
+   * - ``req_allowance_o``
+     - The allowance shown in cycle t counts every request taken at the port
+       before cycle t - 1. The router must count a request it handed over
+       as its own until two cycles after the handshake, or it can admit one
+       request too many.
+   * - ``rdat_pending_o``
+     - Raised in the cycle in which beat 0 of the agent's line is written
+       into the response queue. It still shows a granted line in cycle 1, so
+       the router must not grant that slice and agent again on the value of
+       cycle 1.
+   * - ``rdat_grant_i``, ``rdat_valid_o``, ``rdat_o``
+     - The slice registers the grant and sends beat 0 in cycle 2 and beat 1
+       in cycle 3. The slice can be granted again in cycle 2, never in
+       cycle 1.
+   * - ``snp_taken_i``
+     - Registered by the snoop engine before any logic, as before. The
+       restart that it causes counts the cycle of the register, so the stash
+       answer wait still starts in cycle 0.
+
+Before these registers, the slice took a request and counted it in the same
+cycle, used the grant in the cycle it arrived and sent beat 0 in cycle 1,
+and raised pending a cycle after beat 0 was written. The request register
+adds one cycle to the unloaded read hit, and the early pending bit wins back
+the cycle of the grant register, so the read hit takes 16 cycles
+(`Performance targets`_).
+
 
 Messages
 ========
@@ -1930,7 +1979,7 @@ slice admits a request only while the agent's lines and its requests waiting
 in the slice stay below 8. An agent therefore holds at most 8 of the 48 lines
 of a slice's response queue, whatever its tracker limit. A line no longer
 counts once it has left the queue, and the agent's output FIFO in the router
-holds two more lines, so an agent that stops taking RDAT can have up to 10
+holds three more lines, so an agent that stops taking RDAT can have up to 11
 requests admitted by one slice whose data it has not yet taken. A WriteStash already on its
 way when its target reached the cap still comes in, so a target core can pass
 8 by at most 7 stash offers.

@@ -184,11 +184,22 @@ more than the agent's room under the response-line cap, as the data array
 reports it, less the agent's requests that the data array does not count
 yet: those in the buffer and those picked in the last two cycles, whatever
 their opcode, and for a WriteStash also for its stash target. It is
-registered, counts every
-request accepted before the cycle it is sent in, and is capped at 7, which is
-more than the router can have in flight toward one slice, so the cap never
-holds a request back. The router keeps the rest in the agent's own port
-buffer (see `Router`_).
+registered and capped at 7, which is more than the router can have in flight
+toward one slice, so the cap never holds a request back. The router keeps the
+rest in the agent's own port buffer (see `Router`_).
+
+A request from the router is registered at the slice's edge before the
+arbiter looks at it, because the router drives it late in the cycle from
+across the die. The buffer takes it from that register in the next cycle,
+either into a free entry or, when the buffer is empty, straight into the pick.
+The allowance counts a request from the cycle after the buffer takes it, so
+the allowance sent in cycle t counts every request that the port took before
+cycle t - 1. The ready toward the router is registered too, and it promises a
+place to the request that the port may hand over next, on top of the one in
+the edge register. It is therefore high when the buffer will have two free
+entries, or one free entry and no handshake at the port in this cycle. For
+example, with seven entries full and a request in the edge register, the ready
+drops until a request leaves the buffer.
 
 An agent's requests in the buffer and in trackers thus never exceed its
 limit, and a buffered request waits only for its bank and set, for an older
@@ -544,6 +555,18 @@ Read beats are decoded in the sink stage. Correctable errors are corrected on
 the way out and counted once per beat, whichever sink the beat goes to.
 Uncorrectable beats carry their error flag.
 
+Toward the router every signal of the response queue leaves a flop. An
+agent's pending bit has a register of its own, which is set in the cycle that
+a line's beat 0 is written into the queue, one cycle before the line is on
+the agent's list. The router's grant is registered at the slice's edge and
+reads the list head in the next cycle, so the early pending bit wins back the
+cycle of that register. The beat's error code is written into the queue's RAM
+with the beat, so ``rdat_o`` comes from the RAM's read register and the header
+flops with no logic after them. For example, an unloaded hit writes beat 0 in
+cycle L and shows pending in L. The router samples it in L and grants in
+L + 1, the slice reads the head in L + 2, and beat 0 leaves in L + 3, as it
+did before the grant was registered.
+
 Error injection can invert any bit of any word of a line write. The data
 arm decodes ``BIT`` into a 72-bit mask when the monitor's pulse arrives, and
 keeps it with ``WORD`` and ``BEAT`` until the next accepted write that
@@ -683,9 +706,10 @@ list as it stands, so requests from one port to one slice leave in order,
 which gives the per-line order the slices rely on.
 
 The router counts, per slice and agent, the requests it has granted that the
-slice's allowance does not count yet. A request leaves this count one cycle
-after the slice pops it, the cycle in which the allowance starts to count it,
-so the two neither overlap nor leave a gap. A slice grants a port only while
+slice's allowance does not count yet. A request leaves this count two cycles
+after the slice takes it at the port, because the slice registers the request
+at its edge first. That is the cycle in which the allowance starts to count
+it, so the two neither overlap nor leave a gap. A slice grants a port only while
 that count is below the allowance, and the port's offers use the same
 compare a cycle earlier. An agent at its limit therefore keeps its requests
 in its own port buffer and never fills a slice FIFO that other agents need.
@@ -718,7 +742,7 @@ RDAT
 
 A line holds its slice and its agent for two cycles, so RDAT grants are made
 in two-cycle frames by a wavefront allocator. The request matrix has a bit
-for every slice with a whole line queued for an agent whose five-beat output
+for every slice with a whole line queued for an agent whose six-beat output
 FIFO has room for two beats. In the first cycle of a frame the allocator
 samples the matrix, pads it to a square (17 by 17 in the LLC) and rotates
 its columns so that the diagonal with top priority comes first. It then
@@ -729,9 +753,17 @@ agent's FIFO has room for a whole line is registered a cycle ahead, because
 the first stage needs all of its cycle. The result is a maximal matching, so no
 slice and agent that could be paired are left idle in a frame, and the top
 diagonal moves on by one every frame. Frames never overlap, so no slice or
-agent is granted while it still streams. The granted slice sends beat 0 in
-the cycle after the grant and beat 1 right behind it. An atomic's single
-beat, marked last, frees the second place.
+agent is granted while it still streams. The slice registers the grant at its
+edge and sends beat 0 two cycles after the grant and beat 1 right behind it.
+An atomic's single beat, marked last, frees the second place. Because the
+slice's lists see the grant a cycle late, its pending bit still shows the
+granted line in the cycle after the grant, so the router leaves that slice
+and agent out of the frame that starts in that cycle. The agent's output FIFO
+takes its two places at the grant, two cycles before beat 0 arrives. With
+five places an agent at full rate would then miss every other frame, so the
+FIFO holds six beats, which keeps one line a frame flowing to a ready agent
+(0.92 beats a cycle for the slowest core in ``saturate_rdat`` of
+``dv/unit/router/run.sh``).
 The allocator keeps a registered table of the unrotated column of every
 rotated position, which steps with the rotation, so no add follows the
 second stage.

@@ -2,8 +2,9 @@
 
 // The agents send REQ, WDAT and SRSP on the credits they hold and take RDAT, RSP and SNP with a
 // free ready. The slices take inbound messages with a free ready and allowance, raise free
-// pending bits toward the agents, and send each granted message in the cycle after its grant,
-// an RDAT line as two beats back to back.
+// pending bits toward the agents, and send each granted RSP or SNP in the cycle after its grant.
+// An RDAT grant is registered first, so its line leaves as two beats back to back from the
+// second cycle after the grant.
 module smn_router_formal
   import smn_pkg::*;
 #(
@@ -147,8 +148,8 @@ module smn_router_formal
   end
 
   // Outbound messages: a granted RSP or SNP leaves the slice in the next cycle, and a granted
-  // RDAT line as beat 0 in the next cycle and beat 1 in the one after
-  grant_t [NUM_SLICES-1:0] rsp_sent_q, snp_sent_q, rdat_beat0_q, rdat_beat1_q;
+  // RDAT line as beat 0 two cycles after the grant and beat 1 in the one after
+  grant_t [NUM_SLICES-1:0] rsp_sent_q, snp_sent_q, rdat_grant_q, rdat_beat0_q, rdat_beat1_q;
   logic [NUM_SLICES-1:0] slice_rdat_valid, slice_rsp_valid, slice_snp_valid;
   slice_rdat_t [NUM_SLICES-1:0] slice_rdat;
   slice_rsp_t  [NUM_SLICES-1:0] slice_rsp;
@@ -158,12 +159,14 @@ module smn_router_formal
     if (!rst_ni) begin
       rsp_sent_q   <= '0;
       snp_sent_q   <= '0;
+      rdat_grant_q <= '0;
       rdat_beat0_q <= '0;
       rdat_beat1_q <= '0;
     end else begin
       rsp_sent_q   <= rsp_grant;
       snp_sent_q   <= snp_grant;
-      rdat_beat0_q <= rdat_grant;
+      rdat_grant_q <= rdat_grant;
+      rdat_beat0_q <= rdat_grant_q;
       rdat_beat1_q <= rdat_beat0_q;
     end
   end

@@ -17,8 +17,8 @@ from test_errors import KIND_READ, KIND_WRITE
 OKAY, SLVERR, DECERR = 0, 2, 3
 WRITEBACK_ENTRIES = 40
 RESPONSE_LINE_CAP = 8
-# whole lines that the router's five-beat output FIFO of one agent takes
-ROUTER_LINES = 2
+# whole lines that the router's six-beat output FIFO of one agent takes
+ROUTER_LINES = 3
 
 
 class ShuffledMemory:
@@ -665,8 +665,8 @@ async def test_writeback_from_a_sharer(dut):
 @cocotb.test()
 async def test_response_line_cap(dut):
     """Core 3 holds RDAT ready low and sends 12 ReadShared misses to slice 0. Eight lines fill
-    its share of the response queue and two more wait in its output FIFO in the router, so 10
-    requests are admitted and read memory, and 2 keep their REQ credits at the port. Core 6
+    its share of the response queue and three more wait in its output FIFO in the router, so 11
+    requests are admitted and read memory, and 1 keeps its REQ credit at the port. Core 6
     keeps reading in the same slice meanwhile."""
     env, _ = await start(dut, seed=309, shuffled=False)
     lines = [line for set_index in range(100, 106) for line in env.lines_in_set(0, set_index, 2)]
@@ -680,7 +680,8 @@ async def test_response_line_cap(dut):
     fetched = env.memory.slices[0].read_count - reads
     credits = core.req_credits
     assert fetched == RESPONSE_LINE_CAP + ROUTER_LINES, \
-        f"{fetched} of core 3's 12 misses reached memory, expected 10"
+        f"{fetched} of core 3's 12 misses reached memory, expected " \
+        f"{RESPONSE_LINE_CAP + ROUTER_LINES}"
     assert credits == 16 - len(lines) + fetched, \
         f"core 3 holds {credits} REQ credits after {fetched} requests were admitted"
 

@@ -4,9 +4,9 @@
 // frames of two cycles by a wavefront allocator, which finds a maximal
 // matching between pending slices and agents with room for a whole line. Two
 // frames never overlap, so no slice or agent is granted while it still
-// streams. The granted slice sends beat 0 in the cycle after the grant and
-// beat 1 right behind it, and both beats go into the agent's output FIFO as
-// they arrive.
+// streams. The slice registers the grant at its edge and sends beat 0 two
+// cycles after the grant and beat 1 right behind it, and both beats go into
+// the agent's output FIFO as they arrive.
 
 `include "smn_assert.svh"
 
@@ -15,7 +15,10 @@ module smn_router_rdat
 #(
     parameter int unsigned NUM_SLICES = 16,
     parameter int unsigned NUM_AGENTS = NumAgents,
-    localparam int unsigned OutDepth = 5,
+    // A line's places are taken at its grant, two cycles before beat 0
+    // arrives, and five places would leave an agent at full rate idle
+    // every other frame
+    localparam int unsigned OutDepth = 6,
     localparam int unsigned RoomW = $clog2(OutDepth + 1),
     localparam int unsigned ColW = $clog2(NUM_AGENTS)
 ) (
@@ -52,9 +55,14 @@ module smn_router_rdat
   logic [NUM_SLICES-1:0][ColW-1:0] slice_grant_col;
   logic wavefront_first;
 
+  // The slice's pending bit still shows a granted line in the cycle after the
+  // grant, because its grant register delays the pop. That slice and agent
+  // are left out of the frame that starts in that cycle.
+  logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] just_granted_q;
+
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_request
     for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_agent
-      assign request[s][a] = pending_i[s][a] && line_room_q[a];
+      assign request[s][a] = pending_i[s][a] && line_room_q[a] && !just_granted_q[s][a];
     end
   end
 
@@ -75,17 +83,36 @@ module smn_router_rdat
     assign grant_o[s].agent = agent_id_t'(slice_grant_col[s]);
   end
 
-  // Per agent: which slice was granted
+  // Per agent: which slice was granted, and a cycle later the stream that
+  // this grant starts
+  logic [NUM_AGENTS-1:0] grant_dest;
+  logic [NUM_AGENTS-1:0][NUM_SLICES-1:0] grant_source;
   logic [NUM_AGENTS-1:0] dest_granted;
   logic [NUM_AGENTS-1:0][NUM_SLICES-1:0] dest_source;
 
   always_comb begin
-    dest_granted = '0;
-    dest_source  = '0;
+    grant_dest   = '0;
+    grant_source = '0;
     for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        dest_source[a][s] = slice_grant[s] && (slice_grant_col[s] == ColW'(a));
-        dest_granted[a] |= dest_source[a][s];
+        grant_source[a][s] = slice_grant[s] && (slice_grant_col[s] == ColW'(a));
+        grant_dest[a] |= grant_source[a][s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dest_granted   <= '0;
+      dest_source    <= '0;
+      just_granted_q <= '0;
+    end else begin
+      dest_granted <= grant_dest;
+      dest_source  <= grant_source;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
+          just_granted_q[s][a] <= grant_source[a][s];
+        end
       end
     end
   end
@@ -130,7 +157,7 @@ module smn_router_rdat
       end
     end
 
-    assign room_d[a] = room_q[a] - (dest_granted[a] ? RoomW'(BeatsPerLine) : '0)
+    assign room_d[a] = room_q[a] - (grant_dest[a] ? RoomW'(BeatsPerLine) : '0)
         + RoomW'(dest_pop[a]) + RoomW'(short_line[a]);
 
     smn_fifo #(
@@ -159,12 +186,13 @@ module smn_router_rdat
     `SMN_ASSERT(NoGrantWhileStreaming, dest_granted[a] |-> stream_q[a] != StreamBeat0)
     `SMN_ASSERT(NoPushWhenFull, push |-> !fifo_full || dest_pop[a])
     `SMN_ASSERT(RoomAccounted,
-                (32'(room_q[a]) + 32'(fifo_count)
+                (32'(room_q[a]) + 32'(fifo_count) + (dest_granted[a] ? 32'(2) : 32'(0))
                  + ((stream_q[a] == StreamBeat0) ? 32'(2) : (stream_q[a] == StreamBeat1) ? 32'(1) : 32'(0)))
                     == OutDepth)
     `SMN_ASSERT(OutStable, rdat_valid_o[a] && !rdat_ready_i[a] |=> $stable(rdat_o[a]))
     `SMN_ASSERT(OutHeld, rdat_valid_o[a] && !rdat_ready_i[a] |=> rdat_valid_o[a])
-    `SMN_ASSERT(GrantOneSource, $onehot0(dest_source[a]))
+    `SMN_ASSERT(GrantOneSource, $onehot0(grant_source[a]))
+    `SMN_ASSERT(NoGrantBeforeStream, grant_dest[a] |-> !dest_granted[a])
     `SMN_ASSERT(LineRoomTracks, line_room_q[a] == (room_q[a] >= RoomW'(BeatsPerLine)))
   end
 

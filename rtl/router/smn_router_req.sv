@@ -138,10 +138,11 @@ module smn_router_req
   end
 
   // Requests in flight per slice and agent, from the grant until the slice's
-  // allowance has counted them. The allowance in cycle t counts what the
-  // slice took before t, and we see it a cycle later in room_one_q, so a
-  // request taken by the slice is dropped from our count one cycle after
-  // the pop and the two never overlap or leave a gap.
+  // allowance has counted them. The slice registers a request at its edge
+  // before it counts it, so the allowance in cycle t counts what the slice
+  // took before t - 1. A request taken by the slice is therefore dropped from
+  // our count two cycles after the pop, and the two never overlap or leave a
+  // gap. Dropping it one cycle after the pop would over-admit by one.
   typedef logic [AllowanceW-1:0] allowance_t;
 
   allowance_t [NUM_SLICES-1:0][NUM_AGENTS-1:0] flight_q;
@@ -149,8 +150,8 @@ module smn_router_req
   logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] granted;
   logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] room_one_d;
   logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] room_two_d;
-  logic [NUM_SLICES-1:0] popped_q;
-  logic [NUM_SLICES-1:0][AgentBits-1:0] popped_agent_q;
+  logic [NUM_SLICES-1:0] popped_q, popped_qq;
+  logic [NUM_SLICES-1:0][AgentBits-1:0] popped_agent_q, popped_agent_qq;
   logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] offered;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_flight
@@ -162,7 +163,7 @@ module smn_router_req
           || (offer_live[a][1] && offer_slice[a][1][s]);
       assign granted[s][a] = (plane_grant[s][0] && plane_winner[s][0][a])
           || (plane_grant[s][1] && plane_winner[s][1][a]);
-      assign leave = popped_q[s] && (popped_agent_q[s] == AgentBits'(a));
+      assign leave = popped_qq[s] && (popped_agent_qq[s] == AgentBits'(a));
       assign base = {1'b0, flight_q[s][a]} - (AllowanceW + 1)'(leave);
       assign allowance = {1'b0, slice_allowance_i[s][a]};
 
@@ -184,12 +185,16 @@ module smn_router_req
       room_one_q <= '0;
       room_two_q <= '0;
       popped_q <= '0;
+      popped_qq <= '0;
       popped_agent_q <= '0;
+      popped_agent_qq <= '0;
     end else begin
-      flight_q   <= flight_d;
+      flight_q <= flight_d;
       room_one_q <= room_one_d;
       room_two_q <= room_two_d;
-      popped_q   <= slice_pop;
+      popped_q <= slice_pop;
+      popped_qq <= popped_q;
+      popped_agent_qq <= popped_agent_q;
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
         if (slice_pop[s]) begin
           popped_agent_q[s] <= slice_req_o[s].agent[AgentBits-1:0];
@@ -301,10 +306,10 @@ module smn_router_req
     assign slice_pop[s] = slice_valid_o[s] && slice_ready_i[s];
 
     // What is counted in flight toward the slice is what it holds and
-    // what is on its way, plus the request it took last cycle
-    `SMN_ASSERT(
-        FlightAccounted, flight_total(flight_q[s]
-        ) == 32'(fifo_count) + 32'(lane_valid_q[s][0]) + 32'(lane_valid_q[s][1]) + 32'(popped_q[s]))
+    // what is on its way, plus the requests it took in the last two cycles
+    `SMN_ASSERT(FlightAccounted, flight_total(flight_q[s]
+                ) == 32'(fifo_count) + 32'(lane_valid_q[s][0]) + 32'(lane_valid_q[s][1]) +
+                    32'(popped_q[s]) + 32'(popped_qq[s]))
 
     // Room plus what is queued plus what is on its way is the depth
     `SMN_ASSERT(RoomAccounted,
@@ -324,7 +329,7 @@ module smn_router_req
 
   // The slices cap the allowance above anything we can hold in flight
   // toward one of them, so the cap never holds a request back
-  `SMN_ASSERT_INIT(AllowanceCapAboveFlight, SliceFifoDepth + 1 < (1 << AllowanceW) - 1)
+  `SMN_ASSERT_INIT(AllowanceCapAboveFlight, SliceFifoDepth + 2 < (1 << AllowanceW) - 1)
   `SMN_COVER(CoverOfferWithoutRoom, |(offered & ~room_one_q))
 
 endmodule

@@ -27,7 +27,7 @@ module smn_arb_allowance
     input logic [TrackerIdW-1:0] tracker_limit_i,
     input logic [NumAgents-1:0][RoomW-1:0] rdat_room_i,
 
-    // Requests accepted and picked
+    // Requests accepted from the edge register, and picked
     input logic       accept_i,
     input slice_req_t req_i,
     input logic       take_new_i,
@@ -135,11 +135,11 @@ module smn_arb_allowance
   allowance_t [NumAgents-1:0] allowance_d;
 
   // Room under the tracker limit, and under the response-line cap as if
-  // every request in flight would return data. The allowance in cycle t
-  // counts every request accepted before t, which the router relies on to
-  // stay exact. It is capped at AllowanceMax, which is more than the router
-  // ever holds in flight toward one slice, so the cap never holds a request
-  // back.
+  // every request in flight would return data. Requests are accepted from
+  // the edge register, so the allowance in cycle t counts every request the
+  // port took before t - 1, and the router counts the rest itself. It is
+  // capped at AllowanceMax, which is more than the router ever holds in
+  // flight toward one slice, so the cap never holds a request back.
   always_comb begin
     for (int unsigned a = 0; a < NumAgents; a++) begin
       logic [HeldW:0] limit_room;

@@ -4,7 +4,9 @@
 // request to their line, or for a free tracker. Each cycle we offer the best
 // candidate: the old batch before later arrivals, then round robin over
 // agents and classes, then age. An arrival may bypass the buffer only when it
-// is empty, which keeps its line compares off the pick path.
+// is empty, which keeps its line compares off the pick path. Arrivals come
+// from the slice's edge register, which the router fills a cycle ahead, so
+// the ready keeps a place free for the request already in that register.
 
 `include "smn_assert.svh"
 
@@ -21,8 +23,11 @@ module smn_arb_buffer
     input logic rst_ni,
     input logic init_done_i,
 
+    // Request from the edge register, which always finds room, and the
+    // handshake at the port that fills that register for the next cycle
     input  logic       req_valid_i,
     input  slice_req_t req_i,
+    input  logic       arrival_i,
     output logic       req_ready_o,
     output logic       accept_o,
 
@@ -99,8 +104,8 @@ module smn_arb_buffer
 
   logic                             room_q;
 
-  assign req_ready_o = init_done_i && room_q;
-  assign accept = req_valid_i && req_ready_o;
+  assign req_ready_o = room_q;
+  assign accept = req_valid_i;
 
   always_comb begin
     for (int unsigned i = 0; i < Entries; i++) begin
@@ -240,20 +245,27 @@ module smn_arb_buffer
     end
   end
 
-  // The room behind the ready is registered, because the router reads the
-  // ready late in its cycle. It is the room of the next cycle, with both
-  // outcomes of the late take_new_i formed ahead of it.
-  logic full_if_taken;
-  logic full_if_kept;
+  // The ready is registered, because the router reads it late in its cycle.
+  // It promises a place in the buffer to the request that the port may hand
+  // over in the next cycle, which lands a cycle after that, so one place must
+  // be free beyond the request that enters the edge register now. Both
+  // outcomes of the late take_new_i are formed ahead of it.
+  function automatic logic room_after(entry_vec_t next, logic arrival);
+    return ($countones(~next) >= 2) || (!(&next) && !arrival);
+  endfunction
 
-  assign full_if_taken = &((valid_q & ~pick) | ((accept && !buffer_empty) ? write_onehot : '0));
-  assign full_if_kept  = &(valid_q | (accept ? write_onehot : '0));
+  entry_vec_t next_if_taken;
+  entry_vec_t next_if_kept;
+
+  assign next_if_taken = (valid_q & ~pick) | ((accept && !buffer_empty) ? write_onehot : '0);
+  assign next_if_kept  = valid_q | (accept ? write_onehot : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      room_q <= 1'b1;
+      room_q <= 1'b0;
     end else begin
-      room_q <= !(take_new_i ? full_if_taken : full_if_kept);
+      room_q <= init_done_i &&
+          (take_new_i ? room_after(next_if_taken, arrival_i) : room_after(next_if_kept, arrival_i));
     end
   end
 
@@ -299,7 +311,8 @@ module smn_arb_buffer
   `SMN_ASSERT(OneCandidate, $onehot0(pick))
   `SMN_ASSERT(WriteIntoFreeSlot, (written & valid_q) == '0)
   `SMN_ASSERT(WriteSlotFound, accept |-> write_any)
-  `SMN_ASSERT(RoomMatchesValid, room_q == !(&valid_q))
+  `SMN_ASSERT(ArrivalOnlyWithRoom, arrival_i |-> req_ready_o)
+  `SMN_ASSERT(RoomForEdgeRequest, req_ready_o && req_valid_i |-> $countones(~valid_q) >= 2)
 
   // A request passes the buffer only when it is empty
   `SMN_ASSERT(BypassOnlyEmpty, take_new_i && !(|pick) |-> buffer_empty && accept)

@@ -535,6 +535,8 @@ module smn_data_ctrl
       .write_data_i(response_beat),
       .write_error_i(sink_write_q ? sink_write_error_q : sink_any_uncorrectable[ToResponse]),
       .write_header_i(sink_op_q[ToResponse].header),
+      .announce_valid_i(read_valid_q[ToResponse] && !read_beat_q[ToResponse]),
+      .announce_agent_i(read_op_q[ToResponse].header.agent),
       .queued_valid_o(rdat_queued_valid_o),
       .queued_o(rdat_queued_o),
       .rdat_pending_o(rdat_pending_o),

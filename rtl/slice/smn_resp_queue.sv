@@ -2,9 +2,11 @@
 
 // Slots are reserved by credit when a read or responding write is accepted, allocated when its
 // bank operation starts, and linked onto their agent's list when beat 0 is written. Each agent's
-// list is a FIFO, and an agent that is slow to take its lines does not hold up the others. A grant
-// streams the head line of one agent, beat 0 in the next cycle and beat 1 right after it, or
-// only beat 0 for an atomic. We also count each agent's lines from the admission of its request
+// list is a FIFO, and an agent that is slow to take its lines does not hold up the others. The
+// router's grant is registered at the slice's edge and streams the head line of one agent, beat 0
+// two cycles after the grant and beat 1 right after it, or only beat 0 for an atomic. To win back
+// the cycle of that register, an agent shows pending from the cycle in which its line's beat 0 is
+// written, one cycle before the line is on its list. We also count each agent's lines from the admission of its request
 // and report the room below AGENT_LINES, so that an agent that stops taking its data holds at
 // most AGENT_LINES of the queue.
 
@@ -53,6 +55,10 @@ module smn_resp_queue
     input logic                     write_error_i,
     input rdat_header_t             write_header_i,
 
+    // Beat 0 of a line will be written in the next cycle
+    input logic      announce_valid_i,
+    input agent_id_t announce_agent_i,
+
     // Beat 0 of a tracker's line is in its agent's list, which starts the CompAck wait
     output logic         queued_valid_o,
     output rdat_header_t queued_o,
@@ -65,7 +71,8 @@ module smn_resp_queue
 );
 
   localparam int unsigned RowW = SlotW + 1;
-  localparam int unsigned RowDataW = BeatW + 1;
+  localparam int unsigned ErrW = $bits(resp_err_e);
+  localparam int unsigned RowDataW = BeatW + ErrW;
   localparam logic [LINES-1:0] OneSlot = LINES'(1'b1);
 
   // Slot state
@@ -85,8 +92,12 @@ module smn_resp_queue
   // Streaming
   logic                                   out_valid_q;
   logic                                   out_beat_q;
+  logic                                   out_last_q;
   logic         [   SlotW-1:0]            out_slot_q;
+  // The protocol error flag travels with the beat in the RAM instead
+  /* verilator lint_off UNUSEDSIGNAL */
   rdat_header_t                           out_header_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                   grant_valid;
   logic         [   SlotW-1:0]            grant_slot;
   logic                                   link_valid;
@@ -99,7 +110,18 @@ module smn_resp_queue
   logic         [    RowW-1:0]            ram_raddr;
   logic         [RowDataW-1:0]            ram_rdata;
 
-  assign grant_valid = rdat_grant_i.valid;
+  // Grant edge register
+  grant_t                                 grant_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q <= '0;
+    end else begin
+      grant_q <= rdat_grant_i;
+    end
+  end
+
+  assign grant_valid = grant_q.valid;
   assign link_valid = write_valid_i && !write_beat_i;
   assign link_agent = write_header_i.agent;
 
@@ -112,7 +134,7 @@ module smn_resp_queue
     link_tail = '0;
     link_nonempty = 1'b0;
     for (int unsigned agent = 0; agent < NumAgents; agent++) begin
-      if (rdat_grant_i.agent == AgentW'(agent)) begin
+      if (grant_q.agent == AgentW'(agent)) begin
         grant_slot = head_q[agent];
       end
       if (link_agent == AgentW'(agent)) begin
@@ -272,7 +294,7 @@ module smn_resp_queue
     tail_d = tail_q;
     nonempty_d = nonempty_q;
     for (int unsigned agent = 0; agent < NumAgents; agent++) begin
-      pop[agent]  = grant_valid && (rdat_grant_i.agent == AgentW'(agent));
+      pop[agent]  = grant_valid && (grant_q.agent == AgentW'(agent));
       push[agent] = link_valid && (link_agent == AgentW'(agent));
       if (pop[agent]) begin
         if (head_q[agent] == tail_q[agent]) begin
@@ -291,15 +313,23 @@ module smn_resp_queue
     end
   end
 
+  // Pending leaves from a flop of its own, set a cycle before the link by the announcement
+  agent_vec_t pending_q;
+  agent_vec_t announced;
+
+  assign announced = announce_valid_i ? agent_vec_t'(1) << announce_agent_i : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
       tail_q <= '0;
       nonempty_q <= '0;
+      pending_q <= '0;
     end else begin
       head_q <= head_d;
       tail_q <= tail_d;
       nonempty_q <= nonempty_d;
+      pending_q <= nonempty_d | announced;
     end
   end
 
@@ -336,13 +366,16 @@ module smn_resp_queue
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       out_beat_q  <= 1'b0;
+      out_last_q  <= 1'b0;
       out_slot_q  <= '0;
     end else if (grant_valid) begin
       out_valid_q <= 1'b1;
       out_beat_q  <= 1'b0;
+      out_last_q  <= grant_header.single;
       out_slot_q  <= grant_slot;
     end else if (out_valid_q && !out_beat_q && !out_header_q.single) begin
       out_beat_q <= 1'b1;
+      out_last_q <= 1'b1;
     end else begin
       out_valid_q <= 1'b0;
     end
@@ -357,6 +390,20 @@ module smn_resp_queue
   assign ram_re = grant_valid || (out_valid_q && !out_beat_q && !out_header_q.single);
   assign ram_raddr = grant_valid ? {grant_slot, 1'b0} : {out_slot_q, 1'b1};
 
+  // The beat's error code is worked out as it is written, so that rdat_o leaves from the
+  // RAM's read register and the header flops with no logic behind them
+  resp_err_e write_err;
+
+  always_comb begin
+    if (write_error_i) begin
+      write_err = ErrData;
+    end else if (write_header_i.protocol_error) begin
+      write_err = ErrProtocol;
+    end else begin
+      write_err = ErrNone;
+    end
+  end
+
   smn_ram_1r1w #(
       .WIDTH(RowDataW),
       .DEPTH(2 * LINES)
@@ -364,16 +411,17 @@ module smn_resp_queue
       .clk_i  (clk_i),
       .we_i   (write_valid_i),
       .waddr_i({write_slot_i, write_beat_i}),
-      .wdata_i({write_error_i, write_data_i}),
+      .wdata_i({write_err, write_data_i}),
       .re_i   (ram_re),
       .raddr_i(ram_raddr),
       .rdata_o(ram_rdata)
   );
 
-  // A grant is legal in the cycle of beat 1 but not in the cycle of beat 0, whose following
-  // cycle is taken. We leave pending unmasked in that cycle anyway: a router that registers its
-  // grant from pending then sees the next line in time to grant it two cycles after the last.
-  assign rdat_pending_o = nonempty_q;
+  // A registered grant is legal in the cycle of beat 1 but not in the cycle of beat 0, whose
+  // following cycle is taken. Pending still shows a granted line in the cycle after the grant,
+  // because the grant reaches the lists a cycle late, so the router leaves that slice and agent
+  // out of the frame that samples it.
+  assign rdat_pending_o = pending_q;
 
   assign rdat_valid_o   = out_valid_q;
   always_comb begin
@@ -381,18 +429,12 @@ module smn_resp_queue
     rdat_o.agent = out_header_q.agent;
     rdat_o.rdat.data = ram_rdata[BeatW-1:0];
     rdat_o.rdat.beat = out_beat_q;
-    rdat_o.rdat.last = out_beat_q || out_header_q.single;
+    rdat_o.rdat.last = out_last_q;
     rdat_o.rdat.txn_id = out_header_q.txn_id;
     rdat_o.rdat.slice = slice_id_t'(SLICE_INDEX);
     rdat_o.rdat.handle = out_header_q.handle;
     rdat_o.rdat.state = out_header_q.state;
-    if (ram_rdata[BeatW]) begin
-      rdat_o.rdat.err = ErrData;
-    end else if (out_header_q.protocol_error) begin
-      rdat_o.rdat.err = ErrProtocol;
-    end else begin
-      rdat_o.rdat.err = ErrNone;
-    end
+    rdat_o.rdat.err = resp_err_e'(ram_rdata[BeatW+:ErrW]);
     rdat_o.rdat.stash = out_header_q.stash;
   end
 
@@ -444,9 +486,14 @@ module smn_resp_queue
   `SMN_ASSERT(BeatOneFollowsBeatZero,
               write_valid_i && !write_beat_i |=> write_valid_i && write_beat_i && $stable
               (write_slot_i))
-  `SMN_ASSERT(GrantPending, grant_valid |-> |(nonempty_q & (agent_vec_t'(1) << rdat_grant_i.agent)))
+  `SMN_ASSERT(GrantPending, grant_valid |-> |(nonempty_q & (agent_vec_t'(1) << grant_q.agent)))
+  `SMN_ASSERT(PortGrantPending,
+              rdat_grant_i.valid |-> |(pending_q & (agent_vec_t'(1) << rdat_grant_i.agent)))
+  `SMN_ASSERT(AnnouncedLinkFollows, announce_valid_i |=> link_valid && link_agent == $past
+                                    (announce_agent_i))
+  `SMN_ASSERT(LastMatchesHeader, rdat_valid_o |-> out_last_q == (out_beat_q || out_header_q.single))
   `SMN_ASSERT(GrantNotWhileBeatZero, grant_valid |-> !(out_valid_q && !out_beat_q))
-  `SMN_ASSERT(GrantAgentInRange, grant_valid |-> 32'(rdat_grant_i.agent) < NumAgents)
+  `SMN_ASSERT(GrantAgentInRange, grant_valid |-> 32'(grant_q.agent) < NumAgents)
   `SMN_ASSERT(LinkAgentInRange, link_valid |-> 32'(link_agent) < NumAgents)
   `SMN_ASSERT(QueuedTrackerInRange, queued_valid_o |-> 32'(queued_o.handle.tracker) < TRACKERS)
   `SMN_ASSERT(StreamTwoBeats,

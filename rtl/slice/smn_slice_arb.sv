@@ -175,6 +175,29 @@ module smn_slice_arb
   // Input buffer and the pick among new requests
   // ---------------------------------------------------------------------
 
+  // Requests are registered at the slice's edge before any decode, because
+  // the router drives them late in the cycle from across the die. The
+  // buffer's ready keeps room for the request held here.
+  logic       arrival;
+  logic       edge_valid_q;
+  slice_req_t edge_req_q;
+
+  assign arrival = req_valid_i && req_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_valid_q <= 1'b0;
+    end else begin
+      edge_valid_q <= arrival;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (arrival) begin
+      edge_req_q <= req_i;
+    end
+  end
+
   logic                     accept;
   logic                     new_ok;
   logic                     new_candidate;
@@ -194,8 +217,9 @@ module smn_slice_arb
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .init_done_i     (init_done_i),
-      .req_valid_i     (req_valid_i),
-      .req_i           (req_i),
+      .req_valid_i     (edge_valid_q),
+      .req_i           (edge_req_q),
+      .arrival_i       (arrival),
       .req_ready_o     (req_ready_o),
       .accept_o        (accept),
       .flight_valid_i  (flight_valid_q),
@@ -441,7 +465,7 @@ module smn_slice_arb
       .tracker_limit_i (cfg_i.agent_tracker_limit),
       .rdat_room_i     (rdat_room_i),
       .accept_i        (accept),
-      .req_i           (req_i),
+      .req_i           (edge_req_q),
       .take_new_i      (take_new),
       .picked_i        (picked),
       .alloc_valid_i   (alloc_valid_q),
@@ -522,7 +546,7 @@ module smn_slice_arb
     end
     picked_agent_d = '0;
     if (take_new) begin
-      picked_agent_d = buffer_empty ? agent_onehot(req_i.agent) : '0;
+      picked_agent_d = buffer_empty ? agent_onehot(edge_req_q.agent) : '0;
       for (int unsigned i = 0; i < Entries; i++) begin
         picked_agent_d |= buffer_agent[i] & {NumAgents{pick[i]}};
       end

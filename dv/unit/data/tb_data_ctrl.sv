@@ -587,6 +587,9 @@ module tb_data_ctrl;
 
   bit granted_last;
   int grant_agent_q[$];
+  int grant_set;
+  int grant_set_last;
+  int grant_set_before;
   int stream_key;
   int stream_beat0_cycle;
   int wb_seen[int];
@@ -805,10 +808,21 @@ module tb_data_ctrl;
   bit write_array_pick;
   int events_seen[error_kind_e];
 
+  // The slice registers the grant, so its pending bit still shows a granted
+  // line in the cycle after the grant, and the router model leaves that agent out
+  function automatic agent_vec_t grantable();
+    agent_vec_t choices;
+    choices = pending & ~stalled;
+    if (grant_set_before >= 0) choices[grant_set_before] = 1'b0;
+    return choices;
+  endfunction
+
   function automatic int pick_grant();
     int choices[$];
+    agent_vec_t open_agents;
+    open_agents = grantable();
     for (int candidate = 0; candidate < NumAgents; candidate++) begin
-      if (pending[candidate] && !stalled[candidate]) choices.push_back(candidate);
+      if (open_agents[candidate]) choices.push_back(candidate);
     end
     return choices[$urandom_range(choices.size()-1)];
   endfunction
@@ -822,6 +836,8 @@ module tb_data_ctrl;
       write <= 'x;
       grant <= '0;
       granted_last = 1'b0;
+      grant_set_last = -1;
+      grant_set_before = -1;
       inject <= '0;
       hit_out.valid = 1'b0;
     end else begin
@@ -875,15 +891,19 @@ module tb_data_ctrl;
 
       // Router model: registered grants, never in the cycle after its own grant
       grant <= '0;
-      if (!granted_last && (pending & ~stalled) != '0 && $urandom_range(99) < grant_rate) begin
+      grant_set = -1;
+      if (!granted_last && grantable() != '0 && $urandom_range(99) < grant_rate) begin
         int agent;
         agent = pick_grant();
         grant <= '{valid: 1'b1, agent: agent_id_t'(agent)};
         grant_agent_q.push_back(agent);
         granted_last = 1'b1;
+        grant_set = agent;
       end else begin
         granted_last = 1'b0;
       end
+      grant_set_before = grant_set_last;
+      grant_set_last = grant_set;
 
       line_ready <= ($urandom_range(99) < line_ready_rate);
       wb_ready   <= ($urandom_range(99) < wb_ready_rate);
@@ -1125,7 +1145,7 @@ module tb_data_ctrl;
       if (!known[pool[index]]) fail("fill left a pool row unwritten");
     end
 
-    // Unloaded hit: T4 to pending in two cycles
+    // Unloaded hit: T4 to pending
     forced_row = pool[3];
     hit_latency_start = -2;
     hit_rate = 100;
@@ -1134,9 +1154,9 @@ module tb_data_ctrl;
     forced_row = -1;
     drain("latency");
     $display("unloaded hit: T4 read to rdat_pending in %0d cycles", hit_latency);
-    // Macro access register, RAM output register, then the decode into the response queue
-    if (hit_latency != 4)
-      fail($sformatf("unloaded hit took %0d cycles to pending, not 4", hit_latency));
+    // Macro access register, RAM output register, then pending raised as beat 0 is decoded
+    if (hit_latency != 3)
+      fail($sformatf("unloaded hit took %0d cycles to pending, not 3", hit_latency));
     hit_latency_start = -1;
 
     // Mixed traffic in every bank with backpressure, bit flips and injected errors

@@ -182,9 +182,13 @@ module tb_slice_arb #(
   logic        hold_agent             [NumAgents];
 
   // Router stand-in: requests waiting at their ports, each sent only while
-  // its agent has an allowance
+  // its agent has an allowance. The slice registers a request at its edge
+  // before it counts it, so the stand-in also counts the request it handed
+  // over in the cycle before.
   slice_req_t  port_queue             [        $];
   int unsigned sent_without_allowance;
+  logic        taken_last;
+  slice_req_t  taken_last_req;
 
   // Passes seen at T1, newest first
   logic        seen_valid             [        5];
@@ -221,6 +225,7 @@ module tb_slice_arb #(
   logic        have_req;
 
   function automatic void clear_tb();
+    taken_last = 0;
     for (int t = 0; t < TRACKERS; t++) begin
       tr_busy[t]  = 0;
       tr_new[t]   = 0;
@@ -454,9 +459,13 @@ module tb_slice_arb #(
   endtask
 
   // The allowance after a clock edge is the limit less every request taken
-  // and not yet retired, counting those taken in the cycle before the edge,
+  // and not yet retired, counting those taken two cycles before the edge,
   // from 0 up to what the port can show, and less again so that the lines
   // and claims of the agent stay under the response-line cap
+  function automatic logic may_send(agent_id_t agent);
+    return int'(allowance[agent]) > int'(taken_last && taken_last_req.agent == agent);
+  endfunction
+
   function automatic int expected_allowance(int limit, int agent);
     int left;
     int line_left;
@@ -582,7 +591,7 @@ module tb_slice_arb #(
     end
     if (!have_req) begin
       for (int i = 0; i < port_queue.size(); i++) begin
-        if (allowance[port_queue[i].agent] != 0) begin
+        if (may_send(port_queue[i].agent)) begin
           next_req = port_queue[i];
           have_req = 1;
           port_queue.delete(i);
@@ -590,7 +599,7 @@ module tb_slice_arb #(
         end
       end
     end
-    req_valid = have_req && allowance[next_req.agent] != 0;
+    req_valid = have_req && may_send(next_req.agent);
     req = next_req;
 
     #1;
@@ -617,13 +626,17 @@ module tb_slice_arb #(
     free_before = free_count();
     scrub_before = scrub_trackers();
     limit_was = int'(cfg.agent_tracker_limit);
-    if (req_valid && req_ready) begin
-      waiting.push_back(req);
+    if (taken_last) begin
+      waiting.push_back(taken_last_req);
       waiting_since.push_back(cycle_count);
-      have_req = 0;
-      held_agent[req.agent]++;
-      for (int a = 0; a < NumAgents; a++) accepted_lines[a] += int'(line_agents(req) [a]);
+      held_agent[taken_last_req.agent]++;
+      for (int a = 0; a < NumAgents; a++) begin
+        accepted_lines[a] += int'(line_agents(taken_last_req) [a]);
+      end
     end
+    taken_last = req_valid && req_ready;
+    taken_last_req = req;
+    if (taken_last) have_req = 0;
 
 
     @(posedge clk);
@@ -741,13 +754,19 @@ module tb_slice_arb #(
     run(4);
     if (req_ready) fail("ready before init");
     init_done = 1;
+    // The ready is registered, so it rises in the cycle after init
+    cycle();
+    if (!req_ready) fail("no ready in the cycle after init");
     r = make_req(3, addr_in_set(9, 77), 4);
     next_req = r;
     have_req = 1;
     cycle();
     if (have_req) fail("request not accepted");
+    // A cycle in the edge register, then the bypass into T1
+    if (pass_valid) fail("pass before the request left the edge register");
+    cycle();
     if (!pass_valid || pass.txn_id != r.req.txn_id || pass.agent != 3)
-      fail("no pass the next cycle");
+      fail("no pass two cycles after the handshake");
     run(4);
     end_test("init_and_bypass");
   endtask
@@ -890,8 +909,8 @@ module tb_slice_arb #(
       port_queue.push_back(make_req(3, addr_in_set(800 + k, k), 0));
       port_queue[$].req.opcode = OpWriteBackDirty;
     end
-    run(12);
-    if (busy_agent[3] != 10) fail("agent 3 does not hold ten trackers");
+    run(14);
+    if (busy_agent[3] != 10) fail($sformatf("agent 3 holds %0d trackers, not ten", busy_agent[3]));
     hold_trackers(2);
     for (int k = 0; k < 8; k++) begin
       port_queue.push_back(make_req(3, addr_in_set(810 + k, k), 0));

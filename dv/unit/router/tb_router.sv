@@ -336,14 +336,16 @@ module tb_router;
   // Slices: request buffer and trackers
   // ---------------------------------------------------------------------
 
-  // Like the slice arbiter, each slice takes requests into a buffer while it
-  // has room and issues one a cycle at most, the oldest whose agent holds
-  // fewer trackers than the limit. The allowance it shows in a cycle is the
+  // Like the slice arbiter, each slice registers a request at its edge, then
+  // takes it into a buffer and issues one a cycle at most, the oldest whose
+  // agent holds fewer trackers than the limit. The ready leaves room for the
+  // request in the edge register. The allowance it shows in a cycle is the
   // limit less the agent's busy trackers and buffered requests, counting
-  // every request taken before that cycle. A request that arrives with no
-  // allowance left is an error, because it could sit in the buffer and keep
-  // other agents out.
+  // every request taken before the cycle before. A request that arrives with
+  // no allowance left, counting the one in the edge register, is an error,
+  // because it could sit in the buffer and keep other agents out.
   int unsigned slice_buffer[NUM_SLICES][$];
+  int unsigned slice_edge[NUM_SLICES][$];
   int busy[NUM_SLICES][NUM_AGENTS];
   int unsigned retire_agent[NUM_SLICES][$];
   longint retire_due[NUM_SLICES][$];
@@ -355,6 +357,15 @@ module tb_router;
     count = 0;
     for (int i = 0; i < slice_buffer[s].size(); i++) begin
       if (slice_buffer[s][i] == a) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int at_edge(int unsigned s, int unsigned a);
+    int count;
+    count = 0;
+    for (int i = 0; i < slice_edge[s].size(); i++) begin
+      if (slice_edge[s][i] == a) count++;
     end
     return count;
   endfunction
@@ -377,6 +388,10 @@ module tb_router;
       slice_srsp_ready <= '0;
     end else begin
       for (int s = 0; s < NUM_SLICES; s++) begin
+        // Last cycle's request leaves the edge register for the buffer
+        while (slice_edge[s].size() != 0) begin
+          slice_buffer[s].push_back(slice_edge[s].pop_front());
+        end
         if (slice_req_valid[s] && slice_req_ready[s]) begin
           int a;
           a = int'(slice_req[s].agent);
@@ -401,7 +416,7 @@ module tb_router;
               stall_waits++;
               if (waited > stall_worst_wait) stall_worst_wait = waited;
             end
-            if (busy[s][a] + buffered(s, a) >= int'(tracker_limit)) begin
+            if (busy[s][a] + buffered(s, a) + at_edge(s, a) >= int'(tracker_limit)) begin
               fail($sformatf(
                    "slice %0d got a request of agent %0d with no allowance (%0d busy, %0d buffered, limit %0d)",
                    s,
@@ -413,7 +428,7 @@ module tb_router;
                    tracker_limit
                    ));
             end
-            slice_buffer[s].push_back(a);
+            slice_edge[s].push_back(a);
           end
         end
 
@@ -476,7 +491,10 @@ module tb_router;
           end
         end
 
-        slice_req_ready[s]  <= (slice_buffer[s].size() < SliceEntries) && chance(slice_ready_rate);
+        slice_req_ready[s]  <= (slice_buffer[s].size() + slice_edge[s].size() < SliceEntries) &&
+            chance(
+            slice_ready_rate
+        );
         slice_wdat_ready[s] <= chance(slice_ready_rate);
         slice_srsp_ready[s] <= chance(slice_ready_rate);
       end
@@ -497,8 +515,10 @@ module tb_router;
   int unsigned snp_withdrawn_at[NUM_SLICES][Cores];
   int unsigned total_withdrawn, total_stale_grants;
 
-  // Stream state: 0 idle, 1 beat 0 out, 2 beat 1 out
+  // Stream state: 0 idle, 1 beat 0 out, 2 beat 1 out. The grant is
+  // registered first, as the slice does at its edge.
   int unsigned rdat_stream[NUM_SLICES];
+  grant_t rdat_grant_q[NUM_SLICES];
   rdat_t rdat_line[NUM_SLICES];
   int unsigned rdat_dest[NUM_SLICES];
 
@@ -518,16 +538,19 @@ module tb_router;
       slice_rsp_pending <= '0;
       slice_snp_pending <= '0;
       for (int s = 0; s < NUM_SLICES; s++) begin
-        rdat_stream[s] = 0;
+        rdat_stream[s]  = 0;
+        rdat_grant_q[s] = '0;
       end
     end else begin
       for (int s = 0; s < NUM_SLICES; s++) begin
         int unsigned d;
         bit grant_now;
 
-        // RDAT: a grant is legal during beat 1 or when idle, never during beat 0
-        grant_now = slice_rdat_grant[s].valid;
-        d = slice_rdat_grant[s].agent;
+        // RDAT: a registered grant is legal during beat 1 or when idle, never
+        // during beat 0
+        grant_now = rdat_grant_q[s].valid;
+        d = rdat_grant_q[s].agent;
+        rdat_grant_q[s] = slice_rdat_grant[s];
         if (grant_now) begin
           if (d >= NUM_AGENTS || rdat_queue[s][d].size() == 0) begin
             fail($sformatf("RDAT grant to slice %0d for agent %0d with nothing pending", s, d));
@@ -653,7 +676,7 @@ module tb_router;
           snp_count[s]++;
         end
 
-        // Pending reflects this cycle's grant and the new messages
+        // Pending reflects the registered grant and the new messages
         for (int a = 0; a < NUM_AGENTS; a++) begin
           slice_rdat_pending[s][a] <= (rdat_queue[s][a].size() != 0);
           slice_rsp_pending[s][a]  <= (rsp_queue[s][a].size() != 0);
@@ -778,6 +801,7 @@ module tb_router;
       rsp_count[s]  = 0;
       snp_count[s]  = 0;
       slice_buffer[s].delete();
+      slice_edge[s].delete();
       retire_agent[s].delete();
       retire_due[s].delete();
     end
@@ -1002,7 +1026,8 @@ module tb_router;
     end
     wait_cycles(4);
 
-    // RDAT: from the first cycle of pending to the agent's valid
+    // RDAT: from the first cycle of pending to the agent's valid, with the
+    // slice's grant register
     @(negedge clk);
     begin
       rdat_t line;
@@ -1021,8 +1046,8 @@ module tb_router;
     end
     seen_at = cycle;
     $display("RDAT latency, pending to agent valid: %0d cycles", seen_at - sent_at);
-    if (seen_at - sent_at != 3) begin
-      fail($sformatf("RDAT latency %0d cycles, 3 expected", seen_at - sent_at));
+    if (seen_at - sent_at != 4) begin
+      fail($sformatf("RDAT latency %0d cycles, 4 expected", seen_at - sent_at));
     end
     drain(100);
   endtask
