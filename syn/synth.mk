@@ -71,7 +71,7 @@ SYN_INNER_PORTS_slice := \
 SYN_PORT_FIGURES_slice := \
   snp_taken_i=670 \
   req_i=300 req_valid_i=300 wdat_i=250 wdat_valid_i=250 srsp_i=250 srsp_valid_i=250 \
-  rsp_grant_i=220 snp_grant_i=210 rdat_grant_i=870 cfg_i=440 inject_i=440 maint_valid_i=530 \
+  rsp_grant_i=220 snp_grant_i=210 rdat_grant_i=1200 cfg_i=440 inject_i=440 maint_valid_i=530 \
   maint_i=460 req_ready_o=1269 req_allowance_o=1549 rdat_pending_o=1489 rdat_valid_o=1529 \
   rdat_o=1379 rsp_pending_o=1549 rsp_valid_o=1549 rsp_o=1549 snp_pending_o=1549 \
   snp_valid_o=1549 snp_o=1549 maint_ready_o=1269 maint_done_o=1479 victim_event_o=1549 \
@@ -102,7 +102,7 @@ SYN_PORT_FIGURES_router := \
   slice_rsp_i=190 slice_snp_pending_i=190 slice_snp_valid_i=190 slice_snp_i=190 \
   slice_wdat_ready_i=0 slice_srsp_ready_i=0 slice_req_o=1439 slice_req_valid_o=1439 \
   slice_wdat_o=1489 slice_wdat_valid_o=1489 slice_srsp_o=1489 slice_srsp_valid_o=1489 \
-  slice_rsp_grant_o=1519 slice_snp_grant_o=1529 slice_rdat_grant_o=869 \
+  slice_rsp_grant_o=1519 slice_snp_grant_o=1529 slice_rdat_grant_o=539 \
   init_done_i=500
 
 SYN_TOP_monitor    := smn_monitor
