@@ -509,8 +509,9 @@ findings and what checks each.
        count.
      - Specification
      - The interface states the cap for lines in the response queue and the
-       two lines beyond it.
-     - ``test_probe_coherence.test_response_line_cap`` (expects 10).
+       lines beyond it in the router (three since the output FIFO holds six
+       beats).
+     - ``test_probe_coherence.test_response_line_cap`` (expects 11).
    * - W8
      - The interface did not say whether a write to the RO fields of a
        register with writable fields (RegErrStatus, for example) gets
@@ -518,3 +519,38 @@ findings and what checks each.
      - Specification
      - Such writes are taken and the RO fields ignore them.
      - No test. Listed in the README's known issues.
+   * - W9
+     - The slice's second layout missed setup by 254.0 ps at WC from
+       ``rdat_grant_i`` into the response queue's head, header and RAM
+       address, through up to 810 ps of logic after half a cycle of input
+       delay.
+     - Timing
+     - The slice registers the grant at its edge. Pending is raised as beat
+       0 is written, a cycle before the line is linked, which wins the cycle
+       back, and the router leaves a just-granted slice and agent out of the
+       next frame.
+     - ``make synth-slice`` (grant register +839 ps before repair),
+       ``dv/unit/router/run.sh``, ``dv/unit/data/run.sh``,
+       ``formal/router.sby``. Not laid out again.
+   * - W10
+     - The same layout missed by 160.7 ps from ``req_i`` into the arbiter's
+       allowance registers.
+     - Timing
+     - The slice registers the request at its edge. The ready keeps room for
+       it, the allowance counts it a cycle later, and the router keeps it in
+       its own count for two cycles after the handshake.
+     - ``make synth-slice`` (``req_i`` +1,375.8 ps, ``req_valid_i``
+       +572.8 ps before repair), ``dv/unit/lock_table/run.sh``,
+       ``dv/unit/router/run.sh``,
+       ``test_performance.test_read_hit_latency`` (16 cycles). Not laid out
+       again.
+   * - W11
+     - The same layout missed by 156.8 ps from ``nonempty_q`` to
+       ``rdat_pending_o``, a flop that also feeds the list logic in the
+       middle of the die.
+     - Timing
+     - Pending has a flop of its own that drives only the port, so it can be
+       placed by the port, and ``rdat_o`` leaves the RAM and header flops
+       with no logic after them.
+     - ``make synth-slice`` (``rdat_pending_o`` +150.2 ps before repair). Not
+       laid out again.

@@ -967,12 +967,14 @@ Budgets
      - Budget
    * - Read hit latency
      - Router in 4 (buffer write, allocation in two stages, traversal), slice
-       input and arbiter 1, T1 to T4 4, macro access register 1, macro read
-       1, RAM output register 1, ECC into the response queue 1, router out 3:
-       16 cycles against 16 by this count, and
-       ``test_performance.test_read_hit_latency`` measures 15 from port
+       edge register 1, arbiter 1, T1 to T4 4, macro access register 1,
+       macro read 1, RAM output register 1, ECC into the response queue 1,
+       router out 3 (grant, the slice's grant register and beat 0, with
+       pending sampled in the cycle beat 0 is written): 17 cycles by this
+       count, and
+       ``test_performance.test_read_hit_latency`` measures 16 from port
        accept to first beat. The bank queue and the response path must be
-       bypassed when empty, or the count grows past 16 (R13).
+       bypassed when empty, or the latency grows past 16 (R13).
    * - Hit throughput
      - 0.45 lines per cycle per slice is 0.9 beats per cycle out of every
        slice and into every core. With an EvictClean for every read the
