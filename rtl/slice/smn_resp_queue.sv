@@ -1,14 +1,14 @@
 // Response queue of the data array: line slots in one RAM, read out by destination
 
-// Slots are reserved by credit when a read or responding write is accepted, allocated when its
-// bank operation starts, and linked onto their agent's list when beat 0 is written. Each agent's
-// list is a FIFO, and an agent that is slow to take its lines does not hold up the others. The
-// router's grant is registered at the slice's edge and streams the head line of one agent, beat 0
-// two cycles after the grant and beat 1 right after it, or only beat 0 for an atomic. To win back
-// the cycle of that register, an agent shows pending from the cycle in which its line's beat 0 is
-// written, one cycle before the line is on its list. We also count each agent's lines from the admission of its request
-// and report the room below AGENT_LINES, so that an agent that stops taking its data holds at
-// most AGENT_LINES of the queue.
+// Slots are reserved by credit when a read or responding write is accepted, allocated when its bank
+// operation starts, and linked onto their agent's list when beat 0 is written. Each agent's list is
+// a FIFO, and an agent that is slow to take its lines does not hold up the others. The router's
+// grant is registered at the slice's edge and streams the head line of one agent, beat 0 two cycles
+// after the grant and beat 1 right after it, or only beat 0 for an atomic. To win back the cycle of
+// that register, an agent shows pending from the cycle in which its line's beat 0 is written, one
+// cycle before the line is on its list. We also count each agent's lines from the admission of its
+// request and report the room below AGENT_LINES, so that an agent that stops taking its data holds
+// at most AGENT_LINES of the queue.
 
 `include "smn_assert.svh"
 
