@@ -511,8 +511,9 @@ each.
        count.
      - Specification
      - The interface states the cap for lines in the response queue and the
-       two lines beyond it.
-     - ``test_probe_coherence.test_response_line_cap`` (expects 10).
+       lines beyond it in the router (three since the output FIFO holds six
+       beats).
+     - ``test_probe_coherence.test_response_line_cap`` (expects 11).
    * - W8
      - The interface did not say whether a write to the RO fields of a
        register with writable fields (RegErrStatus, for example) gets
@@ -523,11 +524,66 @@ each.
    * - W9
      - The interface said an agent that stops taking RDAT has at most 10
        requests admitted by one slice. A core holding RDAT ready low had 12
-       of 14 AtomicAdd admitted, because the five-beat output FIFO in the
-       router takes four one-beat atomic answers but only two lines.
+       of 14 AtomicAdd admitted, because the output FIFO in the router,
+       then five beats deep, took four one-beat atomic answers but only two
+       lines.
      - Specification
      - The interface gives the FIFO depth in beats and the most admitted
-       requests for two-beat answers (10), one-beat answers (12) and a mix
-       (11). The slice still holds at most 8 of the agent's lines.
+       requests for two-beat answers and with one-beat answers among them
+       (11 and 13 since the FIFO holds six beats). The slice still holds at
+       most 8 of the agent's lines.
      - ``test_probe_outbound.test_response_line_cap_with_atomics`` (expects
-       at most 12).
+       at most 13).
+
+Slice timing after the second layout
+------------------------------------
+
+The slice's second layout missed setup at WC by up to 290 ps, on paths
+whose logic alone took most of the cycle. Each row is one such path, the
+change to the RTL, and the runs that cover it. None of these changes has
+been laid out yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 11 27 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - The slice's second layout missed setup by 254.0 ps at WC from
+       ``rdat_grant_i`` into the response queue's head, header and RAM
+       address, through up to 810 ps of logic after half a cycle of input
+       delay.
+     - Timing
+     - The slice registers the grant at its edge. Pending is raised as beat
+       0 is written, a cycle before the line is linked, which wins the cycle
+       back, and the router leaves a just-granted slice and agent out of the
+       next frame.
+     - ``make synth-slice`` (grant register +839 ps before repair),
+       ``dv/unit/router/run.sh``, ``dv/unit/data/run.sh``,
+       ``formal/router.sby``. Not laid out again.
+   * - L2
+     - The same layout missed by 160.7 ps from ``req_i`` into the arbiter's
+       allowance registers.
+     - Timing
+     - The slice registers the request at its edge. The ready keeps room for
+       it, the allowance counts it a cycle later, and the router keeps it in
+       its own count for two cycles after the handshake.
+     - ``make synth-slice`` (``req_i`` +1,375.8 ps, ``req_valid_i``
+       +572.8 ps before repair), ``dv/unit/lock_table/run.sh``,
+       ``dv/unit/router/run.sh``,
+       ``test_performance.test_read_hit_latency`` (16 cycles). Not laid out
+       again.
+   * - L3
+     - The same layout missed by 156.8 ps from ``nonempty_q`` to
+       ``rdat_pending_o``, a flop that also feeds the list logic in the
+       middle of the die.
+     - Timing
+     - Pending has a flop of its own that drives only the port, so it can be
+       placed by the port, and ``rdat_o`` leaves the RAM and header flops
+       with no logic after them.
+     - ``make synth-slice`` (``rdat_pending_o`` +150.2 ps before repair). Not
+       laid out again.

@@ -535,9 +535,9 @@ async def test_response_line_cap_with_atomics(dut):
     single RDAT beat.
 
     From "Slice configuration": an atomic takes one of the agent's 8 response lines until its
-    beat leaves the response queue. The agent's output FIFO in the router holds 5 beats and
-    takes a line only with 2 places free, so it holds at most 4 one-beat answers, and at most
-    12 atomics of an agent that stops taking RDAT are admitted by one slice. No more than 12
+    beat leaves the response queue. The agent's output FIFO in the router holds 6 beats and
+    takes a line only with 2 places free, so it holds at most 5 one-beat answers, and at most
+    13 atomics of an agent that stops taking RDAT are admitted by one slice. No more than 13
     DBIDResps may reach core 3 during the hold, and every atomic must finish with its old
     value once it ends.
     """
@@ -566,7 +566,7 @@ async def test_response_line_cap_with_atomics(dut):
     # A line is granted into the output FIFO only with two places free, so one-beat answers
     # fill all places but one
     response_lines = 8
-    fifo_beats = 5
+    fifo_beats = 6
     most_admitted = response_lines + fifo_beats - 1
     assert held <= most_admitted, (f"{held} atomics of core 3 were admitted by slice 0 with RDAT "
                                    f"held, at most {most_admitted} allowed")
