@@ -13,28 +13,43 @@ BUILDS        := FULL REDUCED
 include tools/flow.mk
 include syn/synth.mk
 
-.PHONY: all ci lint elab test coverage formal model mutants assertion-bugs synth soak clean
+.PHONY: all ci ci-full-size test-ci test-x release lint elab test coverage formal model mutants \
+  assertion-bugs synth soak clean
 
 all: lint elab test
 
-# What CI runs: slang, the elaboration check, the formal proofs, the tests from
-# X and the coverage run side by side, then the Verilator lint beside the
-# mutants. The coverage run is the second start of every reduced-build test,
-# from random two-state values. The Verilator lint of the full build takes
-# about 4 GB, as does each full-size simulation, so the two are kept apart.
-# On fewer than 8 cores the job counts shrink, because every test and proof
-# limit is wall-clock time and more jobs than cores only stretch each run.
+# What CI runs, in one make -jN with N the cores this process may use (nproc
+# follows taskset). The runners share make's jobserver, so the simulations,
+# proofs and compiles of every step together never run more than N jobs, and
+# every wall-clock limit holds on 2 cores as on 8. Each reduced-build test runs
+# once, on the coverage model from a random two-state start. The tests of
+# dv/x_start.txt also run from X in the simulator, with the unit testbenches
+# and the model's unit tests. The full-build Verilator lint and each full-size
+# test take about 4 GB, so they run one after another in one chain, which
+# starts first because it is the longest single line of work.
 CORES := $(shell nproc 2>/dev/null || echo 2)
-CI_SMALL := $(shell [ $(CORES) -lt 8 ] && echo 1)
-CI_TEST_JOBS := $(if $(CI_SMALL),2,5)
-CI_COVERAGE_JOBS := $(if $(CI_SMALL),1,3)
-CI_FORMAL_JOBS := $(if $(CI_SMALL),1,4)
-CI_MUTANT_JOBS := $(if $(CI_SMALL),2,$(CORES))
 
 ci:
-	$(MAKE) -j8 lint-slang-FULL lint-slang-REDUCED elab formal test coverage \
-	  TEST_JOBS=$(CI_TEST_JOBS) JOBS=$(CI_COVERAGE_JOBS) FORMAL_JOBS=$(CI_FORMAL_JOBS)
-	$(MAKE) -j3 lint-verilator-FULL lint-verilator-REDUCED mutants MUTANT_JOBS=$(CI_MUTANT_JOBS)
+	$(MAKE) -j$(CORES) --keep-going --output-sync=line ci-full-size coverage formal test-ci mutants \
+	  lint-verilator-REDUCED lint-slang-FULL lint-slang-REDUCED elab \
+	  TEST_JOBS=$(CORES) JOBS=$(CORES) FORMAL_JOBS=$(CORES) MUTANT_JOBS=$(CORES)
+
+ci-full-size: lint-verilator-FULL
+	SMN_SIM_CACHE=$(abspath $(BUILD))/simcache python3 dv/run.py -j 1 --start x \
+	  --build $(BUILD)/dv-full full
+
+test-ci:
+	SMN_SIM_CACHE=$(abspath $(BUILD))/simcache python3 dv/run.py -j $(TEST_JOBS) --start x \
+	  --build $(BUILD)/dv --units model x
+
+# Outside CI, and a release must pass it: every top-level test from X
+test-x:
+	SMN_SIM_CACHE=$(abspath $(BUILD))/simcache python3 dv/run.py -j $(TEST_JOBS) --start x \
+	  --build $(BUILD)/dv-x top
+
+release:
+	$(MAKE) ci
+	$(MAKE) test-x
 
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
@@ -52,11 +67,10 @@ elab-%:
 	@echo "elaboration check, $* build"
 	$(ELAB_CHECK) $(BUILD_$*) $(addprefix --ours ,$(shell cat $(MACROS))) -f $(FILELIST)
 
-# Every top-level test runs once from X, and make coverage runs it again from
-# a random two-state start. START=random or START=both takes that start into
-# the simulator as well.
+# Every top-level test from X, with the unit testbenches and the model's unit
+# tests. START=random or START=both takes the random start into the simulator.
 START ?= x
-TEST_JOBS ?= 8
+TEST_JOBS ?= $(CORES)
 
 test:
 	SMN_SIM_CACHE=$(abspath $(BUILD))/simcache python3 dv/run.py -j $(TEST_JOBS) --start $(START) \
@@ -83,7 +97,7 @@ soak:
 	  echo "$$failed of $(SOAK_SEEDS) seeds failed"; test $$failed -eq 0
 
 # SymbiYosys proofs of small units; every task must pass
-FORMAL_JOBS ?= 4
+FORMAL_JOBS ?= $(CORES)
 
 formal:
 	FORMAL_JOBS=$(FORMAL_JOBS) formal/run.sh $(BUILD)

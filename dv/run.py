@@ -6,9 +6,11 @@ import ast
 import concurrent.futures
 import os
 import re
+import select
 import shutil
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
 import zlib
@@ -27,6 +29,8 @@ CHECK_LIST = ROOT / "formal" / "checks.f"
 RULE_OFF = "smn_off_"
 TOPLEVEL = "smn_tb_top"
 DESIGN_TOP = "smn_llc_top"
+# Tests that CI also runs from X in the simulator, each with its reason
+X_START_LIST = DV / "x_start.txt"
 # Suffix of a test's run from a random two-state start
 RANDOM_START = "@random"
 STARTS = {"x": [""], "random": [RANDOM_START], "both": ["", RANDOM_START]}
@@ -43,6 +47,108 @@ GROUPS["directed"] = sorted(path.stem for path in TESTS.glob("test_*.py")
                                        for group in ("random", "perf", "full")))
 GROUPS["all"] = [name for group in ("model", "directed", "random", "perf", "full")
                  for name in GROUPS[group]]
+GROUPS["top"] = [name for group in ("directed", "random", "perf", "full")
+                 for name in GROUPS[group]]
+
+
+def x_start_list():
+    """Tests of x_start.txt; a line without a reason, a full-size test or a module
+    without a test is refused."""
+    names = []
+    for number, raw in enumerate(X_START_LIST.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, reason = line.partition(" ")
+        if not reason.strip():
+            raise SystemExit(f"{X_START_LIST.name} line {number} gives no reason")
+        if name.partition(".")[0] in GROUPS["full"]:
+            raise SystemExit(f"{X_START_LIST.name} line {number}: full-size tests run apart")
+        names.append(name)
+    # every module needs a test here, so that its checks also run from X on every landing
+    listed = {name.partition(".")[0] for name in names}
+    missing = [module for module in GROUPS["top"] if module not in listed
+               and module not in GROUPS["full"]]
+    if missing:
+        raise SystemExit(f"{X_START_LIST.name} has no test of {', '.join(missing)}")
+    return names
+
+
+def usable_cores():
+    """Cores this process may run on, which taskset limits and os.cpu_count() ignores."""
+    try:
+        return len(os.sched_getaffinity(0))
+    except (AttributeError, OSError):
+        return os.cpu_count() or 2
+
+
+class JobSlots:
+    """Job slots shared with make's jobserver, so that runners started side by side
+    by make -jN run N jobs in all.
+
+    The process holds one slot of its own, the one make gave its recipe, and each
+    job beyond it takes a token from the jobserver and returns it when done.
+    Without a jobserver, the runner's own -j is the only limit.
+    """
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.own_free = True
+        self.reader = self.writer = None
+        flags = os.environ.get("MAKEFLAGS", "")
+        match = re.search(r"--jobserver-auth=(\S+)", flags)
+        if not match:
+            return
+        auth = match.group(1)
+        try:
+            if auth.startswith("fifo:"):
+                self.reader = os.open(auth[len("fifo:"):], os.O_RDWR | os.O_NONBLOCK)
+                self.writer = self.reader
+            else:
+                reader, writer = (int(text) for text in auth.split(","))
+                os.fstat(reader)
+                os.fstat(writer)
+                self.reader, self.writer = reader, writer
+        except (OSError, ValueError):
+            # make did not pass the pipe to this recipe, so the runner's own -j rules
+            self.reader = self.writer = None
+
+    def acquire(self):
+        while True:
+            with self.lock:
+                if self.own_free:
+                    self.own_free = False
+                    return None
+            if self.reader is None:
+                return None
+            ready, _, _ = select.select([self.reader], [], [], 0.5)
+            if not ready:
+                continue
+            try:
+                token = os.read(self.reader, 1)
+            except (BlockingIOError, InterruptedError):
+                continue
+            if token:
+                return token
+
+    def release(self, token):
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        else:
+            os.write(self.writer, token)
+
+    def run(self, function, *args):
+        token = self.acquire()
+        try:
+            return function(*args)
+        finally:
+            self.release(token)
+
+
+SLOTS = JobSlots()
+# Each full-size run takes about 4 GB, so two never run at once
+FULL_SIZE = threading.Semaphore(1)
 
 
 def discover(module):
@@ -236,6 +342,12 @@ def run_cocotb(module, test, parameters, build_root, timeout, variant=""):
     return outcome[0], outcome[1], elapsed
 
 
+def run_full_size(*args):
+    # the slot is taken only once the other full-size run is done, so no core waits idle
+    with FULL_SIZE:
+        return SLOTS.run(run_cocotb, *args)
+
+
 def known_issue(issues, name, exact=False):
     """Reason a run is listed for. A test's line also covers its random-start run."""
     names = [name, name.split(".")[-1]]
@@ -288,9 +400,13 @@ def run_unit(script, build_root, timeout):
     start = time.monotonic()
     build = build_root / f"unit.{script.parent.name}"
     build.mkdir(parents=True, exist_ok=True)
+    env = dict(os.environ)
+    # Under make's jobserver a unit script gets one slot, so the router's runs go one at a time
+    if SLOTS.reader is not None:
+        env.setdefault("ROUTER_TB_JOBS", "1")
     try:
         result = subprocess.run(["bash", str(script)], cwd=ROOT, capture_output=True, text=True,
-                                timeout=timeout)
+                                timeout=timeout, env=env)
     except subprocess.TimeoutExpired:
         return "fail", f"timed out after {timeout} s", time.monotonic() - start
     (build / "log.txt").write_text(result.stdout + result.stderr)
@@ -303,7 +419,7 @@ def plan(selection):
     jobs = []
     names = []
     for item in selection:
-        names += GROUPS.get(item, [item])
+        names += x_start_list() if item == "x" else GROUPS.get(item, [item])
     for name in dict.fromkeys(names):
         if name == "model":
             jobs.append(("model", None, None, None))
@@ -324,8 +440,9 @@ def plan(selection):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("tests", nargs="*", default=["all"],
-                        help="groups (" + ", ".join(GROUPS) + "), modules or module.test")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+                        help="groups (" + ", ".join(GROUPS) + ", and x for the tests of "
+                        "x_start.txt), modules or module.test")
+    parser.add_argument("-j", "--jobs", type=int, default=usable_cores())
     parser.add_argument("--timeout", type=int, default=1200,
                         help="wall-clock seconds per test; each test also has a cycle watchdog")
     parser.add_argument("--build", default=os.environ.get("SMN_BUILD", str(ROOT / "build" / "dv")))
@@ -359,9 +476,13 @@ def main():
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {}
+        # The unit scripts go first, because each holds a slot for several simulations
+        for script in units:
+            futures[pool.submit(SLOTS.run, run_unit, script, build_root, args.timeout * 2)] = \
+                f"unit.{script.parent.name}"
         for module, test, parameters, timeout in longest_first(jobs, build_root):
             if test is None:
-                futures[pool.submit(run_model, build_root, args.timeout)] = module
+                futures[pool.submit(SLOTS.run, run_model, build_root, args.timeout)] = module
                 continue
             variants = STARTS[args.start]
             # A full-size run takes about 4 GB, so with both starts its random
@@ -369,11 +490,13 @@ def main():
             if args.start == "both" and module in GROUPS["full"]:
                 variants = [""]
             for variant in variants:
-                futures[pool.submit(run_cocotb, module, test, parameters, build_root,
-                                    timeout or args.timeout, variant)] = f"{module}.{test}{variant}"
-        for script in units:
-            futures[pool.submit(run_unit, script, build_root, args.timeout * 2)] = \
-                f"unit.{script.parent.name}"
+                arguments = (module, test, parameters, build_root, timeout or args.timeout,
+                             variant)
+                if module in GROUPS["full"]:
+                    future = pool.submit(run_full_size, *arguments)
+                else:
+                    future = pool.submit(SLOTS.run, run_cocotb, *arguments)
+                futures[future] = f"{module}.{test}{variant}"
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]
             try:

@@ -47,11 +47,47 @@ for sby in *.sby "$out"/row*_equiv.src/row*_equiv.sby; do
   done
 done
 
+# Under make -jN the script shares make's jobserver: it holds one slot of its own,
+# and every further task at once needs a token, handed back when no task needs it.
+fifo=$(sed -n 's/.*--jobserver-auth=fifo:\([^ ]*\).*/\1/p' <<<"${MAKEFLAGS:-}")
+tokens=""
+if [ -n "$fifo" ] && [ -p "$fifo" ]; then
+  exec 3<>"$fifo"
+else
+  fifo=""
+fi
+
+give_back() {
+  while [ "${#tokens}" -gt "$1" ]; do
+    printf '%s' "${tokens:0:1}" >&3
+    tokens=${tokens:1}
+  done
+}
+
+wait_for_slot() {
+  local running token
+  while :; do
+    running=$(jobs -rp | wc -l)
+    if [ "$running" -ge "$jobs" ]; then
+      wait -n
+      continue
+    fi
+    if [ -z "$fifo" ]; then
+      return
+    fi
+    give_back "$running"
+    if [ "${#tokens}" -ge "$running" ]; then
+      return
+    fi
+    if IFS= read -r -n 1 -t 1 token <&3; then
+      tokens+=$token
+    fi
+  done
+}
+
 sort -rn -o "$list" "$list"
 while read -r _ sby proof task; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-    wait -n
-  done
+  wait_for_slot
   # A workdir of its own for every task, because tasks that share a prefix share one status
   # database and fail when they write it at the same time
   rm -rf "$out/${proof}_$task"
@@ -59,6 +95,9 @@ while read -r _ sby proof task; do
     >"$out/${proof}_$task.log" 2>&1 &
 done <"$list"
 wait
+if [ -n "$fifo" ]; then
+  give_back 0
+fi
 
 : >"$out/times.txt.new"
 while read -r _ sby proof task; do

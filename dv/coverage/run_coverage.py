@@ -152,7 +152,11 @@ def build_model(build, jobs, exclusions):
     stamp.unlink(missing_ok=True)
     shutil.rmtree(model / "obj", ignore_errors=True)
 
-    make = ["make", "-C", str(model / "obj"), "-f", "Vtop.mk", f"-j{jobs}", *OPTIMIZATION]
+    # Under make's jobserver the compile joins it instead of taking -j jobs of its own.
+    # The Verilator run keeps its threads, because it used about one core of two anyway.
+    make = ["make", "-C", str(model / "obj"), "-f", "Vtop.mk", *OPTIMIZATION]
+    if runner.SLOTS.reader is None:
+        make.append(f"-j{jobs}")
     for name, step in (("verilate", command), ("compile", make)):
         if name == "compile":
             step = step + group_support(model / "obj", jobs)
@@ -237,7 +241,8 @@ def run_tests(runs, binary, parameters, build, jobs, timeout):
     # the longest tests of the last run start first, so the tail runs side by side
     runs = runner.longest_first(runs, tests)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        futures = {pool.submit(run_one, module, test, values, tests, limit or timeout):
+        futures = {pool.submit(runner.SLOTS.run, run_one, module, test, values, tests,
+                               limit or timeout):
                    f"{module}.{test}" for module, test, values, limit in runs}
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]
@@ -534,7 +539,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("tests", nargs="*", default=list(GROUPS),
                         help="groups, modules or module.test, as for dv/run.py")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("-j", "--jobs", type=int, default=runner.usable_cores())
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--build", default=os.environ.get("SMN_BUILD", str(ROOT / "build")),
                         help="build folder; the coverage run goes into its coverage/ folder")

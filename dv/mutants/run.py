@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import hashlib
+import importlib.util
 import os
 import re
 import shutil
@@ -20,6 +21,17 @@ TABLE = HERE / "mutants.tsv"
 ENABLED = HERE / "enabled.txt"
 WAIVED = HERE / "waived.txt"
 MAX_WAIVERS = 2
+
+
+def load_runner():
+    spec = importlib.util.spec_from_file_location("dv_run", ROOT / "dv" / "run.py")
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+# Job slots, shared with make's jobserver when there is one
+SLOTS = load_runner().SLOTS
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "class", "operator"]
 
 # A mutant that does not elaborate at the reduced size is a no-build, not a kill
@@ -199,7 +211,8 @@ def mutant(row, base, work, logs, timeout, keep):
 def baselines(pool, rows, base, work, logs, timeout):
     """Run each row's test once on the unmodified copy; returns whether each passed."""
     tests = sorted({row["test"] for row in rows})
-    futures = {pool.submit(baseline, test, base, work, logs, timeout): test for test in tests}
+    futures = {pool.submit(SLOTS.run, baseline, test, base, work, logs, timeout): test
+               for test in tests}
     healthy = {}
     for future in concurrent.futures.as_completed(futures):
         test = futures[future]
@@ -229,7 +242,7 @@ def main():
     parser.add_argument("--all", action="store_true", help="every row of the table")
     parser.add_argument("--baseline", action="store_true",
                         help="only time the catching tests on the unmodified copy")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test")
     parser.add_argument("--keep", action="store_true", help="keep the mutated copies")
     parser.add_argument("--build", default=os.environ.get("SMN_BUILD", str(ROOT / "build")),
@@ -260,7 +273,8 @@ def main():
     results = {}
     for row in rows:
         if healthy[row["test"]]:
-            futures[pool.submit(mutant, row, base, work, logs, args.timeout, args.keep)] = row
+            futures[pool.submit(SLOTS.run, mutant, row, base, work, logs, args.timeout,
+                                args.keep)] = row
         else:
             results[row["id"]] = (BROKEN, None, 0.0, "the test fails without the fault")
     for future in concurrent.futures.as_completed(futures):
