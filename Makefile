@@ -30,7 +30,7 @@ all: lint elab test
 CORES := $(shell nproc 2>/dev/null || echo 2)
 
 ci:
-	$(MAKE) -j$(CORES) --keep-going --output-sync=line ci-full-size coverage formal test-ci mutants \
+	$(MAKE) -j$(CORES) --keep-going ci-full-size coverage formal test-ci mutants \
 	  lint-verilator-REDUCED lint-slang-FULL lint-slang-REDUCED elab \
 	  TEST_JOBS=$(CORES) JOBS=$(CORES) FORMAL_JOBS=$(CORES) MUTANT_JOBS=$(CORES)
 

@@ -31,6 +31,8 @@ TOPLEVEL = "smn_tb_top"
 DESIGN_TOP = "smn_llc_top"
 # Tests that CI also runs from X in the simulator, each with its reason
 X_START_LIST = DV / "x_start.txt"
+# CPU seconds of each test on the coverage model, which only order the jobs
+TIMES = DV / "test_times.txt"
 # Suffix of a test's run from a random two-state start
 RANDOM_START = "@random"
 STARTS = {"x": [""], "random": [RANDOM_START], "both": ["", RANDOM_START]}
@@ -360,13 +362,27 @@ def known_issue(issues, name, exact=False):
     return None
 
 
-def longest_first(jobs, build_root):
-    """Start the tests that took longest last time first, so the long tail runs side by side.
+def committed_times():
+    times = {}
+    if TIMES.exists():
+        for raw in TIMES.read_text().splitlines():
+            fields = raw.split("#")[0].split()
+            if len(fields) == 2:
+                times[fields[0]] = float(fields[1])
+    return times
 
-    The CPU time of the last run ranks a test where it was recorded, because the wall time
-    grows with the load of the machine. A test without a record ranks by its module's
-    timeout.
+
+def longest_first(jobs, build_root):
+    """Start the tests that took longest first, so that the long tail runs side by side.
+
+    The CPU time of the last run in the same build folder ranks a test where it was
+    recorded, because the wall time grows with the load of the machine. In a new folder,
+    as in CI, test_times.txt ranks it. A test missing there starts among the first,
+    because its cost is unknown.
     """
+    table = committed_times()
+    highest = max(table.values(), default=0.0)
+
     def last_time(job):
         module, test = job[0], job[1]
         if test is None:
@@ -376,7 +392,8 @@ def longest_first(jobs, build_root):
                 return float((build_root / f"{module}.{test}" / record).read_text())
             except (OSError, ValueError):
                 continue
-        return float(job[3] or 0)
+        name = f"{module}.{test}"
+        return table.get(name, max(highest, float(job[3] or 0)))
     return sorted(jobs, key=last_time, reverse=True)
 
 
