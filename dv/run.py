@@ -377,11 +377,12 @@ def longest_first(jobs, build_root):
 
     The CPU time of the last run in the same build folder ranks a test where it was
     recorded, because the wall time grows with the load of the machine. In a new folder,
-    as in CI, test_times.txt ranks it. A test missing there starts among the first,
-    because its cost is unknown.
+    as in CI, test_times.txt ranks it, and a test missing there ranks at the table's
+    median, or by its module's timeout when that is higher.
     """
     table = committed_times()
-    highest = max(table.values(), default=0.0)
+    ranked = sorted(table.values())
+    median = ranked[len(ranked) // 2] if ranked else 0.0
 
     def last_time(job):
         module, test = job[0], job[1]
@@ -393,7 +394,7 @@ def longest_first(jobs, build_root):
             except (OSError, ValueError):
                 continue
         name = f"{module}.{test}"
-        return table.get(name, max(highest, float(job[3] or 0)))
+        return table.get(name, max(median, float(job[3] or 0)))
     return sorted(jobs, key=last_time, reverse=True)
 
 

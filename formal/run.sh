@@ -94,6 +94,15 @@ while read -r _ sby proof task; do
   (cd "$(dirname "$sby")" && timeout "$limit" sby -f -d "$out/${proof}_$task" "$(basename "$sby")" "$task") \
     >"$out/${proof}_$task.log" 2>&1 &
 done <"$list"
+
+# Hand back each token as its task ends, so the other steps get the core at once
+while [ "$(jobs -rp | wc -l)" -gt 0 ]; do
+  wait -n
+  if [ -n "$fifo" ]; then
+    running=$(jobs -rp | wc -l)
+    give_back $((running > 0 ? running - 1 : 0))
+  fi
+done
 wait
 if [ -n "$fifo" ]; then
   give_back 0

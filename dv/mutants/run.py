@@ -21,6 +21,7 @@ TABLE = HERE / "mutants.tsv"
 ENABLED = HERE / "enabled.txt"
 WAIVED = HERE / "waived.txt"
 MAX_WAIVERS = 2
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "class", "operator"]
 
 
 def load_runner():
@@ -32,7 +33,6 @@ def load_runner():
 
 # Job slots, shared with make's jobserver when there is one
 SLOTS = load_runner().SLOTS
-COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "class", "operator"]
 
 # A mutant that does not elaborate at the reduced size is a no-build, not a kill
 ELABORATION = ["slang", "-f", "rtl/smn_llc.f", "-f", "rtl/common/macros/macros.f",
