@@ -34,7 +34,9 @@ ci:
 	  lint-verilator-REDUCED lint-slang-FULL lint-slang-REDUCED elab \
 	  TEST_JOBS=$(CORES) JOBS=$(CORES) FORMAL_JOBS=$(CORES) MUTANT_JOBS=$(CORES)
 
-ci-full-size: lint-verilator-FULL
+# One recipe, so that the chain keeps its job slot from the lint to the last test
+ci-full-size:
+	$(MAKE) --no-print-directory lint-verilator-FULL
 	SMN_SIM_CACHE=$(abspath $(BUILD))/simcache python3 dv/run.py -j 1 --start x \
 	  --build $(BUILD)/dv-full full
 
