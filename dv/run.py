@@ -55,8 +55,8 @@ GROUPS["top"] = [name for group in ("directed", "random", "perf", "full")
 
 def x_start_list():
     """Tests of x_start.txt; a line without a reason, a full-size test or a module
-    without a test is refused."""
-    names = []
+    without a line is refused. A line that names a module alone leaves it out."""
+    names, left_out = [], []
     for number, raw in enumerate(X_START_LIST.read_text().splitlines(), 1):
         line = raw.strip()
         if not line or line.startswith("#"):
@@ -66,9 +66,14 @@ def x_start_list():
             raise SystemExit(f"{X_START_LIST.name} line {number} gives no reason")
         if name.partition(".")[0] in GROUPS["full"]:
             raise SystemExit(f"{X_START_LIST.name} line {number}: full-size tests run apart")
+        if "." not in name:
+            if name not in GROUPS["top"]:
+                raise SystemExit(f"{X_START_LIST.name} line {number}: no module {name}")
+            left_out.append(name)
+            continue
         names.append(name)
-    # every module needs a test here, so that its checks also run from X on every landing
-    listed = {name.partition(".")[0] for name in names}
+    # every module needs a test here, or a line that leaves it out with its reason
+    listed = {name.partition(".")[0] for name in names} | set(left_out)
     missing = [module for module in GROUPS["top"] if module not in listed
                and module not in GROUPS["full"]]
     if missing:
