@@ -485,6 +485,9 @@ module tb_tracker;
     x.set = set_t'($urandom);
     x.way = way_t'($urandom);
     x.agent = agent_id_t'($urandom_range(0, NumCores - 1));
+    // An agent reuses a transaction ID only after its data has reached the
+    // response queue
+    while (link_pending(x.agent, x.txn_id)) x.txn_id = txn_id_t'($urandom);
     x.parks_left = chance(20) ? $urandom_range(1, 2) : 0;
 
     pick = $urandom_range(0, 99);
@@ -821,6 +824,13 @@ module tb_tracker;
   // read or write is taken, and only then may the CompAck wait start
   function automatic void schedule_link(Txn x, longint after, rdat_header_t header);
     link_queue.push_back('{due: cycle + after + $urandom_range(1, 12), header: header, txn: x});
+  endfunction
+
+  function automatic bit link_pending(agent_id_t agent, txn_id_t txn_id);
+    foreach (link_queue[i]) begin
+      if (link_queue[i].header.agent == agent && link_queue[i].header.txn_id == txn_id) return 1;
+    end
+    return 0;
   endfunction
 
   function automatic rdat_header_t response_header(Txn x);
