@@ -380,9 +380,9 @@ share, each a module of its own:
        array read or write, RSP, commit, writeback entry, record, stash
        offer) and whether the flow is done.
    * - ``smn_tracker_ports``
-     - One round-robin port per shared resource: passes (completion passes
-       first), lock releases, snoops, memory reads, array reads, writeback
-       commits, retirements and writeback entries.
+     - One two-level port (``smn_tracker_port``) per shared resource: passes
+       (completion passes first), lock releases, snoops, memory reads, array
+       reads, writeback commits, retirements and writeback entries.
    * - ``smn_tracker_answers``
      - Matches CompAck and WDAT to trackers by handle and agent, marks late
        answers that a timed-out tracker still owes, and logs the rest
@@ -401,6 +401,49 @@ share, each a module of its own:
 
 The choice of which beat is written into the line buffers stays in
 ``smn_tracker``.
+
+Every tracker port picks among the 48 trackers in two levels, because a
+single round-robin pick with its multiplexer took 0.9 to 1.35 ns of logic
+after the tracker's own request logic and missed setup at WC. The trackers
+are split into groups of eight. Each group picks one request round robin
+and registers it in a slot of its own, and the tracker is told it was
+issued at that edge, as it was before when the message entered the port's
+output register. The port's output is then picked round robin among the
+full slots straight from their flops, and a slot is refilled in the cycle it
+is taken. An idle port therefore delivers a message in the cycle after it
+was asked for, as before, and the port still passes one message a cycle.
+For example, if trackers 3 and 13 ask for a memory read in cycle 10, both
+are issued in cycle 10 (they are in groups 0 and 1), one read leaves in
+cycle 11 and the other in cycle 12.
+
+The retirement port is the exception. Its message leaves the slice as
+``maint_done_o`` and must leave from a flop, so its pick among the slots is
+registered once more, and a retirement reaches the allowance two cycles
+after it was asked for, one cycle later than with the single pick.
+
+The pass port has two slots per group, one for completion passes and one
+for retries, and any full completion slot goes out first. A port that waits
+on its ready keeps the slot it showed, so a slot filled later cannot change
+the message under the handshake.
+
+Since several groups can issue in one cycle, a message can now wait in its
+slot after the tracker has moved on. Three rules keep the order that the
+slice relied on:
+
+- a release is not issued while the same tracker's writeback commit waits
+  in its slot,
+- a retirement waits in its slot while the same tracker's release does,
+- a tracker is not shown free for allocation while its release or
+  retirement waits.
+
+The line buffer's write port and the error record use the same module. The
+line write must start its read-out in the cycle the tracker is issued, so
+that port issues a tracker only when its slot is taken, and a slot follows
+its tracker's request and payload until then. A slot whose tracker stopped
+asking is dropped. The read-out of a line therefore starts one cycle after
+the request at the earliest, one cycle later than with the single pick.
+A tracker record (a timeout or an illegal request) is issued when it enters
+its slot and reaches the error record's free cycle from there.
 
 The progress of a flow is one packed struct, ``tracker_flags_t``, with a bit
 for every step sent or answered: snoop sent and done, memory read sent and

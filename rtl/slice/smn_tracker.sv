@@ -128,6 +128,10 @@ module smn_tracker
   logic           [TRACKERS-1:0]      release_request;
   lock_release_t  [TRACKERS-1:0]      release_data;
   logic           [TRACKERS-1:0]      release_issued;
+  logic           [TRACKERS-1:0]      unused_release_pending;
+  logic           [TRACKERS-1:0]      release_queued;
+  logic           [TRACKERS-1:0]      retire_pending;
+  logic           [TRACKERS-1:0]      entry_free;
 
   logic           [TRACKERS-1:0]      retire_request;
   logic           [TRACKERS-1:0]      retire_maint;
@@ -266,7 +270,7 @@ module smn_tracker
         .result_i           (result_hit[t]),
         .result_data_i      (result_i),
         .wake_i             (wake_i[t]),
-        .free_o             (free_o[t]),
+        .free_o             (entry_free[t]),
         .agent_o            (agent[t]),
         .pass_request_o     (pass_request[t]),
         .pass_complete_o    (pass_complete[t]),
@@ -396,6 +400,12 @@ module smn_tracker
   // Shared ports
   // ---------------------------------------------------------------------
 
+  // A release or retirement can wait a few cycles in its group's slot after
+  // the tracker has gone idle. The tracker is not offered for allocation
+  // until both have left, or they would count against its next flow. Both
+  // terms come from flops, because free_o runs on into the arbiter.
+  assign free_o = entry_free & ~release_queued & ~retire_pending;
+
   smn_tracker_ports #(
       .TRACKERS(TRACKERS)
   ) u_ports (
@@ -411,6 +421,8 @@ module smn_tracker
       .release_request_i    (release_request),
       .release_i            (release_data),
       .release_issued_o     (release_issued),
+      .release_pending_o    (unused_release_pending),
+      .release_queued_o     (release_queued),
       .release_valid_o      (release_valid_o),
       .release_o            (release_o),
       .snoop_request_i      (snoop_request),
@@ -443,6 +455,7 @@ module smn_tracker
       .retire_error_i       (retire_error),
       .agent_i              (agent),
       .retire_issued_o      (retire_issued),
+      .retire_pending_o     (retire_pending),
       .retire_valid_o       (retire_valid_o),
       .retire_agent_o       (retire_agent_o),
       .retire_tracker_o     (retire_tracker_o),

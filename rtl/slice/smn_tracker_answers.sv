@@ -57,14 +57,13 @@ module smn_tracker_answers
 
   // Padded views, so that a read by a tracker index never passes the last
   // entry
-  logic         [Slots-1:0]      ack_open_at;
-  logic         [Slots-1:0]      ack_owed_at;
-  agent_id_t    [Slots-1:0]      ack_agent_at;
-  logic         [Slots-1:0][1:0] wdat_open_at;
-  logic         [Slots-1:0][1:0] wdat_owed_at;
-  logic         [Slots-1:0]      wdat_operand_at;
-  agent_id_t    [Slots-1:0]      agent_at;
-  error_event_t [Slots-1:0]      record_at;
+  logic      [Slots-1:0]      ack_open_at;
+  logic      [Slots-1:0]      ack_owed_at;
+  agent_id_t [Slots-1:0]      ack_agent_at;
+  logic      [Slots-1:0][1:0] wdat_open_at;
+  logic      [Slots-1:0][1:0] wdat_owed_at;
+  logic      [Slots-1:0]      wdat_operand_at;
+  agent_id_t [Slots-1:0]      agent_at;
 
   for (genvar t = 0; t < Slots; t++) begin : g_view
     if (t < TRACKERS) begin : g_live
@@ -75,7 +74,6 @@ module smn_tracker_answers
       assign wdat_owed_at[t] = wdat_owed_i[t];
       assign wdat_operand_at[t] = wdat_operand_i[t];
       assign agent_at[t] = agent_i[t];
-      assign record_at[t] = record_i[t];
     end else begin : g_pad
       assign ack_open_at[t] = 1'b0;
       assign ack_owed_at[t] = 1'b0;
@@ -84,7 +82,6 @@ module smn_tracker_answers
       assign wdat_owed_at[t] = '0;
       assign wdat_operand_at[t] = 1'b0;
       assign agent_at[t] = '0;
-      assign record_at[t] = '0;
     end
   end
 
@@ -168,12 +165,12 @@ module smn_tracker_answers
 
   // Unexpected answers are logged in the cycle they arrive. Tracker records
   // (timeouts and illegal requests) wait for a free cycle.
-  error_event_t                   srsp_record;
-  error_event_t                   wdat_record;
-  logic         [   TRACKERS-1:0] record_grant;
-  logic         [TrackerBits-1:0] record_index;
-  logic                           record_any;
-  logic                           record_take;
+  error_event_t                srsp_record;
+  error_event_t                wdat_record;
+  logic                        record_any;
+  error_event_t                record_picked;
+  logic                        record_take;
+  logic         [TRACKERS-1:0] unused_record_pending;
 
   always_comb begin
     srsp_record = '0;
@@ -186,19 +183,23 @@ module smn_tracker_answers
     wdat_record.agent = wdat_i.agent;
   end
 
-  smn_rr_arb #(
+  smn_tracker_port #(
+      .T(error_event_t),
       .N(TRACKERS)
-  ) u_record_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (record_request_i),
-      .advance_i    (record_take),
-      .grant_o      (record_grant),
-      .grant_index_o(record_index),
-      .valid_o      (record_any)
+  ) u_record_port (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(record_request_i),
+      .urgent_i ('0),
+      .block_i  ('0),
+      .data_i   (record_i),
+      .issued_o (record_issued_o),
+      .pending_o(unused_record_pending),
+      .queued_o (),
+      .valid_o  (record_any),
+      .data_o   (record_picked),
+      .ready_i  (record_take)
   );
-
-  assign record_issued_o = record_take ? record_grant : '0;
 
   smn_error_record u_error_record (
       .clk_i        (clk_i),
@@ -206,13 +207,12 @@ module smn_tracker_answers
       .first_i      (srsp_record),
       .second_i     (wdat_record),
       .other_valid_i(record_any),
-      .other_i      (record_at[record_index]),
+      .other_i      (record_picked),
       .other_ready_o(record_take),
       .event_o      (error_event_o)
   );
 
   `SMN_ASSERT(AckOneTaker, !(ack_expected && stash_ack_expected_i))
-  `SMN_ASSERT(RecordOnePerCycle, $onehot0(record_issued_o))
   `SMN_ASSERT(OperandOnePerCycle, $onehot0(operand_o))
   `SMN_ASSERT_KNOWN(SrspValidKnown, srsp_valid_i)
   `SMN_ASSERT_KNOWN(WdatValidKnown, wdat_valid_i)

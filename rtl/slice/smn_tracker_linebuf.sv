@@ -1,9 +1,9 @@
 // Line buffers of the trackers of one slice, and their path to the array
 //
 // The line buffers sit in one 1R1W RAM, two rows per tracker. A tracker's
-// line write is granted round robin, read out as beat 0 then beat 1, and
-// queued with both beats for the data array. A new line starts only while the
-// output queue has a slot for it.
+// line write is granted round robin in two levels, read out as beat 0 then
+// beat 1, and queued with both beats for the data array. A new line starts
+// only while the output queue has a slot for it.
 
 `include "smn_assert.svh"
 
@@ -35,20 +35,7 @@ module smn_tracker_linebuf
 
   localparam int unsigned TrackerBits = (TRACKERS > 1) ? unsigned'($clog2(TRACKERS)) : 1;
   localparam int unsigned RowW = TrackerBits + 1;
-  localparam int unsigned Slots = 1 << TrackerBits;
   localparam int unsigned WriteSlots = 2;
-
-  // Padded view, so that a read by a tracker index never passes the last
-  // entry
-  data_write_t [Slots-1:0] write_at;
-
-  for (genvar t = 0; t < Slots; t++) begin : g_view
-    if (t < TRACKERS) begin : g_live
-      assign write_at[t] = write_i[t];
-    end else begin : g_pad
-      assign write_at[t] = '0;
-    end
-  end
 
   logic             linebuf_re;
   logic  [RowW-1:0] linebuf_raddr;
@@ -68,11 +55,17 @@ module smn_tracker_linebuf
   );
 
   // Read out, beat 0 then beat 1
+  typedef struct packed {
+    logic [TrackerBits-1:0] tracker;
+    data_write_t            info;
+  } line_write_t;
+
+  line_write_t [   TRACKERS-1:0] line_write;
+  line_write_t                   next_write;
+  logic        [   TRACKERS-1:0] unused_write_pending;
   logic                          write_slot;
   logic                          write_start;
-  logic        [   TRACKERS-1:0] write_grant;
-  logic        [TrackerBits-1:0] write_index;
-  logic                          write_any;
+  logic                          write_start_any;
   logic                          stage1_valid_q;
   logic        [TrackerBits-1:0] stage1_tracker_q;
   data_write_t                   stage1_info_q;
@@ -85,25 +78,37 @@ module smn_tracker_linebuf
   data_write_t                   queue_in;
   logic                          queue_pop;
 
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_line_write
+    assign line_write[t] = '{tracker: TrackerBits'(unsigned'(t)), info: write_i[t]};
+  end
+
   assign write_slot = !stage1_valid_q && (32'(queue_count) + 32'(stage2_valid_q) < WriteSlots);
 
-  smn_rr_arb #(
-      .N(TRACKERS)
-  ) u_write_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (write_request_i),
-      .advance_i    (write_slot),
-      .grant_o      (write_grant),
-      .grant_index_o(write_index),
-      .valid_o      (write_any)
+  // A tracker is issued only when its line starts to be read out, as the
+  // flows expect of the write's grant
+  smn_tracker_port #(
+      .T            (line_write_t),
+      .N            (TRACKERS),
+      .ISSUE_AT_TAKE(1'b1)
+  ) u_write_port (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(write_request_i),
+      .urgent_i ('0),
+      .block_i  ('0),
+      .data_i   (line_write),
+      .issued_o (write_issued_o),
+      .pending_o(unused_write_pending),
+      .queued_o (),
+      .valid_o  (write_start_any),
+      .data_o   (next_write),
+      .ready_i  (write_slot)
   );
 
-  assign write_start = write_slot && write_any;
-  assign write_issued_o = write_slot ? write_grant : '0;
+  assign write_start = write_slot && write_start_any;
 
   assign linebuf_re = write_start || stage1_valid_q;
-  assign linebuf_raddr = stage1_valid_q ? {stage1_tracker_q, 1'b1} : {write_index, 1'b0};
+  assign linebuf_raddr = stage1_valid_q ? {stage1_tracker_q, 1'b1} : {next_write.tracker, 1'b0};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -117,8 +122,8 @@ module smn_tracker_linebuf
 
   always_ff @(posedge clk_i) begin
     if (write_start) begin
-      stage1_tracker_q <= write_index;
-      stage1_info_q <= write_at[write_index];
+      stage1_tracker_q <= next_write.tracker;
+      stage1_info_q <= next_write.info;
     end
     if (stage1_valid_q) begin
       stage2_info_q  <= stage1_info_q;

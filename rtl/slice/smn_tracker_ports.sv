@@ -2,7 +2,8 @@
 //
 // Every tracker asks for passes, lock releases, snoops, memory reads, array
 // reads, writeback commits, retirements and writeback entries on ports of
-// its own. Each resource picks round robin among the trackers that ask.
+// its own. Each resource picks round robin among the trackers that ask, in
+// two levels (smn_tracker_port).
 
 `include "smn_assert.svh"
 
@@ -28,6 +29,8 @@ module smn_tracker_ports
     input  logic          [TRACKERS-1:0] release_request_i,
     input  lock_release_t [TRACKERS-1:0] release_i,
     output logic          [TRACKERS-1:0] release_issued_o,
+    output logic          [TRACKERS-1:0] release_pending_o,
+    output logic          [TRACKERS-1:0] release_queued_o,
     output logic                         release_valid_o,
     output lock_release_t                release_o,
 
@@ -70,6 +73,7 @@ module smn_tracker_ports
     input  logic        [TRACKERS-1:0] retire_error_i,
     input  agent_id_t   [TRACKERS-1:0] agent_i,
     output logic        [TRACKERS-1:0] retire_issued_o,
+    output logic        [TRACKERS-1:0] retire_pending_o,
     output logic                       retire_valid_o,
     output agent_id_t                  retire_agent_o,
     output tracker_id_t                retire_tracker_o,
@@ -84,21 +88,28 @@ module smn_tracker_ports
     input  logic                       wb_request_ready_i
 );
 
+  logic [TRACKERS-1:0] unused_pass_pending;
+  logic [TRACKERS-1:0] unused_snoop_pending;
+  logic [TRACKERS-1:0] unused_mem_pending;
+  logic [TRACKERS-1:0] unused_read_pending;
+  logic [TRACKERS-1:0] unused_wb_pending;
+  logic [TRACKERS-1:0] commit_pending;
+
   // Completion passes go ahead of retries
-  logic [TRACKERS-1:0] pass_candidates;
-
-  assign pass_candidates = |(pass_request_i & pass_complete_i) ? (pass_request_i & pass_complete_i)
-      : pass_request_i;
-
   smn_tracker_port #(
-      .T(pass_t),
-      .N(TRACKERS)
+      .T     (pass_t),
+      .N     (TRACKERS),
+      .URGENT(1'b1)
   ) u_pass_port (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .request_i(pass_candidates),
+      .request_i(pass_request_i),
+      .urgent_i (pass_complete_i),
+      .block_i  ('0),
       .data_i   (pass_i),
       .issued_o (pass_issued_o),
+      .pending_o(unused_pass_pending),
+      .queued_o (),
       .valid_o  (pass_request_valid_o),
       .data_o   (pass_request_o),
       .ready_i  (pass_request_ready_i)
@@ -110,9 +121,13 @@ module smn_tracker_ports
   ) u_release_port (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .request_i(release_request_i),
+      .request_i(release_request_i & ~commit_pending),
+      .urgent_i ('0),
+      .block_i  ('0),
       .data_i   (release_i),
       .issued_o (release_issued_o),
+      .pending_o(release_pending_o),
+      .queued_o (release_queued_o),
       .valid_o  (release_valid_o),
       .data_o   (release_o),
       .ready_i  (1'b1)
@@ -125,8 +140,12 @@ module smn_tracker_ports
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .request_i(snoop_request_i),
+      .urgent_i ('0),
+      .block_i  ('0),
       .data_i   (snoop_i),
       .issued_o (snoop_issued_o),
+      .pending_o(unused_snoop_pending),
+      .queued_o (),
       .valid_o  (snoop_request_valid_o),
       .data_o   (snoop_request_o),
       .ready_i  (snoop_request_ready_i)
@@ -139,8 +158,12 @@ module smn_tracker_ports
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .request_i(mem_request_i),
+      .urgent_i ('0),
+      .block_i  ('0),
       .data_i   (mem_i),
       .issued_o (mem_issued_o),
+      .pending_o(unused_mem_pending),
+      .queued_o (),
       .valid_o  (mem_read_valid_o),
       .data_o   (mem_read_o),
       .ready_i  (mem_read_ready_i)
@@ -153,8 +176,12 @@ module smn_tracker_ports
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .request_i(read_request_i),
+      .urgent_i ('0),
+      .block_i  ('0),
       .data_i   (read_i),
       .issued_o (read_issued_o),
+      .pending_o(unused_read_pending),
+      .queued_o (),
       .valid_o  (data_read_valid_o),
       .data_o   (data_read_o),
       .ready_i  (data_read_ready_i)
@@ -174,8 +201,12 @@ module smn_tracker_ports
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .request_i(commit_request_i),
+      .urgent_i ('0),
+      .block_i  ('0),
       .data_i   (commit_data),
       .issued_o (commit_issued_o),
+      .pending_o(commit_pending),
+      .queued_o (),
       .valid_o  (wb_commit_valid_o),
       .data_o   (commit_out),
       .ready_i  (1'b1)
@@ -184,7 +215,8 @@ module smn_tracker_ports
   assign {wb_commit_drop_o, wb_commit_id_o} = commit_out;
 
   // A tracker retires toward its agent's allowance once its final RSP has
-  // left, which may be after its locks are released. A maintenance tracker
+  // left, which may be after its locks are released. Its retirement must
+  // not overtake its release, which can still wait in a slot. A maintenance tracker
   // reports the end of its step to the flush engine instead.
   typedef struct packed {
     logic        maint;
@@ -206,15 +238,21 @@ module smn_tracker_ports
         };
   end
 
+  // The retirement leaves the slice as maint_done_o, so it leaves from a flop
   smn_tracker_port #(
-      .T(retire_t),
-      .N(TRACKERS)
+      .T         (retire_t),
+      .N         (TRACKERS),
+      .REGISTERED(1'b1)
   ) u_retire_port (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .request_i(retire_request_i),
+      .urgent_i ('0),
+      .block_i  (release_pending_o),
       .data_i   (retire_data),
       .issued_o (retire_issued_o),
+      .pending_o(retire_pending_o),
+      .queued_o (),
       .valid_o  (retire_any),
       .data_o   (retire_out),
       .ready_i  (1'b1)
@@ -232,15 +270,19 @@ module smn_tracker_ports
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .request_i(wb_request_i),
+      .urgent_i ('0),
+      .block_i  ('0),
       .data_i   (wb_i),
       .issued_o (wb_issued_o),
+      .pending_o(unused_wb_pending),
+      .queued_o (),
       .valid_o  (wb_request_valid_o),
       .data_o   (wb_request_o),
       .ready_i  (wb_request_ready_i)
   );
 
-  `SMN_ASSERT(ReleaseOnePerTracker, $onehot0(release_issued_o))
-  `SMN_ASSERT(RetireOnePerTracker, $onehot0(retire_issued_o))
   `SMN_ASSERT(PassIssuedAsked, (pass_issued_o & ~pass_request_i) == '0)
+  `SMN_ASSERT(ReleaseAfterCommit, (release_issued_o & commit_pending) == '0)
+  `SMN_ASSERT(RetireAfterRelease, retire_any |-> !release_pending_o[retire_out.tracker])
 
 endmodule
