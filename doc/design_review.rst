@@ -518,3 +518,37 @@ findings and what checks each.
      - Specification
      - Such writes are taken and the RO fields ignore them.
      - No test. Listed in the README's known issues.
+   * - W9
+     - The slice's second layout missed setup at WC from the trackers' state
+       into the registers of the shared ports (``u_ports.u_pass_port.data_q``
+       at -217.0 ps). Each port picked one of 48 trackers round robin and
+       multiplexed its message into one register, 0.9 to 1.35 ns of logic
+       after the trackers' own request logic.
+     - Timing
+     - Every port picks in two levels (``smn_tracker_port``). Groups of
+       eight register their pick in a slot, and the output is picked among
+       the slots from their flops. The retirement port registers its output
+       once more, because it leaves the slice as ``maint_done_o``.
+     - ``make synth-slice``, the tracker unit testbench,
+       ``test_performance``,
+       ``test_robust.test_stalled_readers_keep_others_throughput``,
+       ``test_flows``, ``test_errors``.
+   * - W10
+     - The same layout missed from the trackers' decisions into the line
+       buffer's stage-1 information (``u_linebuf.stage1_info_q`` at
+       -201.1 ps), through the 48-way write pick and a multiplexer by index.
+     - Timing
+     - The line write uses the same two-level pick, but issues a tracker
+       only when its slot is taken, so the read-out still starts in the
+       cycle of the grant. It starts one cycle after the request at the
+       earliest.
+     - ``make synth-slice``, the tracker unit testbench,
+       ``test_performance.test_miss_throughput``.
+   * - W11
+     - The same layout missed from the trackers' flags into the error
+       record (``u_answers.u_error_record.event_q`` at -255.6 ps), through
+       the 48-way record pick.
+     - Timing
+     - The tracker records use the same two-level pick, and the error
+       record takes a record from the slots' flops.
+     - ``make synth-slice``, ``test_errors``.
