@@ -532,7 +532,7 @@ findings and what checks each.
      - ``make synth-slice``, the tracker unit testbench,
        ``test_performance``,
        ``test_robust.test_stalled_readers_keep_others_throughput``,
-       ``test_flows``, ``test_errors``.
+       ``test_flows``, ``test_errors``, ``test_races``.
    * - W10
      - The same layout missed from the trackers' decisions into the line
        buffer's stage-1 information (``u_linebuf.stage1_info_q`` at
