@@ -1,11 +1,12 @@
-// Offer of tracker entries to the router, one pick per destination
+// Offer of tracker entries to the router, one offer per destination
 //
-// Every destination picks one of its candidate entries round robin from a
-// pointer of its own, a cycle ahead, and registers the pick with its payload,
-// so the router's late grant only selects among flops. The granted entry is
-// kept out of the next pick through a register one cycle later, because the
-// router never grants one destination of a slice in two cycles in a row. The
-// granted destination's pick is cleared, so an entry is never offered twice.
+// We pick in two registered levels so that neither level sees all entries at
+// once. Each destination keeps a registered head per group of GROUP entries,
+// picked round robin within the group, and loads its offer from the heads
+// round robin among the groups. An offer stays until it is granted or
+// withdrawn, and the router's grant only selects among the offer flops. The
+// pending bit is the offer's own valid, so a grant in the cycle of the
+// pending bit or in the one after finds the offer still there.
 
 `include "smn_assert.svh"
 
@@ -14,6 +15,7 @@ module smn_tracker_offer
 #(
     parameter int unsigned ENTRIES = 48,
     parameter int unsigned DESTS = NumAgents,
+    parameter int unsigned GROUP = 8,
     parameter type T = logic,
     localparam int unsigned IndexW = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
 ) (
@@ -36,18 +38,31 @@ module smn_tracker_offer
     output T                   granted_payload_o
 );
 
+  localparam int unsigned Groups = (ENTRIES + GROUP - 1) / GROUP;
+  localparam int unsigned Padded = Groups * GROUP;
+  localparam int unsigned MemberW = (GROUP > 1) ? $clog2(GROUP) : 1;
+  localparam int unsigned GroupW = (Groups > 1) ? $clog2(Groups) : 1;
   localparam int unsigned DestSlots = 1 << AgentW;
   localparam int unsigned PayloadW = $bits(T);
 
-  // A destination waits at most ENTRIES - 1 grants to others of its entries
-  function automatic logic [ENTRIES-1:0] pick_from(logic [ENTRIES-1:0] candidates,
-                                                   logic [IndexW-1:0] start);
-    logic [ENTRIES-1:0] upper;
-    upper = candidates & ~((ENTRIES'(1'b1) << start) - ENTRIES'(1'b1));
+  function automatic logic [GROUP-1:0] pick_member(logic [GROUP-1:0] candidates,
+                                                   logic [MemberW-1:0] start);
+    logic [GROUP-1:0] upper;
+    upper = candidates & ~((GROUP'(1'b1) << start) - GROUP'(1'b1));
     if (upper != '0) begin
-      return upper & (~upper + ENTRIES'(1'b1));
+      return upper & (~upper + GROUP'(1'b1));
     end
-    return candidates & (~candidates + ENTRIES'(1'b1));
+    return candidates & (~candidates + GROUP'(1'b1));
+  endfunction
+
+  function automatic logic [Groups-1:0] pick_group(logic [Groups-1:0] candidates,
+                                                   logic [GroupW-1:0] start);
+    logic [Groups-1:0] upper;
+    upper = candidates & ~((Groups'(1'b1) << start) - Groups'(1'b1));
+    if (upper != '0) begin
+      return upper & (~upper + Groups'(1'b1));
+    end
+    return candidates & (~candidates + Groups'(1'b1));
   endfunction
 
   typedef struct packed {
@@ -55,18 +70,31 @@ module smn_tracker_offer
     T                  payload;
   } offer_t;
 
-  logic      [DestSlots-1:0][ENTRIES-1:0] pick_q;
-  logic      [DestSlots-1:0]              picked_q;
-  offer_t    [DestSlots-1:0]              offer_q;
-  logic      [    DESTS-1:0]              pending_q;
-  logic      [    DESTS-1:0][ IndexW-1:0] pointer_q;
-  logic      [  ENTRIES-1:0]              held_q;
-  agent_id_t                              held_dest_q;
+  // Offer registers, padded to every grant agent so that the grant never
+  // reads past them
+  logic      [DestSlots-1:0][ENTRIES-1:0]              pick_q;
+  logic      [DestSlots-1:0]                           picked_q;
+  offer_t    [DestSlots-1:0]                           offer_q;
+  logic      [  ENTRIES-1:0]                           held_q;
+  agent_id_t                                           held_dest_q;
 
-  logic                                   grant_ok;
-  logic      [    DESTS-1:0]              grant_here;
-  logic      [    DESTS-1:0][ENTRIES-1:0] remaining;
-  offer_t                                 granted_offer;
+  // Group heads and pointers
+  logic      [    DESTS-1:0][ Groups-1:0][  GROUP-1:0] head_q;
+  logic      [    DESTS-1:0][ Groups-1:0]              head_valid_q;
+  logic      [    DESTS-1:0][ Groups-1:0][MemberW-1:0] member_q;
+  logic      [    DESTS-1:0][ GroupW-1:0]              group_q;
+
+  logic                                                grant_ok;
+  logic      [    DESTS-1:0]                           grant_here;
+  logic      [    DESTS-1:0][ENTRIES-1:0]              remaining;
+  logic      [    DESTS-1:0][ Padded-1:0]              available;
+  logic      [    DESTS-1:0][ Padded-1:0]              live;
+  logic      [    DESTS-1:0][ Groups-1:0]              chosen_group;
+  logic      [    DESTS-1:0][ Padded-1:0]              chosen;
+  logic      [    DESTS-1:0][ Padded-1:0]              fresh;
+  logic      [    DESTS-1:0]                           keep;
+  logic      [    DESTS-1:0]                           load;
+  offer_t                                              granted_offer;
 
   // Grant
   assign grant_ok = grant_i.valid && (32'(grant_i.agent) < DESTS);
@@ -75,68 +103,104 @@ module smn_tracker_offer
     assign grant_here[d] = grant_ok && (grant_i.agent == agent_id_t'(unsigned'(d)));
     assign remaining[d] = candidate_i[d] & ~withdraw_i
         & ((held_dest_q == agent_id_t'(unsigned'(d))) ? ~held_q : '1);
+    assign live[d] = Padded'(remaining[d]);
+    assign available[d] = Padded'(remaining[d] & ~pick_q[d]);
+
+    // A head is a cycle old, so it is checked against the entries still
+    // live, and the current offer is never loaded a second time
+    assign chosen_group[d] = pick_group(head_valid_q[d], group_q[d]);
+    for (genvar g = 0; g < Groups; g++) begin : g_chosen
+      assign chosen[d][g*GROUP+:GROUP] = chosen_group[d][g] ? head_q[d][g] : '0;
+    end
+    assign fresh[d] = chosen[d] & live[d] & ~Padded'(pick_q[d]);
+
+    assign keep[d]  = picked_q[d] && |(pick_q[d] & remaining[d]) && !grant_here[d];
+    assign load[d]  = !keep[d] && |fresh[d];
   end
 
-  // The grant's valid comes from one flop per destination rather than from
-  // the granted pick, because it enables every flop of the outgoing message
   assign granted_valid_o = grant_ok && picked_q[grant_i.agent];
   assign granted_o = grant_ok ? pick_q[grant_i.agent] : '0;
   assign granted_offer = offer_q[grant_i.agent];
   assign granted_index_o = granted_offer.index;
   assign granted_payload_o = granted_offer.payload;
 
-  // Picks for the next cycle
+  // Heads for the next cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_q    <= '0;
-      picked_q  <= '0;
-      offer_q   <= '0;
-      pending_q <= '0;
+      head_q <= '0;
+      head_valid_q <= '0;
     end else begin
       for (int unsigned d = 0; d < DESTS; d++) begin
-        logic [ENTRIES-1:0] next;
+        for (int unsigned g = 0; g < Groups; g++) begin
+          head_q[d][g] <= pick_member(available[d][g*GROUP+:GROUP], member_q[d][g]);
+          head_valid_q[d][g] <= |available[d][g*GROUP+:GROUP];
+        end
+      end
+    end
+  end
+
+  // Offers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q   <= '0;
+      picked_q <= '0;
+      offer_q  <= '0;
+    end else begin
+      for (int unsigned d = 0; d < DESTS; d++) begin
         logic [PayloadW-1:0] payload;
         offer_t offer;
-        next = pick_from(remaining[d], pointer_q[d]);
-        offer = '0;
+        offer   = '0;
         payload = '0;
         for (int unsigned e = 0; e < ENTRIES; e++) begin
-          if (next[e]) begin
+          if (chosen[d][e]) begin
             offer.index |= IndexW'(e);
             payload |= payload_i[e];
           end
         end
         offer.payload = T'(payload);
-        pick_q[d] <= grant_here[d] ? '0 : next;
-        picked_q[d] <= !grant_here[d] && |remaining[d];
-        offer_q[d] <= offer;
-
-        // The pending bit leaves the granted entry out at once, so that the
-        // router can grant the next entry two cycles after this one
-        pending_q[d] <= grant_here[d] ? |(remaining[d] & ~pick_q[d]) : |remaining[d];
+        if (!keep[d]) begin
+          pick_q[d]   <= ENTRIES'(fresh[d]);
+          picked_q[d] <= |fresh[d];
+          offer_q[d]  <= offer;
+        end
       end
     end
   end
 
-  assign pending_o = pending_q;
+  assign pending_o = picked_q[DESTS-1:0];
 
-  // Pointers and the entry just granted
+  // Pointers move past an offer when it is loaded
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pointer_q   <= '0;
+      member_q <= '0;
+      group_q  <= '0;
+    end else begin
+      for (int unsigned d = 0; d < DESTS; d++) begin
+        if (load[d]) begin
+          for (int unsigned g = 0; g < Groups; g++) begin
+            if (chosen_group[d][g]) begin
+              group_q[d] <= (g == Groups - 1) ? '0 : GroupW'(g + 1);
+              for (int unsigned m = 0; m < GROUP; m++) begin
+                if (head_q[d][g][m]) begin
+                  member_q[d][g] <= (m == GROUP - 1) ? '0 : MemberW'(m + 1);
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // The entry just granted
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       held_q      <= '0;
       held_dest_q <= '0;
     end else begin
       held_q <= granted_o;
       if (grant_ok) begin
         held_dest_q <= grant_i.agent;
-      end
-      // A destination's own offer is the granted one, so the grant only
-      // enables the pointer and never steers its value
-      for (int unsigned d = 0; d < DESTS; d++) begin
-        if (grant_here[d] && picked_q[d]) begin
-          pointer_q[d] <= (32'(offer_q[d].index) == ENTRIES - 1) ? '0 : offer_q[d].index + 1'b1;
-        end
       end
     end
   end
@@ -149,6 +213,9 @@ module smn_tracker_offer
   `SMN_ASSERT(OneGranted, $onehot0(granted_o))
   `SMN_ASSERT(GrantedValid, granted_valid_o == |granted_o)
   `SMN_ASSERT(GrantedIndex, |granted_o |-> granted_o[granted_index_o])
+
+  // A held offer must still carry its entry's payload
+  `SMN_ASSERT(GrantedPayload, |granted_o |-> granted_payload_o == payload_i[granted_index_o])
   `SMN_ASSERT_KNOWN(GrantValidKnown, grant_i.valid)
 
   for (genvar d = 0; d < DESTS; d++) begin : g_check
@@ -157,9 +224,15 @@ module smn_tracker_offer
     assign held_here = (held_dest_q == agent_id_t'(unsigned'(d))) ? held_q : '0;
 
     `SMN_ASSERT(OneOffer, $onehot0(pick_q[d]))
+    `SMN_ASSERT(OfferValid, picked_q[d] == |pick_q[d])
     `SMN_ASSERT(OfferStaysCandidate, (pick_q[d] & ~candidate_i[d]) == '0)
     `SMN_ASSERT(GrantedNotOffered, (pick_q[d] & held_here) == '0)
-    `SMN_ASSERT(PendingOffered, pending_q[d] |-> |pick_q[d] || $past(grant_here[d]))
+    `SMN_ASSERT(OneChoice, $onehot0(chosen[d]))
+
+    for (genvar g = 0; g < Groups; g++) begin : g_group
+      `SMN_ASSERT(OneHead, $onehot0(head_q[d][g]))
+      `SMN_ASSERT(HeadValid, head_valid_q[d][g] == |head_q[d][g])
+    end
   end
 
 endmodule
