@@ -170,6 +170,8 @@ module smn_snoop_engine_equiv
       u_original.u_error_record.held_q == u_mutated.u_error_record.held_q &&
       u_original.u_error_record.event_q == u_mutated.u_error_record.event_q &&
       u_original.u_error_record.lost_q == u_mutated.u_error_record.lost_q &&
+      u_original.timeout_slot_valid_q == u_mutated.timeout_slot_valid_q &&
+      u_original.timeout_slot_q == u_mutated.timeout_slot_q &&
       u_original.timeout_valid_q == u_mutated.timeout_valid_q &&
       (!u_original.timeout_valid_q || (u_original.timeout_silent_q == u_mutated.timeout_silent_q &&
        u_original.timeout_opcode_q == u_mutated.timeout_opcode_q &&

@@ -298,29 +298,20 @@ module smn_snoop_engine
   assign unexpected_data   = data_valid && !data_expected;
 
   // The slot to report, selected by the one-hot grant
-  logic                             done_timed_out;
-  logic                             done_odd;
-  logic                             done_dirty;
-  core_vec_t                        done_kept;
-  line_addr_t                       done_line;
-  logic       [$bits(opcode_e)-1:0] done_opcode_bits;
-  opcode_e                          done_opcode;
-  core_vec_t                        done_waiting;
-  core_vec_t                        done_short;
+  logic      done_timed_out;
+  logic      done_odd;
+  logic      done_dirty;
+  core_vec_t done_kept;
+  core_vec_t done_short;
 
   always_comb begin
     done_timed_out = 1'b0;
     done_odd = 1'b0;
     done_dirty = 1'b0;
     done_kept = '0;
-    done_line = '0;
-    done_opcode_bits = '0;
-    done_waiting = '0;
     done_short = '0;
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       if (done_grant[t]) begin
-        done_opcode_bits |= OpcodeW'(opcode_q[t]);
-        done_waiting |= waiting_q[t];
         if (data_announced_q[t] && beats_q[t] != 2'b11) begin
           done_short |= core_vec_t'(1) << data_core_q[t];
         end
@@ -328,13 +319,11 @@ module smn_snoop_engine
         done_odd |= odd_q[t];
         done_dirty |= (beats_q[t] == 2'b11) && !waiting_q[t][data_core_q[t]];
         done_kept |= kept_q[t];
-        done_line |= line_q[t];
       end
     end
   end
 
-  assign done_opcode = opcode_e'(done_opcode_bits);
-  assign done_take   = done_any && (timeout_ready || !done_timed_out);
+  assign done_take = done_any && (timeout_ready || !done_timed_out);
 
   smn_rr_arb #(
       .N(TRACKERS)
@@ -632,22 +621,60 @@ module smn_snoop_engine
   // Error records
   // ---------------------------------------------------------------------
 
-  // A timeout record is registered raw before it goes to the error port,
-  // because the done grant is found by reducing every slot's waiting vector
-  // late in the cycle. The silent core is picked from the register.
-  logic         timeout_valid_q;
-  core_vec_t    timeout_silent_q;
-  opcode_e      timeout_opcode_q;
-  line_addr_t   timeout_line_q;
-  logic         record_ready;
-  core_id_t     timeout_core;
+  // A timeout record takes two stages. The done grant is found late in the
+  // cycle by reducing every slot's waiting vector, so we register only the
+  // one-hot slot and read the record from the slot a cycle later. The slot is
+  // idle by then and its registers are written no sooner than the end of that
+  // cycle, so they still hold the timed-out snoop. The silent core is picked
+  // from the second register.
+  logic                      timeout_slot_valid_q;
+  logic       [TRACKERS-1:0] timeout_slot_q;
+  logic                      timeout_valid_q;
+  core_vec_t                 timeout_silent_q;
+  opcode_e                   timeout_opcode_q;
+  line_addr_t                timeout_line_q;
+  logic                      record_ready;
+  core_id_t                  timeout_core;
+  core_vec_t                 slot_silent;
+  logic       [ OpcodeW-1:0] slot_opcode_bits;
+  line_addr_t                slot_line;
 
-  assign timeout_ready = !timeout_valid_q || record_ready;
+  assign timeout_ready = !timeout_slot_valid_q && (!timeout_valid_q || record_ready);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      timeout_slot_valid_q <= 1'b0;
+      timeout_slot_q <= '0;
+    end else begin
+      timeout_slot_valid_q <= done_take && done_timed_out;
+      if (done_take && done_timed_out) begin
+        timeout_slot_q <= done_grant;
+      end
+    end
+  end
+
+  // Timed-out slot
+  always_comb begin
+    slot_silent = '0;
+    slot_opcode_bits = '0;
+    slot_line = '0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (timeout_slot_q[t]) begin
+        slot_silent |= waiting_q[t];
+        if (data_announced_q[t] && beats_q[t] != 2'b11) begin
+          slot_silent |= core_vec_t'(1) << data_core_q[t];
+        end
+        slot_opcode_bits |= OpcodeW'(opcode_q[t]);
+        slot_line |= line_q[t];
+      end
+    end
+  end
+
+  // The slot stage only loads while this one is empty or draining
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       timeout_valid_q <= 1'b0;
-    end else if (done_take && done_timed_out) begin
+    end else if (timeout_slot_valid_q) begin
       timeout_valid_q <= 1'b1;
     end else if (record_ready) begin
       timeout_valid_q <= 1'b0;
@@ -655,10 +682,10 @@ module smn_snoop_engine
   end
 
   always_ff @(posedge clk_i) begin
-    if (done_take && done_timed_out) begin
-      timeout_silent_q <= done_waiting | done_short;
-      timeout_opcode_q <= done_opcode;
-      timeout_line_q   <= done_line;
+    if (timeout_slot_valid_q) begin
+      timeout_silent_q <= slot_silent;
+      timeout_opcode_q <= opcode_e'(slot_opcode_bits);
+      timeout_line_q   <= slot_line;
     end
   end
 
@@ -741,6 +768,9 @@ module smn_snoop_engine
   `SMN_ASSERT_VALID_KNOWN(SnpKnown, snp_valid_o, snp_o)
   `SMN_ASSERT_VALID_KNOWN(DoneKnown, done_valid_o, done_o)
   `SMN_ASSERT(TimeoutRecordSent, done_take && done_timed_out |-> timeout_ready)
+  `SMN_ASSERT(TimeoutSlotIdle, timeout_slot_valid_q |-> (timeout_slot_q & active_q) == '0)
+  `SMN_ASSERT(TimeoutSlotOne, timeout_slot_valid_q |-> $onehot(timeout_slot_q))
+  `SMN_ASSERT(TimeoutStageFree, timeout_slot_valid_q |-> !timeout_valid_q)
   `SMN_ASSERT(ShortOnlyOnTimeout, done_take && done_short != '0 |-> done_timed_out)
   `SMN_COVER(MalformedAnswer, malformed_answer)
   `SMN_COVER(LateAnswer, answer_late)
