@@ -154,6 +154,7 @@ module smn_snoop_engine_equiv
       u_original.u_snp_offer.pick_q == u_mutated.u_snp_offer.pick_q &&
       u_original.u_snp_offer.picked_q == u_mutated.u_snp_offer.picked_q &&
       u_original.u_snp_offer.offer_q == u_mutated.u_snp_offer.offer_q &&
+      u_original.u_snp_offer.pending_q == u_mutated.u_snp_offer.pending_q &&
       u_original.u_snp_offer.head_q == u_mutated.u_snp_offer.head_q &&
       u_original.u_snp_offer.head_valid_q == u_mutated.u_snp_offer.head_valid_q &&
       u_original.u_snp_offer.member_q == u_mutated.u_snp_offer.member_q &&

@@ -5,7 +5,7 @@
 // picked round robin within the group, and loads its offer from the heads
 // round robin among the groups. An offer stays until it is granted or
 // withdrawn, and the router's grant only selects among the offer flops. The
-// pending bit is the offer's own valid, so a grant in the cycle of the
+// pending bit is a copy of the offer's valid, so a grant in the cycle of the
 // pending bit or in the one after finds the offer still there.
 
 `include "smn_assert.svh"
@@ -76,6 +76,11 @@ module smn_tracker_offer
   logic      [DestSlots-1:0]                           picked_q;
   offer_t    [DestSlots-1:0]                           offer_q;
   logic      [  ENTRIES-1:0]                           held_q;
+
+  // The pending port leaves the slice late in its budget, so it gets flops
+  // of its own that synthesis must not merge with the offer's valid
+  (* keep = "true" *)
+  logic      [    DESTS-1:0]                           pending_q;
   agent_id_t                                           held_dest_q;
 
   // Group heads and pointers
@@ -142,9 +147,10 @@ module smn_tracker_offer
   // Offers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_q   <= '0;
-      picked_q <= '0;
-      offer_q  <= '0;
+      pick_q    <= '0;
+      picked_q  <= '0;
+      offer_q   <= '0;
+      pending_q <= '0;
     end else begin
       for (int unsigned d = 0; d < DESTS; d++) begin
         logic [PayloadW-1:0] payload;
@@ -159,15 +165,16 @@ module smn_tracker_offer
         end
         offer.payload = T'(payload);
         if (!keep[d]) begin
-          pick_q[d]   <= ENTRIES'(fresh[d]);
-          picked_q[d] <= |fresh[d];
-          offer_q[d]  <= offer;
+          pick_q[d]    <= ENTRIES'(fresh[d]);
+          picked_q[d]  <= |fresh[d];
+          offer_q[d]   <= offer;
+          pending_q[d] <= |fresh[d];
         end
       end
     end
   end
 
-  assign pending_o = picked_q[DESTS-1:0];
+  assign pending_o = pending_q;
 
   // Pointers move past an offer when it is loaded
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -225,6 +232,7 @@ module smn_tracker_offer
 
     `SMN_ASSERT(OneOffer, $onehot0(pick_q[d]))
     `SMN_ASSERT(OfferValid, picked_q[d] == |pick_q[d])
+    `SMN_ASSERT(PendingIsValid, pending_q[d] == picked_q[d])
     `SMN_ASSERT(OfferStaysCandidate, (pick_q[d] & ~candidate_i[d]) == '0)
     `SMN_ASSERT(GrantedNotOffered, (pick_q[d] & held_here) == '0)
     `SMN_ASSERT(OneChoice, $onehot0(chosen[d]))
