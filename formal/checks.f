@@ -5,3 +5,4 @@ formal/smn_lock_table_check.sv
 formal/smn_router_credit_check.sv
 formal/smn_router_check.sv
 formal/smn_snoop_engine_check.sv
+formal/smn_tracker_offer_check.sv
