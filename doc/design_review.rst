@@ -518,3 +518,24 @@ findings and what checks each.
      - Specification
      - Such writes are taken and the RO fields ignore them.
      - No test. Listed in the README's known issues.
+   * - W9
+     - The slice's second layout missed setup at WC by 290.2 ps from the
+       snoop slots (``snooped_q``) into the SNP offer, and by 268.3 ps from
+       a tracker's flags into the RSP offer. Each destination picked one of
+       48 entries and muxed its payload in one cycle, 1.07 to 1.36 ns of
+       logic.
+     - Timing
+     - ``smn_tracker_offer`` picks within groups of eight into registered
+       heads and loads a held offer from them in the next cycle. The new
+       fairness bound is in the interface.
+     - ``make synth-slice``, ``formal/tracker_offer.sby`` and its checker in
+       every top-level simulation, ``dv/unit/tracker/run.sh``.
+   * - W10
+     - The snoop timeout record missed setup at WC by 231.8 ps from
+       ``beats_q`` into ``timeout_opcode_q``, behind the done grant's
+       reduction over every slot.
+     - Timing
+     - The record registers the one-hot grant and reads the idle slot in
+       the next cycle (``timeout_slot_q``).
+     - ``make synth-slice``, ``dv/unit/tracker/run.sh`` (snoop timeout
+       cases), ``formal/snoop_engine.sby``, ``formal/row22_equiv.sby.in``.

@@ -380,6 +380,10 @@ any order, including traffic from one slice. An agent matches RDAT and RSP to
 its requests by transaction ID, and the cache matches WDAT and SRSP to its
 trackers by slice and handle.
 
+A slice sends the RSP messages for one agent in the same two-level round
+robin as its snoops (see `Snoop answers`_), so an RSP waits behind at most
+``8 * ceil(TRACKERS / 8)`` other RSPs from that slice to that agent.
+
 A core never receives a snoop for a line before the data of its own earlier
 request for that line. The slice keeps the line locked until the core's
 CompAck, so a snoop for the line is only sent after the core has the data
@@ -758,9 +762,10 @@ request, if any. SnpInvalidate goes only to cores whose core-valid bit is
 set, SnpShared only to the owner, and SnpStash only to a core whose bit is
 clear, so the combinations marked "not sent" never occur. The SnpStash
 entries marked "stale" are the exception described in `Ordering`_. A slice
-sends its
-snoops for one core in round robin over its trackers, so a snoop waits behind
-at most ``TRACKERS - 1`` other snoops from that slice to that core.
+sends its snoops for one core in round robin over groups of eight trackers,
+and in round robin within each group, so a snoop waits behind at most
+``8 * ceil(TRACKERS / 8)`` other snoops from that slice to that core. That is
+``TRACKERS`` (48) in both builds.
 
 .. list-table::
    :header-rows: 1

@@ -311,47 +311,71 @@ in a register, and a core-by-tracker matrix of snoops still to send. Each
 core's SNP output picks round robin among its pending bits. Answers and
 data are matched by handle and core, and the slot reports done when every
 snooped core has answered and any announced data has arrived, or on timeout.
-A slot's timeout record (silent cores, opcode and line) is registered in the
-cycle the slot closes and goes to the unit's error port from that register,
-where the lowest silent core is picked. The done grant comes from a
-reduction over every slot, so the record's path to the port would otherwise
-run through it. A record therefore reaches the monitor one cycle later than
-the slot's close, and a second timeout can close while the first record
-leaves.
+A slot's timeout record takes two registers on its way to the unit's error
+port. The done grant comes from a reduction over every slot late in the
+cycle, so in the cycle the slot closes we register only the one-hot grant
+(``timeout_slot_q``). In the next cycle the silent cores, opcode and line are
+read from the slot through that register into the record register, where the
+lowest silent core is picked. The slot is idle by then, and a new request
+writes it no earlier than the end of that cycle, so it still holds the
+timed-out snoop. A record therefore reaches the monitor two cycles after the
+slot's close. Another timed-out slot can close only while both registers are
+free or the record is leaving, so two timeouts close at least two cycles
+apart.
 
 The RSP queue is one pending message per tracker, offered to the router per
-destination. Each destination's pick and its message are registered a cycle
-ahead, with a pending bit per destination that leaves the slice from a flop.
-The grant comes from a router register and selects a registered pick, and
-the message leaves in the next cycle. The trackers' requests and messages
-are registered at the queue's input, because the 48 trackers are spread
-across the slice and their request logic already fills half a cycle. A
-tracker's first message therefore reaches the router one cycle later than
-it would without that register. A Comp that follows its tracker's DBIDResp
-loses nothing, because the offer leaves a granted entry out of the next
-pick anyway. A request granted in a cycle is dropped at the input register
-in that cycle, so it is never offered twice.
+destination. The trackers' requests and messages are registered at the
+queue's input, because the 48 trackers are spread across the slice and their
+request logic already fills half a cycle. A request granted in a cycle is
+dropped at the input register in that cycle, so it is never offered twice.
 
 The RSP queue and the SNP output use the same offer logic
-(``smn_tracker_offer``). The grant arrives late in the cycle, so it only
-selects the registered pick and clears it, and the granted entry is left out
-of the next pick through a register one cycle later. The pick made in the
-grant's cycle can therefore still hold the granted entry, but it is cleared
-and never granted, because the router never grants one destination of a
-slice in two cycles in a row (see RSP and SNP below). The pending bit drops
-the granted entry at once, so the destination can be granted again two
-cycles later. For example, with trackers 3 and 7 waiting for core 2 and
-tracker 3 granted in cycle 10, core 2 has no pick in cycle 11 while its
-pending bit still shows tracker 7, and tracker 7 is offered from cycle 12,
-the first cycle in which the router can grant core 2 again. A snoop slot
-that times out is left out of the next pick at once.
+(``smn_tracker_offer``). A pick over all 48 entries with its payload mux in
+one cycle took 1.07 to 1.36 ns at WC, so we pick in two registered levels.
+The entries form groups of eight (``GROUP``). For every destination and
+group, a head is picked round robin among the group's waiting entries and
+registered (``head_q``). In the next cycle the destination loads its offer
+from the heads, round robin among the groups that have one, and registers the
+entry, its index and payload and a valid flop (``pick_q``, ``offer_q``,
+``picked_q``). The offer stays until it is granted or withdrawn, and the heads
+leave the current offer out. Each pointer moves past the group and the entry
+of an offer when the offer is loaded.
 
-Each destination also keeps a flop that is set while its pick holds an
-entry. The grant reads it for the outgoing valid, and on RSP for the load
-enable of the message register, instead of reducing the 48 bits of the
-granted pick. The destination's round-robin pointer steps from its own
-registered offer, so the grant only enables it. The SNP message register
-still loads on the reduced pick.
+A head is a cycle old when it is used, so it is checked against the entries
+still waiting, the entry granted in the cycle before (``held_q``) and the
+current offer. A head that fails the check loads nothing for one cycle. That
+happens after a withdrawal, and when an offer loaded in one cycle is granted
+in the next, because its group's head still shows it. The real router cannot
+grant that fast, but the tracker testbench's router model can.
+
+The pending bit is a copy of the offer's valid flop, kept apart so that the
+port is driven by a flop of its own. The router grants on the pending
+bit of the cycle before and never grants one destination of a slice in two
+cycles in a row, so a granted destination always finds its offer unless the
+entry was withdrawn in the cycle before the grant. The grant comes from a
+router register and only selects among the offer flops, and the message
+leaves in the next cycle. For example, with trackers 3 and 7 waiting for
+core 2 and tracker 3 offered, the head of group 0 is tracker 7. If tracker 3
+is granted in cycle 10, tracker 7 is loaded in cycle 10 and offered from
+cycle 11, and the router can grant it in cycle 12, as before. A message that
+reaches an idle destination's offer logic in cycle 20 becomes a head in
+cycle 21 and is offered from cycle 22, one cycle later than with a single
+pick. A snoop slot that times out is left out of the next head and offer at
+once.
+
+A waiting entry sees at most ``GROUP - 1`` loads from its own group ahead of
+it, and before each load from its group, including its own, at most one
+load from every other group. One more grant can come from an offer that was
+loaded before the entry arrived. With six groups of eight that is
+7 + 8 * 5 + 1 = 48 grants to other entries, the bound stated in the
+interface. The proof ``formal/tracker_offer.sby`` checks the bound, the
+single send and the withdrawal at eight entries in two groups of four and
+three destinations, and its checker is bound into every top-level
+simulation at full size.
+
+The valid flop also gives the outgoing valid and, on RSP, the load enable of
+the message register, so the grant never reduces the 48 bits of the granted
+pick. The SNP message register still loads on the reduced pick.
 
 Trackers
 --------
