@@ -1,10 +1,10 @@
 // RSP queue of the trackers of one slice
 //
 // Every tracker holds at most one RSP message, and each destination agent
-// picks among the trackers that have one for it, round robin from a pointer
-// of its own. Requests and messages are registered on the way in, and the
-// picks are made from those a cycle ahead and registered again, so neither
-// the trackers' logic nor the router's grant reaches the pick in one cycle.
+// picks among the trackers that have one for it, round robin in two levels.
+// Requests and messages are registered on the way in, and the offer picks
+// from those through registered group heads into a held offer, so neither
+// the trackers' logic nor the router's grant reaches a pick in one cycle.
 
 `include "smn_assert.svh"
 
