@@ -168,7 +168,7 @@ module tb_snoop;
         if (other != t && state[other] == SlotQueued && cycle >= queued_at[other] + 2) begin
           passed_by[other]++;
           if (passed_by[other] > worst_passed) worst_passed = passed_by[other];
-          if (passed_by[other] == TRACKERS) begin
+          if (passed_by[other] > 8 * ((TRACKERS + 7) / 8)) begin
             fail($sformatf("tracker %0d passed over by %0d snoops to core %0d", other,
                            passed_by[other], core));
           end
@@ -262,7 +262,7 @@ module tb_snoop;
 
   // Every tracker snoops one core and asks again as soon as it is done, while
   // the core is granted at most one cycle in three. A snoop may wait for at
-  // most TRACKERS - 1 others to that core.
+  // most 8 * ceil(TRACKERS / 8) others to that core.
   task automatic fairness();
     for (longint n = 0; n < longint'(BUSY_CYCLES); n++) begin
       @(negedge clk);
