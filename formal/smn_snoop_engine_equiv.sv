@@ -155,7 +155,10 @@ module smn_snoop_engine_equiv
       u_original.u_snp_offer.picked_q == u_mutated.u_snp_offer.picked_q &&
       u_original.u_snp_offer.offer_q == u_mutated.u_snp_offer.offer_q &&
       u_original.u_snp_offer.pending_q == u_mutated.u_snp_offer.pending_q &&
-      u_original.u_snp_offer.pointer_q == u_mutated.u_snp_offer.pointer_q &&
+      u_original.u_snp_offer.head_q == u_mutated.u_snp_offer.head_q &&
+      u_original.u_snp_offer.head_valid_q == u_mutated.u_snp_offer.head_valid_q &&
+      u_original.u_snp_offer.member_q == u_mutated.u_snp_offer.member_q &&
+      u_original.u_snp_offer.group_q == u_mutated.u_snp_offer.group_q &&
       u_original.u_snp_offer.held_q == u_mutated.u_snp_offer.held_q &&
       u_original.u_snp_offer.held_dest_q == u_mutated.u_snp_offer.held_dest_q &&
       u_original.snp_valid_q == u_mutated.snp_valid_q &&
@@ -168,6 +171,8 @@ module smn_snoop_engine_equiv
       u_original.u_error_record.held_q == u_mutated.u_error_record.held_q &&
       u_original.u_error_record.event_q == u_mutated.u_error_record.event_q &&
       u_original.u_error_record.lost_q == u_mutated.u_error_record.lost_q &&
+      u_original.timeout_slot_valid_q == u_mutated.timeout_slot_valid_q &&
+      u_original.timeout_slot_q == u_mutated.timeout_slot_q &&
       u_original.timeout_valid_q == u_mutated.timeout_valid_q &&
       (!u_original.timeout_valid_q || (u_original.timeout_silent_q == u_mutated.timeout_silent_q &&
        u_original.timeout_opcode_q == u_mutated.timeout_opcode_q &&
