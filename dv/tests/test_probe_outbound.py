@@ -285,11 +285,12 @@ async def test_snoop_round_robin_bound(dut):
     every request tracker of the slice with a snoop for it. Then 18 more CleanInvalid are sent
     and core 5 takes snoops at random.
 
-    From "Snoop answers": a slice sends its snoops for one core in round robin over its
-    trackers, so a snoop waits behind at most TRACKERS - 1 others from that slice to that core.
-    Every snoop of the first 46 was queued before core 5 took anything, so each must leave
-    with at most TRACKERS - 1 snoops ahead of it, and no tracker may send twice before all of
-    them have left. Each line must be snooped exactly once.
+    From "Snoop answers": a slice sends its snoops for one core in round robin over groups of
+    eight trackers and in round robin within each group, so a snoop waits behind at most
+    8 * ceil(TRACKERS / 8) others from that slice to that core. Every snoop of the first 46 was
+    queued before core 5 took anything, so each must leave with at most that many snoops ahead
+    of it, and no tracker may send twice before all of them have left. Each line must be
+    snooped exactly once.
     """
     env, ledger, _ = await start(dut, seed=402)
     slice_index = 0
@@ -345,7 +346,8 @@ async def test_snoop_round_robin_bound(dut):
     env.report("probe later requests admitted before it left", overlap)
     assert overlap >= 4, (f"only {overlap} later requests took a tracker before the last "
                           "early snoop left, so the order was not put to the test")
-    assert ahead[worst] <= env.trackers - 1, \
+    bound = 8 * -(-env.trackers // 8)
+    assert ahead[worst] <= bound, \
         f"the snoop for line {worst:#x} waited behind {ahead[worst]} others"
     late = [line for line in lines[:first] if ahead[line] > repeat]
     assert not late, (f"handle {handles[repeat]:#x} snooped core 5 twice (position {repeat}) "
