@@ -59,12 +59,14 @@ if [ -n "${synthesize:-}" ]; then
   fi
 fi
 
-# Layout by the stock flow, with laypnr in place of openroad
+# Layout by the stock flow, with laypnr in place of openroad. A block's
+# config.mk may hook routed_repair.tcl in after detailed routing.
 flow=(make -f "$FLOW_HOME/Makefile"
   DESIGN_CONFIG="$config/$PNR_BLOCK/config.mk"
   PNR_CONFIG_DIR="$config"
   WORK_HOME="$out/flow"
   SYNTH_NETLIST_FILES="$out/synth/netlist.v"
+  PNR_ROUTED_REPAIR_TCL="$root/tools/routed_repair.tcl"
   OPENROAD_EXE="$(command -v laypnr)"
   NUM_CORES="$cores")
 "${flow[@]}" "${flow_keep[@]}" ${PNR_STOP:-} >> "$out/flow.log" 2>&1
