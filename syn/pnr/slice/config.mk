@@ -25,13 +25,14 @@ export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/slice/macros.tcl
 export MACRO_PLACE_HALO = 2 2
 
 # Ports on the left and right edges beside the middle of the die, where no
-# macro covers M4
+# macro covers M4, the router's on the left and the rest on the right
 export PLACE_PINS_ARGS  = -exclude top:* -exclude bottom:* \
   -exclude left:0-176 -exclude left:504-680 \
   -exclude right:0-176 -exclude right:504-680
+export PRE_IO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/slice/pins.tcl
 
 # Placement
-export PLACE_DENSITY    = 0.45
+export PLACE_DENSITY    = 0.55
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 
@@ -46,6 +47,14 @@ export TNS_END_PERCENT  = 20
 # flop's clock, see that spread in full. With no margin an input missed hold
 # at WC by 0.3 ps on the extracted wires, with 15 ps another by 0.67 ps.
 export HOLD_SLACK_MARGIN = 40
+
+# Setup and hold are repaired again on the extracted wires after detailed
+# routing, at both corners, because the margin above is only a guess at the
+# routed tree. The hook comes with the tools and is passed in by the run.
+ifeq ($(PNR_ROUTED_REPAIR_TCL),)
+  $(error PNR_ROUTED_REPAIR_TCL is not set, so no repair would follow detailed routing)
+endif
+export POST_DETAIL_ROUTE_TCL = $(PNR_ROUTED_REPAIR_TCL)
 
 # Routing
 export MAX_ROUTING_LAYER = M9
