@@ -14,10 +14,13 @@ if {[info exists ::env(TNS_END_PERCENT)] && $::env(TNS_END_PERCENT) ne ""} {
 # Hold is aimed 1 ps past zero, because filler placement and the final
 # extraction come after this step and a path left at exactly zero could end
 # a fraction under it.
+set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
 set began [clock seconds]
 log_cmd repair_routed_timing -rounds 2 -hold_margin 1 \
-  -extract_args $extract_args -repair_args $repair_args
+  -extract_args $extract_args -repair_args $repair_args \
+  -route_args [list -output_drc $drc_report]
+puts [format "routed_repair.tcl: %.1f minutes" [expr {([clock seconds] - $began) / 60.0}]]
 
-puts "routed_repair.tcl: [expr {([clock seconds] - $began) / 60.0}] minutes"
-report_worst_slack -max
-report_worst_slack -min
+# The route report must describe the wires as they are now, not those of the
+# first route, so the violations are counted again
+log_cmd detailed_route -check_only -output_drc $drc_report
