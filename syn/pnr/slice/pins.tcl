@@ -27,6 +27,9 @@ set band_top 504
 # no list stops the run, so a new port cannot land on either edge unseen.
 set sides [dict create left {} right {}]
 foreach bterm [[ord::get_db_block] getBTerms] {
+  if {[$bterm getSigType] in {POWER GROUND}} {
+    continue
+  }
   set name [$bterm getName]
   set base [regsub {\[[0-9]+\]$} [string map {\\ {}} $name] ""]
   if {$base in $router_ports} {
