@@ -17,7 +17,8 @@ ENDPOINT = re.compile(r"^Endpoint (\S+), slack (\S+)")
 STARTPOINT = re.compile(r"^Startpoint (\S+),")
 MACRO = re.compile(r"^\s*(\d+)\s+([\d.]+)\s+(fake\S+)$")
 EXIT = re.compile(r"^exit (\d+)$")
-ESTIMATE_PATH = re.compile(r"^Path from \S+ to \S+: starts at .*, slack ([-\d.]+)$")
+ESTIMATE_PATH = re.compile(r"^Path from (\S+) to (\S+): starts at .*, slack ([-\d.]+)$")
+BIT = re.compile(r"\[\d+\]$")
 PORT_GROUP = re.compile(r"^Ports (\S+) (inputs|outputs): (\d+)$")
 CROSSING = re.compile(r"^Crossing (\S+) \((\S+)\): (\d+) (?:nets|pins)$")
 INPUT_DELAY = re.compile(r"^\s*([-\d.]+)\s+[-\d.]+\s+input delay and latency$")
@@ -83,10 +84,11 @@ def block_figures(folder):
 
     # The note rounds to whole ps; a listed path of the estimate can be a
     # fraction under zero where the note says met, and the lower one counts
-    listed = [float(m.group(1)) for m in map(ESTIMATE_PATH.match, read(folder, "estimate.txt")) if m]
+    listed = [(float(m.group(3)), m.group(1), m.group(2))
+              for m in map(ESTIMATE_PATH.match, read(folder, "estimate.txt")) if m]
     if not listed:
         raise ReportError(f"{folder}/estimate.txt: no path")
-    figures["estimated_slack"] = min(figures["estimated_slack"], min(listed))
+    figures["estimated_slack"] = min(figures["estimated_slack"], min(listed)[0])
     read(folder, "paths.txt")
     read(folder, "netlist.v")
 
@@ -108,6 +110,13 @@ def block_figures(folder):
             raise ReportError(f"{folder}/units.txt: unit {unit['name']} has no timed path")
     figures["units"] = units
     figures["ports"] = port_figures(folder)
+
+    # Paths between registers: the estimate lists the latest paths of each
+    # kind, and those with neither end at a port of the run are internal
+    ports = {group["pattern"] for group in figures["ports"]} | {"clk_i", "rst_ni"}
+    internal = [path for path in listed
+                if BIT.sub("", path[1]) not in ports and BIT.sub("", path[2]) not in ports]
+    figures["internal"] = min(internal) if internal else None
     figures["crossings"] = crossing_paths(folder)
     return figures
 
@@ -178,6 +187,13 @@ def crossing_paths(folder):
     return crossings
 
 
+def internal_line(path):
+    if path is None:
+        return "  internal slack after repair: no path between registers listed"
+    slack, start, end = path
+    return f"  internal slack after repair {slack:+.1f} ps, {start} -> {end}"
+
+
 def short(name, width=58):
     return name if len(name) <= width else "..." + name[-(width - 3):]
 
@@ -188,14 +204,37 @@ def main():
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--boxes", action="append", default=[],
                         help="HOLDER:BLOCK:COUNT, a run that holds COUNT black boxes of BLOCK")
+    parser.add_argument("--internal-target", action="append", default=[],
+                        help="BLOCK=PS, the internal slack that BLOCK should keep; reported, "
+                             "never a failure")
     parser.add_argument("blocks", type=Path, nargs="+")
     args = parser.parse_args()
+
+    targets = {}
+    for target in args.internal_target:
+        try:
+            name, value = target.split("=")
+            targets[name] = float(value)
+        except ValueError:
+            print(f"synthesis reports: --internal-target {target} is not BLOCK=PS", file=sys.stderr)
+            return 1
 
     try:
         blocks = [block_figures(folder) for folder in args.blocks]
     except ReportError as error:
         print(f"synthesis reports: {error}", file=sys.stderr)
         return 1
+
+    by_name = {b["block"]: b for b in blocks}
+    for name in targets:
+        if name not in by_name:
+            print(f"synthesis reports: an internal target names {name}, which is no run of "
+                  f"this summary", file=sys.stderr)
+            return 1
+        if by_name[name]["internal"] is None:
+            print(f"synthesis reports: {name}/estimate.txt lists no path between registers, "
+                  f"so its internal target cannot be checked", file=sys.stderr)
+            return 1
 
     lines = []
     for block in blocks:
@@ -212,6 +251,7 @@ def main():
             f"  estimated slack after repair {block['estimated_slack']:+.1f} ps "
             f"at {block['period']:.0f} ps",
             f"  latest path {block['latest_path'][0]} -> {block['latest_path'][1]}",
+            internal_line(block["internal"]),
             f"  worst slack before repair {block['unrepaired_slack']:+.1f} ps, "
             f"total {block['unrepaired_tns']:.0f} ps",
             f"  self-check of the synthesis steps: {block['self_check']}",
@@ -236,7 +276,6 @@ def main():
                              f"{short(crossing['start'])} -> {short(crossing['end'])}")
         lines.append("")
 
-    by_name = {b["block"]: b for b in blocks}
     for boxes in args.boxes:
         try:
             holder, boxed, count = boxes.split(":")
@@ -258,6 +297,14 @@ def main():
             f"  estimated slack after repair {worst:+.1f} ps at {args.period:.0f} ps",
             "",
         ]
+
+    # Internal targets leave room for what layout adds. They are reported
+    # and never fail the run, since the clock itself is the pass mark.
+    for name, target in targets.items():
+        slack = by_name[name]["internal"][0]
+        verdict = "met" if slack >= target else f"missed by {target - slack:.1f} ps"
+        lines.append(f"Internal slack target of {name}: {target:+.0f} ps, {verdict} "
+                     f"({slack:+.1f} ps)")
 
     missed = [b["block"] for b in blocks if b["estimated_slack"] < 0]
     if missed:
