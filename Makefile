@@ -112,7 +112,8 @@ SYN_THREADS ?= 2
 
 synth: $(addprefix synth-,$(SYN_BLOCKS))
 	$(SYNTH_SUMMARY) --period $(SYN_PERIOD) --out $(BUILD)/synth/summary.txt \
-	  --boxes llc:slice:16 $(addprefix $(BUILD)/synth/,$(SYN_BLOCKS))
+	  --boxes llc:slice:16 $(addprefix --internal-target ,$(SYN_INTERNAL_TARGETS)) \
+	  $(addprefix $(BUILD)/synth/,$(SYN_BLOCKS))
 
 # The whole LLC reads the slice through a timing model written from the port
 # times of the slice run of the same make synth

@@ -31,6 +31,12 @@ SYN_LIBS := $(addprefix $(SYN_LIB_DIR)/,$(SYN_CELL_LIBS)) \
 # The model gives away only the slice's port slack beyond it.
 SYN_PORT_MARGIN := 80
 
+# The slice's second layout added about 300 ps to its worst path, so the
+# slice should leave synthesis with 250 ps or more between its registers
+# (ports left out). The summary reports the target as met or missed but
+# does not fail on it.
+SYN_INTERNAL_TARGETS := slice=250
+
 # Units are named by the instance prefix of their endpoints. The tag pipe's
 # ECC correction, directory decision and victim choice hold no registers of
 # their own, so they are named by the stage registers they end at.
