@@ -5,19 +5,13 @@
 # away from the worst setup slack, and the near misses of hold are among them.
 set extract_args [list -exact -ext_model_file $::env(RCX_RULES)]
 
-# Setup repair takes on the same share of failing ends as the flow's
-set repair_args {}
-if {[info exists ::env(TNS_END_PERCENT)] && $::env(TNS_END_PERCENT) ne ""} {
-  lappend repair_args -repair_tns $::env(TNS_END_PERCENT)
-}
-
 # Hold is aimed 1 ps past zero, because filler placement and the final
 # extraction come after this step and a path left at exactly zero could end
 # a fraction under it.
 set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
 set began [clock seconds]
 log_cmd repair_routed_timing -rounds 2 -hold_margin 1 \
-  -extract_args $extract_args -repair_args $repair_args \
+  -extract_args $extract_args \
   -route_args [list -output_drc $drc_report]
 puts [format "routed_repair.tcl: %.1f minutes" [expr {([clock seconds] - $began) / 60.0}]]
 
