@@ -5,11 +5,12 @@
 # away from the worst setup slack, and the near misses of hold are among them.
 set extract_args [list -exact -ext_model_file $::env(RCX_RULES)]
 
+set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
+set began [clock seconds]
+
 # Hold is aimed 1 ps past zero, because filler placement and the final
 # extraction come after this step and a path left at exactly zero could end
 # a fraction under it.
-set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
-set began [clock seconds]
 log_cmd repair_routed_timing -rounds 2 -hold_margin 1 \
   -extract_args $extract_args \
   -route_args [list -output_drc $drc_report]
