@@ -540,8 +540,11 @@ Slice timing after the second layout
 
 The slice's second layout missed setup at WC by up to 290 ps, on paths
 whose logic alone took most of the cycle. Each row is one such path, the
-change to the RTL, and the runs that cover it. None of these changes has
-been laid out yet.
+change to the RTL, and the runs that cover it. The slice with all of them
+(RTL of 76c2e72) passes ``make pnr-slice`` at WC and BC with +13.01 ps of
+setup slack at WC (Layout, Results, in ``syn/pnr/README.rst``). The router,
+whose RTL changed with the slice's edge, misses by 48 ps in ``make synth``
+and was not laid out again.
 
 .. list-table::
    :header-rows: 1
@@ -564,7 +567,7 @@ been laid out yet.
        next frame.
      - ``make synth-slice`` (grant register +839 ps before repair),
        ``dv/unit/router/run.sh``, ``dv/unit/data/run.sh``,
-       ``formal/router.sby``. Not laid out again.
+       ``formal/router.sby``, ``make pnr-slice``.
    * - L2
      - The same layout missed by 160.7 ps from ``req_i`` into the arbiter's
        allowance registers.
@@ -575,8 +578,8 @@ been laid out yet.
      - ``make synth-slice`` (``req_i`` +1,375.8 ps, ``req_valid_i``
        +572.8 ps before repair), ``dv/unit/lock_table/run.sh``,
        ``dv/unit/router/run.sh``,
-       ``test_performance.test_read_hit_latency`` (16 cycles). Not laid out
-       again.
+       ``test_performance.test_read_hit_latency`` (16 cycles),
+       ``make pnr-slice``.
    * - L3
      - The same layout missed by 156.8 ps from ``nonempty_q`` to
        ``rdat_pending_o``, a flop that also feeds the list logic in the
@@ -585,8 +588,8 @@ been laid out yet.
      - Pending has a flop of its own that drives only the port, so it can be
        placed by the port, and ``rdat_o`` leaves the RAM and header flops
        with no logic after them.
-     - ``make synth-slice`` (``rdat_pending_o`` +150.2 ps before repair). Not
-       laid out again.
+     - ``make synth-slice`` (``rdat_pending_o`` +150.2 ps before repair),
+       ``make pnr-slice``.
    * - L4
      - The slice's second layout missed setup at WC from the trackers' state
        into the registers of the shared ports (``u_ports.u_pass_port.data_q``
