@@ -381,8 +381,9 @@ its requests by transaction ID, and the cache matches WDAT and SRSP to its
 trackers by slice and handle.
 
 A slice sends the RSP messages for one agent in the same two-level round
-robin as its snoops (see `Snoop answers`_), so an RSP waits behind at most
-``8 * ceil(TRACKERS / 8)`` other RSPs from that slice to that agent.
+robin as its snoops (see `Snoop answers`_). The router's RSP buffer for an
+agent also holds four, so an RSP reaches the agent behind at most
+``8 * ceil(TRACKERS / 8) + 3`` other RSPs from that slice.
 
 A core never receives a snoop for a line before the data of its own earlier
 request for that line. The slice keeps the line locked until the core's
@@ -810,11 +811,26 @@ A core answers a snoop from its state for the line and its outstanding
 request, if any. SnpInvalidate goes only to cores whose core-valid bit is
 set, SnpShared only to the owner, and SnpStash only to a core whose bit is
 clear, so the combinations marked "not sent" never occur. The SnpStash
-entries marked "stale" are the exception described in `Ordering`_. A slice
-sends its snoops for one core in round robin over groups of eight trackers,
-and in round robin within each group, so a snoop waits behind at most
-``8 * ceil(TRACKERS / 8)`` other snoops from that slice to that core. That is
-``TRACKERS`` (48) in both builds.
+entries marked "stale" are the exception described in `Ordering`_.
+
+A slice sends its snoops for one core in round robin over groups of eight
+trackers, and in round robin within each group. While a snoop waits, the
+slice sends at most ``8 * ceil(TRACKERS / 8)`` other snoops to that core,
+which is ``TRACKERS`` (48) in both builds. That count starts in the cycle
+the snoop is queued and includes the offer the slice holds then, granted in
+that cycle, and the pick made in that cycle from group heads that do not show
+the new snoop yet. The router's SNP buffer for the core holds four snoops,
+and snoops the slice sent earlier can still wait there. A grant needs a free
+place in the buffer, so with three of them there the count is 3 + 48, and
+with four the held offer is not granted in that cycle and no pick is made,
+which gives 4 + 47. A snoop therefore reaches the core's port behind at most
+``8 * ceil(TRACKERS / 8) + 3`` (51) other snoops from that slice.
+
+The round robin is fair between groups and not between trackers. Within a
+group the pointer passes a waiting snoop only by sending it, so no tracker
+snoops the core twice before every snoop that waited in its own group has
+been sent. A tracker in a group with few snoops waiting, however, can snoop
+the core again in every round while a snoop in a full group still waits.
 
 .. list-table::
    :header-rows: 1

@@ -379,7 +379,11 @@ it, and before each load from its group, including its own, at most one
 load from every other group. One more grant can come from an offer that was
 loaded before the entry arrived. With six groups of eight that is
 7 + 8 * 5 + 1 = 48 grants to other entries, the bound stated in the
-interface. The proof ``formal/tracker_offer.sby`` checks the bound, the
+interface. Messages that left the slice earlier can still wait in the
+router's buffer of four for that destination, so at the agent's port the
+bound is 51, as the interface explains. In
+``test_probe_outbound.test_snoop_round_robin_bound`` one snoop arrived
+behind four buffered snoops, the held offer and 44 grants, 49 in all. The proof ``formal/tracker_offer.sby`` checks the bound, the
 single send and the withdrawal at eight entries in two groups of four and
 three destinations, and its checker is bound into every top-level
 simulation at full size.

@@ -12,6 +12,10 @@ from tb.traffic import ConcurrentCore, directory_probe, run_concurrent
 from test_probe_coherence import HandshakeWatch, own_modified, read_all_once
 
 HIT_LATENCY_LIMIT = 16
+# Snoops the router buffers for each core
+SNP_BUFFER = 4
+# Tracker field of a handle, below its snoop bit
+TRACKER_MASK = 0x3F
 CHANNELS = ("rdat", "rsp", "snp")
 
 
@@ -286,11 +290,11 @@ async def test_snoop_round_robin_bound(dut):
     and core 5 takes snoops at random.
 
     From "Snoop answers": a slice sends its snoops for one core in round robin over groups of
-    eight trackers and in round robin within each group, so a snoop waits behind at most
-    8 * ceil(TRACKERS / 8) others from that slice to that core. Every snoop of the first 46 was
-    queued before core 5 took anything, so each must leave with at most that many snoops ahead
-    of it, and no tracker may send twice before all of them have left. Each line must be
-    snooped exactly once.
+    eight trackers and in round robin within each group, so a snoop reaches the core behind at
+    most 8 * ceil(TRACKERS / 8) + 3 others from that slice, counting the router's buffer of four.
+    Every snoop of the first 46 was queued before core 5 took anything, so each must leave with
+    at most that many snoops ahead of it, and no tracker may send twice before every one of them
+    in its own group of eight has left. Each line must be snooped exactly once.
     """
     env, ledger, _ = await start(dut, seed=402)
     slice_index = 0
@@ -338,6 +342,14 @@ async def test_snoop_round_robin_bound(dut):
     repeat = next((position for position, handle in enumerate(handles)
                    if handle in handles[:position]), len(handles))
     ahead = {line: order.index(line) for line in lines[:first]}
+
+    def group(handle):
+        return (handle & TRACKER_MASK) // 8
+
+    twice = [(position, line) for position, handle in enumerate(handles)
+             if handle in handles[:position]
+             for line in lines[:first]
+             if ahead[line] > position and group(handles[ahead[line]]) == group(handle)]
     worst = max(ahead, key=ahead.get)
     last_early = sent[ahead[worst]][0]
     overlap = len([cycle for cycle in admitted if cycle < last_early])
@@ -346,12 +358,14 @@ async def test_snoop_round_robin_bound(dut):
     env.report("probe later requests admitted before it left", overlap)
     assert overlap >= 4, (f"only {overlap} later requests took a tracker before the last "
                           "early snoop left, so the order was not put to the test")
-    bound = 8 * -(-env.trackers // 8)
+    bound = 8 * -(-env.trackers // 8) + SNP_BUFFER - 1
     assert ahead[worst] <= bound, \
         f"the snoop for line {worst:#x} waited behind {ahead[worst]} others"
-    late = [line for line in lines[:first] if ahead[line] > repeat]
-    assert not late, (f"handle {handles[repeat]:#x} snooped core 5 twice (position {repeat}) "
-                      f"before {len(late)} snoops queued earlier, such as line {late[0]:#x}")
+    if twice:
+        position, line = twice[0]
+        raise AssertionError(f"handle {handles[position]:#x} snooped core 5 twice (position "
+                             f"{position}) before line {line:#x} of its own group, queued "
+                             "earlier")
     for txn in batch + later:
         assert txn.err == Err.NONE, f"{txn.describe()}: {txn.err.name}"
 
