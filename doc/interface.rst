@@ -827,10 +827,10 @@ which gives 4 + 47. A snoop therefore reaches the core's port behind at most
 ``8 * ceil(TRACKERS / 8) + 3`` (51) other snoops from that slice.
 
 The round robin is fair between groups and not between trackers. Within a
-group the pointer passes a waiting snoop only by sending it, so no tracker
-snoops the core twice before every snoop that waited in its own group has
-been sent. A tracker in a group with few snoops waiting, however, can snoop
-the core again in every round while a snoop in a full group still waits.
+group, a tracker snoops the core a second time only after every snoop of its
+group that was waiting when its first one was offered has been sent. A
+tracker in a group with few snoops waiting, however, can snoop the core
+again in every round while a snoop in a full group still waits.
 
 .. list-table::
    :header-rows: 1
