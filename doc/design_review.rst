@@ -438,7 +438,7 @@ specification and the top-level ports alone (``test_probe_coherence`` and
 ``test_probe_controls``, 28 tests). They found no design fault, and three
 sentences of the specification that needed to change. A third probe module
 after the release (``test_probe_outbound``, the messages toward the agents)
-found a fourth such sentence (W9). These are the findings and what checks
+found two more such sentences (W9 and W10). These are the findings and what checks
 each.
 
 .. list-table::
@@ -534,6 +534,17 @@ each.
        most 8 of the agent's lines.
      - ``test_probe_outbound.test_response_line_cap_with_atomics`` (expects
        at most 13).
+   * - W10
+     - The interface said that with the two-level offer a snoop waits behind
+       at most ``8 * ceil(TRACKERS / 8)`` (48) other snoops from a slice to a
+       core. A probe saw one arrive behind 49, four of them still in the
+       router's SNP buffer from before it was queued.
+     - Specification
+     - The interface counts the router's four-place buffer and states 51 at
+       the port for SNP and RSP, and says that the round robin is fair
+       between groups, not between trackers.
+     - ``test_probe_outbound.test_snoop_round_robin_bound`` (at most 51, no
+       tracker twice before its own group's waiting snoops).
 
 Slice timing after the second layout
 ------------------------------------
