@@ -462,12 +462,14 @@ on its ready keeps the slot it showed, so a slot filled later cannot change
 the message under the handshake.
 
 Since several groups can issue in one cycle, a message can now wait in its
-slot after the tracker has moved on. Three rules keep the order that the
+slot after the tracker has moved on. Four rules keep the order that the
 slice relied on:
 
 - a release is not issued while the same tracker's writeback commit waits
   in its slot,
 - a retirement waits in its slot while the same tracker's release does,
+- a retirement also waits while the same tracker's error record is in its
+  slot,
 - a tracker is not shown free for allocation while its release or
   retirement waits.
 
@@ -478,7 +480,15 @@ its tracker's request and payload until then. A slot whose tracker stopped
 asking is dropped. The read-out of a line therefore starts one cycle after
 the request at the earliest, one cycle later than with the single pick.
 A tracker record (a timeout or an illegal request) is issued when it enters
-its slot and reaches the error record's free cycle from there.
+its slot and reaches the error record's free cycle from there. The slot keeps
+the record's own fields, and the tracker may release its locks while the
+record still waits, so the record can reach the error output after the
+release. Stray answers take the error record's cycles first, so a record can
+wait there for as long as strays keep arriving. The retirement waits for it,
+which keeps the tracker from being taken again before its record has left.
+For example, a tracker whose record enters its slot in cycle 10 behind a
+stray can be released in cycle 11 with the record logged in cycle 12, and it
+retires no earlier than cycle 13.
 
 The progress of a flow is one packed struct, ``tracker_flags_t``, with a bit
 for every step sent or answered: snoop sent and done, memory read sent and

@@ -217,6 +217,7 @@ module smn_tracker
   logic           [TRACKERS-1:0]      record_request;
   error_event_t   [TRACKERS-1:0]      record_data;
   logic           [TRACKERS-1:0]      record_issued;
+  logic           [TRACKERS-1:0]      record_queued;
 
   // Line buffer write port, chosen below
   logic                               linebuf_we;
@@ -460,6 +461,7 @@ module smn_tracker
       .retire_agent_o       (retire_agent_o),
       .retire_tracker_o     (retire_tracker_o),
       .maint_done_o         (maint_done_o),
+      .record_queued_i      (record_queued),
       .wb_request_i         (wb_request),
       .wb_i                 (wb_data),
       .wb_issued_o          (wb_issued),
@@ -506,6 +508,7 @@ module smn_tracker
       .record_request_i         (record_request),
       .record_i                 (record_data),
       .record_issued_o          (record_issued),
+      .record_queued_o          (record_queued),
       .error_event_o            (error_event_o)
   );
 

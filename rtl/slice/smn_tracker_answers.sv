@@ -48,6 +48,7 @@ module smn_tracker_answers
     input  logic         [TRACKERS-1:0] record_request_i,
     input  error_event_t [TRACKERS-1:0] record_i,
     output logic         [TRACKERS-1:0] record_issued_o,
+    output logic         [TRACKERS-1:0] record_queued_o,
 
     output error_event_t error_event_o
 );
@@ -195,7 +196,7 @@ module smn_tracker_answers
       .data_i   (record_i),
       .issued_o (record_issued_o),
       .pending_o(unused_record_pending),
-      .queued_o (),
+      .queued_o (record_queued_o),
       .valid_o  (record_any),
       .data_o   (record_picked),
       .ready_i  (record_take)

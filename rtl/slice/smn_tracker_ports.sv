@@ -78,6 +78,7 @@ module smn_tracker_ports
     output agent_id_t                  retire_agent_o,
     output tracker_id_t                retire_tracker_o,
     output maint_done_t                maint_done_o,
+    input  logic        [TRACKERS-1:0] record_queued_i,
 
     // Writeback entries for clean operations
     input  logic        [TRACKERS-1:0] wb_request_i,
@@ -216,8 +217,10 @@ module smn_tracker_ports
 
   // A tracker retires toward its agent's allowance once its final RSP has
   // left, which may be after its locks are released. Its retirement must
-  // not overtake its release, which can still wait in a slot. A maintenance tracker
-  // reports the end of its step to the flush engine instead.
+  // not overtake its release or its error record, either of which can still
+  // wait in a slot, because the tracker is offered again once it retires. A
+  // maintenance tracker reports the end of its step to the flush engine
+  // instead.
   typedef struct packed {
     logic        maint;
     logic        error;
@@ -248,7 +251,7 @@ module smn_tracker_ports
       .rst_ni   (rst_ni),
       .request_i(retire_request_i),
       .urgent_i ('0),
-      .block_i  (release_pending_o),
+      .block_i  (release_pending_o | record_queued_i),
       .data_i   (retire_data),
       .issued_o (retire_issued_o),
       .pending_o(retire_pending_o),
@@ -284,5 +287,6 @@ module smn_tracker_ports
   `SMN_ASSERT(PassIssuedAsked, (pass_issued_o & ~pass_request_i) == '0)
   `SMN_ASSERT(ReleaseAfterCommit, (release_issued_o & commit_pending) == '0)
   `SMN_ASSERT(RetireAfterRelease, retire_any |-> !release_pending_o[retire_out.tracker])
+  `SMN_ASSERT(RetireAfterRecord, retire_any |-> !record_queued_i[retire_out.tracker])
 
 endmodule
