@@ -955,23 +955,34 @@ module tb_tracker;
     if (x.exp_complete && !x.complete_result_sent) fail($sformatf("txn %0d released before its completion pass", x.id));
     if (x.exp_ack && !x.ack_never && !x.ack_sent) fail($sformatf("txn %0d released before CompAck", x.id));
     if (release_data.keep_way != x.keep_way) fail($sformatf("txn %0d keep_way %0d, expected %0d", x.id, release_data.keep_way, x.keep_way));
-    if (x.exp_record && !x.record_seen) fail($sformatf("txn %0d illegal request released without its record", x.id));
     if (x.exp_record) exp_tracker_protocol++;
     x.released = 1;
   endfunction
 
   // The tracker retires toward its agent once its final RSP has left. The
   // retirement names only the agent, so any released transaction of that
-  // agent whose RSP is out may take it.
+  // agent whose RSP is out may take it, one whose record has been logged
+  // first.
   function automatic void check_retire();
     Txn x;
     int t;
+    int unrecorded;
     t = -1;
+    unrecorded = -1;
     for (int i = 0; i < TRACKERS; i++) begin
-      if (t < 0 && active[i] != null && active[i].released && active[i].agent == retire_agent
+      if (active[i] != null && active[i].released && active[i].agent == retire_agent
           && (!active[i].exp_rsp || active[i].seen_rsp)) begin
-        t = i;
+        if (active[i].exp_record && !active[i].record_seen) begin
+          if (unrecorded < 0) unrecorded = i;
+        end else if (t < 0) begin
+          t = i;
+        end
       end
+    end
+    // The record may leave after the release, but never after the retirement
+    if (t < 0 && unrecorded >= 0) begin
+      fail($sformatf("txn %0d illegal request retired without its record", active[unrecorded].id));
+      t = unrecorded;
     end
     if (t < 0) begin
       fail($sformatf("retirement of agent %0d matches no released transaction", retire_agent));
