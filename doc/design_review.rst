@@ -656,3 +656,16 @@ and was not laid out again.
        the next cycle (``timeout_slot_q``).
      - ``make synth-slice``, ``dv/unit/tracker/run.sh`` (snoop timeout
        cases), ``formal/snoop_engine.sby``, ``formal/row22_equiv.sby.in``.
+   * - L9
+     - With the records picked in two levels (L6), a tracker's error record
+       can wait in its slot while stray answers and timeout records take the
+       error port first, and only the release held back the retirement. The
+       tracker testbench at 48 trackers saw a release before its record, and
+       under a long run of stray answers the tracker could retire and be
+       reused before its record was logged.
+     - Error log
+     - A retirement also waits while the same tracker's error record is in
+       its slot, and an assertion checks it. The testbench requires the
+       record before the retirement rather than the release.
+     - ``dv/unit/tracker/run.sh`` (``tracker_48_1``, and a copy without the
+       fix whose records were held up to 16 cycles, which failed).
