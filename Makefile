@@ -13,30 +13,36 @@ BUILDS        := FULL REDUCED
 include tools/flow.mk
 include syn/synth.mk
 
-.PHONY: all ci ci-full-size test-ci test-x release lint elab test coverage formal model mutants \
+.PHONY: all ci ci-full-size test-full-size test-ci test-x release lint elab test coverage formal model mutants \
   assertion-bugs synth soak clean
 
 all: lint elab test
 
-# What CI runs, in one make -jN with N the cores this process may use (nproc
-# follows taskset). The runners share make's jobserver, so the simulations,
-# proofs and compiles of every step together never run more than N jobs, and
-# every wall-clock limit holds on 2 cores as on 8. Each reduced-build test runs
-# once, on the coverage model from a random two-state start. The tests of
-# dv/x_start.txt also run from X in the simulator, with the unit testbenches
-# and the model's unit tests. The full-build Verilator lint and each full-size
-# test take about 4 GB, so they run one after another in one chain, which
-# starts first because it is the longest single line of work.
+# What CI runs, in two stages. The first is one make -jN with N the cores
+# this process may use (nproc follows taskset). The runners share make's
+# jobserver, so the simulations, proofs and compiles of its steps together
+# never run more than N jobs, and every wall-clock limit holds on 2 cores as
+# on 8. Each reduced-build test runs once, on the coverage model from a random
+# two-state start. The tests of dv/x_start.txt also run from X in the
+# simulator, with the unit testbenches and the model's unit tests. The second
+# stage runs the full-build Verilator lint (about 5 GB) beside the two
+# full-size tests (up to 11 GB each, one after the other), and nothing else,
+# because beside the first stage's simulations they ran the machine out of
+# memory. A failed first stage still lets the second run.
 CORES := $(shell nproc 2>/dev/null || echo 2)
 
 ci:
-	$(MAKE) -j$(CORES) --keep-going ci-full-size coverage formal test-ci mutants \
+	@status=0; \
+	$(MAKE) -j$(CORES) --keep-going coverage formal test-ci mutants \
 	  lint-verilator-REDUCED lint-slang-FULL lint-slang-REDUCED elab \
-	  TEST_JOBS=$(CORES) JOBS=$(CORES) FORMAL_JOBS=$(CORES) MUTANT_JOBS=$(CORES)
+	  TEST_JOBS=$(CORES) JOBS=$(CORES) FORMAL_JOBS=$(CORES) MUTANT_JOBS=$(CORES) || status=1; \
+	$(MAKE) ci-full-size || status=1; \
+	exit $$status
 
-# One recipe, so that the chain keeps its job slot from the lint to the last test
 ci-full-size:
-	$(MAKE) --no-print-directory lint-verilator-FULL
+	$(MAKE) -j2 --keep-going lint-verilator-FULL test-full-size
+
+test-full-size:
 	SMN_SIM_CACHE=$(abspath $(BUILD))/simcache python3 dv/run.py -j 1 --start x \
 	  --build $(BUILD)/dv-full full
 
