@@ -42,27 +42,21 @@ module smn_tracker_offer
   localparam int unsigned Padded = Groups * GROUP;
   localparam int unsigned MemberW = (GROUP > 1) ? $clog2(GROUP) : 1;
   localparam int unsigned GroupW = (Groups > 1) ? $clog2(Groups) : 1;
+  localparam int unsigned PickW = (GROUP > Groups) ? GROUP : Groups;
+  localparam int unsigned PickIndexW = (PickW > 1) ? $clog2(PickW) : 1;
   localparam int unsigned DestSlots = 1 << AgentW;
   localparam int unsigned PayloadW = $bits(T);
 
-  function automatic logic [GROUP-1:0] pick_member(logic [GROUP-1:0] candidates,
-                                                   logic [MemberW-1:0] start);
-    logic [GROUP-1:0] upper;
-    upper = candidates & ~((GROUP'(1'b1) << start) - GROUP'(1'b1));
+  // Round-robin pick from start, at the wider of the two levels; the
+  // unused high bits stay zero
+  function automatic logic [PickW-1:0] pick_from(logic [PickW-1:0] candidates,
+                                                 logic [PickIndexW-1:0] start);
+    logic [PickW-1:0] upper;
+    upper = candidates & ~((PickW'(1'b1) << start) - PickW'(1'b1));
     if (upper != '0) begin
-      return upper & (~upper + GROUP'(1'b1));
+      return upper & (~upper + PickW'(1'b1));
     end
-    return candidates & (~candidates + GROUP'(1'b1));
-  endfunction
-
-  function automatic logic [Groups-1:0] pick_group(logic [Groups-1:0] candidates,
-                                                   logic [GroupW-1:0] start);
-    logic [Groups-1:0] upper;
-    upper = candidates & ~((Groups'(1'b1) << start) - Groups'(1'b1));
-    if (upper != '0) begin
-      return upper & (~upper + Groups'(1'b1));
-    end
-    return candidates & (~candidates + Groups'(1'b1));
+    return candidates & (~candidates + PickW'(1'b1));
   endfunction
 
   typedef struct packed {
@@ -113,7 +107,7 @@ module smn_tracker_offer
 
     // A head is a cycle old, so it is checked against the entries still
     // live, and the current offer is never loaded a second time
-    assign chosen_group[d] = pick_group(head_valid_q[d], group_q[d]);
+    assign chosen_group[d] = Groups'(pick_from(PickW'(head_valid_q[d]), PickIndexW'(group_q[d])));
     for (genvar g = 0; g < Groups; g++) begin : g_chosen
       assign chosen[d][g*GROUP+:GROUP] = chosen_group[d][g] ? head_q[d][g] : '0;
     end
@@ -137,7 +131,9 @@ module smn_tracker_offer
     end else begin
       for (int unsigned d = 0; d < DESTS; d++) begin
         for (int unsigned g = 0; g < Groups; g++) begin
-          head_q[d][g] <= pick_member(available[d][g*GROUP+:GROUP], member_q[d][g]);
+          head_q[d][g] <= GROUP'(pick_from(
+              PickW'(available[d][g*GROUP+:GROUP]), PickIndexW'(member_q[d][g])
+          ));
           head_valid_q[d][g] <= |available[d][g*GROUP+:GROUP];
         end
       end
