@@ -31,8 +31,9 @@ def load_runner():
     return module
 
 
+RUNNER = load_runner()
 # Job slots, shared with make's jobserver when there is one
-SLOTS = load_runner().SLOTS
+SLOTS = RUNNER.SLOTS
 
 # A mutant that does not elaborate at the reduced size is a no-build, not a kill
 ELABORATION = ["slang", "-f", "rtl/smn_llc.f", "-f", "rtl/common/macros/macros.f",
@@ -242,7 +243,7 @@ def main():
     parser.add_argument("--all", action="store_true", help="every row of the table")
     parser.add_argument("--baseline", action="store_true",
                         help="only time the catching tests on the unmodified copy")
-    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("-j", "--jobs", type=int, default=RUNNER.usable_cores())
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test")
     parser.add_argument("--keep", action="store_true", help="keep the mutated copies")
     parser.add_argument("--build", default=os.environ.get("SMN_BUILD", str(ROOT / "build")),
