@@ -52,7 +52,7 @@ module smn_router_req
   // Ports
   logic [NUM_AGENTS-1:0][Planes-1:0] offer_live;
   logic [NUM_AGENTS-1:0][Planes-1:0][NUM_SLICES-1:0] offer_slice;
-  logic [NUM_AGENTS-1:0][Planes-1:0] port_grant;
+  logic [NUM_AGENTS-1:0][Planes-1:0][NUM_SLICES-1:0] port_grant;
   req_t [NUM_AGENTS-1:0][Planes-1:0] port_transfer;
   logic [NUM_SLICES-1:0] slice_open;
   logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] room_one_q;
@@ -80,7 +80,7 @@ module smn_router_req
         .room_two_i   (port_room_two),
         .offer_live_o (offer_live[a]),
         .offer_slice_o(offer_slice[a]),
-        .grant_i      (port_grant[a]),
+        .grant_slice_i(port_grant[a]),
         .transfer_o   (port_transfer[a])
     );
   end
@@ -121,17 +121,33 @@ module smn_router_req
     assign plane_grant[s][1] = plane_any[s][1]
         && ((avail_q[s] >= AvailW'(2)) || ((avail_q[s] == AvailW'(1)) && !plane_any[s][0]));
 
-    assign slice_open[s] = (avail_q[s] != '0);
     assign avail_d[s] = avail_q[s] - AvailW'(plane_grant[s][0]) - AvailW'(plane_grant[s][1])
         + AvailW'(slice_pop[s]);
+
+    `SMN_ASSERT(SliceOpenTracks, slice_open[s] == (avail_q[s] != '0))
   end
 
+  // The open bit is kept in its own flop rather than decoded from avail_q,
+  // because it starts the ports' offer logic, which needs the whole cycle
+  logic [NUM_SLICES-1:0] slice_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slice_open_q <= '1;
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        slice_open_q[s] <= (avail_d[s] != '0);
+      end
+    end
+  end
+
+  assign slice_open = slice_open_q;
+
   always_comb begin
-    port_grant = '0;
     for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
       for (int unsigned p = 0; p < Planes; p++) begin
         for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-          port_grant[a][p] |= plane_grant[s][p] && plane_winner[s][p][a];
+          port_grant[a][p][s] = plane_grant[s][p] && plane_winner[s][p][a];
         end
       end
     end

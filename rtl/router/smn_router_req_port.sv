@@ -35,7 +35,7 @@ module smn_router_req_port
     input  logic [NUM_SLICES-1:0]                 room_two_i,
     output logic [    Planes-1:0]                 offer_live_o,
     output logic [    Planes-1:0][NUM_SLICES-1:0] offer_slice_o,
-    input  logic [    Planes-1:0]                 grant_i,
+    input  logic [    Planes-1:0][NUM_SLICES-1:0] grant_slice_i,
 
     // Entries taken in the previous cycle
     output req_t [Planes-1:0] transfer_o
@@ -91,7 +91,9 @@ module smn_router_req_port
   logic [NUM_SLICES-1:0] eligible;
   logic [NUM_SLICES-1:0] pointer_mask_q;
   logic [NUM_SLICES-1:0] upper, upper_rest, lower;
-  logic [NUM_SLICES-1:0] first_pick, second_pick, last_pick;
+  logic [NUM_SLICES-1:0] first_pick, second_pick;
+  logic [NUM_SLICES-1:0] pointer_mask_d;
+  logic pointer_move;
 
   always_comb begin
     in_flight = '0;
@@ -139,7 +141,25 @@ module smn_router_req_port
       first_pick  = lower & ~lower_below;
       second_pick = lower_rest & ~lower_rest_below;
     end
-    last_pick = (|second_pick) ? second_pick : first_pick;
+  end
+
+  // The mask moves past the last pick. The slices above the lowest bit of a
+  // set are the bits above any of its bits, so the new mask is one of the
+  // prefixes above and waits for no pick.
+  always_comb begin
+    pointer_move = 1'b1;
+    if (|upper_rest) begin
+      pointer_mask_d = rest_below;
+    end else if (|upper && |lower) begin
+      pointer_mask_d = lower_below;
+    end else if (|upper) begin
+      pointer_mask_d = upper_below;
+    end else if (|lower_rest) begin
+      pointer_mask_d = lower_rest_below;
+    end else begin
+      pointer_mask_d = lower_below;
+      pointer_move   = |lower;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -152,8 +172,8 @@ module smn_router_req_port
       offer_valid_q[1]  <= |second_pick;
       offer_onehot_q[0] <= first_pick;
       offer_onehot_q[1] <= second_pick;
-      if (|last_pick) begin
-        pointer_mask_q <= any_below(last_pick);
+      if (pointer_move) begin
+        pointer_mask_q <= pointer_mask_d;
       end
     end
   end
@@ -171,15 +191,18 @@ module smn_router_req_port
 
   assign offer_slice_o = offer_onehot_q;
 
-  // List and entry updates
+  // List and entry updates. Only the offered slice of a plane can grant it,
+  // so the lists take the grants slice by slice and skip the reduction.
+  logic [Planes-1:0] grant;
   logic [NUM_SLICES-1:0] remove;
   logic [Planes-1:0][DEPTH-1:0] taken_onehot;
 
   always_comb begin
     remove = '0;
     for (int unsigned p = 0; p < Planes; p++) begin
-      remove |= grant_i[p] ? offer_onehot_q[p] : '0;
-      taken_onehot[p] = grant_i[p] ? (DEPTH'(1) << offer_head[p]) : '0;
+      grant[p] = |grant_slice_i[p];
+      remove |= grant_slice_i[p];
+      taken_onehot[p] = grant[p] ? (DEPTH'(1) << offer_head[p]) : '0;
     end
   end
 
@@ -251,7 +274,7 @@ module smn_router_req_port
       transfer_entry_q <= '0;
     end else begin
       for (int unsigned p = 0; p < Planes; p++) begin
-        if (grant_i[p]) begin
+        if (grant[p]) begin
           transfer_entry_q[p] <= offer_head[p];
         end
       end
@@ -268,7 +291,7 @@ module smn_router_req_port
   logic [1:0] free_count, free_count_q;
   logic [$clog2(DEPTH+1)-1:0] used_count, occupancy;
 
-  assign free_count = 2'(grant_i[0]) + 2'(grant_i[1]);
+  assign free_count = 2'(grant[0]) + 2'(grant[1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -307,7 +330,11 @@ module smn_router_req_port
   // grant is known, so an offer always finds its list nonempty
   `SMN_ASSERT(OfferLive0, offer_valid_q[0] |-> |(offer_onehot_q[0] & nonempty_q))
   `SMN_ASSERT(OfferLive1, offer_valid_q[1] |-> |(offer_onehot_q[1] & nonempty_q))
-  `SMN_ASSERT(GrantOnlyOffered, (grant_i & ~offer_valid_q) == '0)
+  `SMN_ASSERT(GrantOnlyOffered0, (grant_slice_i[0] & ~offer_onehot_q[0]) == '0)
+  `SMN_ASSERT(GrantOnlyOffered1, (grant_slice_i[1] & ~offer_onehot_q[1]) == '0)
+  `SMN_ASSERT(PointerPastLastPick, pointer_move |-> pointer_mask_d == any_below(
+                                   (|second_pick) ? second_pick : first_pick))
+  `SMN_ASSERT(PointerMovesOnPick, pointer_move == (|first_pick))
   `SMN_ASSERT(OffersDistinct, (offer_onehot_q[0] & offer_onehot_q[1]) == '0)
   `SMN_ASSERT(OfferOneHot, $onehot0(offer_onehot_q[0]) && $onehot0(offer_onehot_q[1]))
   `SMN_ASSERT(TakenWasUsed, ((taken_onehot[0] | taken_onehot[1]) & ~used_q) == '0)
