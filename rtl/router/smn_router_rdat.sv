@@ -6,7 +6,10 @@
 // frames never overlap, so no slice or agent is granted while it still
 // streams. The slice registers the grant at its edge and sends beat 0 two
 // cycles after the grant and beat 1 right behind it, and both beats go into
-// the agent's output FIFO as they arrive.
+// the agent's output FIFO as they arrive. A line that turns pending in the
+// second cycle of a frame, in a slice and for an agent that had nothing
+// pending at the frame's start, joins late: it is picked in that cycle and
+// granted in the next, which the next frame then leaves to it.
 
 `include "smn_assert.svh"
 
@@ -57,12 +60,100 @@ module smn_router_rdat
 
   // The slice's pending bit still shows a granted line in the cycle after the
   // grant, because its grant register delays the pop. That slice and agent
-  // are left out of the frame that starts in that cycle.
+  // are left out of the frame that starts in that cycle. A late joiner's
+  // slice and agent are left out of it altogether, because the joiner's
+  // grant is issued in its first cycle.
   logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] just_granted_q;
+  logic [NUM_SLICES-1:0] join_slice_q;
+  logic [NUM_AGENTS-1:0] join_agent_q;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_request
     for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_agent
-      assign request[s][a] = pending_i[s][a] && line_room_q[a] && !just_granted_q[s][a];
+      assign request[s][a] = pending_i[s][a] && line_room_q[a] && !just_granted_q[s][a]
+          && !join_slice_q[s] && !join_agent_q[a];
+    end
+  end
+
+  // Late joiners. Only a slice and an agent that nobody waited on at the
+  // frame's start may join, so a joiner never takes what the frame could
+  // grant and never passes a line that waits. Among joiners the lowest agent
+  // of each slice, then the lowest slice of each agent wins; the others are
+  // pending at the next frame's start and take part in it.
+  logic [NUM_SLICES-1:0] slice_waited_q;
+  logic [NUM_AGENTS-1:0] agent_waited_q;
+  logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] join_request, join_pick;
+  logic [NUM_AGENTS-1:0][NUM_SLICES-1:0] join_offer, join_win;
+  logic [NUM_AGENTS-1:0][NUM_SLICES-1:0] pending_by_agent;
+  logic [NUM_SLICES-1:0] join_grant;
+  logic [NUM_SLICES-1:0][ColW-1:0] join_col;
+  logic [NUM_AGENTS-1:0] join_agent;
+
+  // Bit i is set when any bit below i is set
+  function automatic logic [NUM_AGENTS-1:0] agents_below(logic [NUM_AGENTS-1:0] bits);
+    logic [NUM_AGENTS-1:0] prefix;
+    prefix = bits << 1;
+    for (int unsigned shift = 1; shift < NUM_AGENTS; shift = shift * 2) begin
+      prefix = prefix | (prefix << shift);
+    end
+    return prefix;
+  endfunction
+
+  function automatic logic [NUM_SLICES-1:0] slices_below(logic [NUM_SLICES-1:0] bits);
+    logic [NUM_SLICES-1:0] prefix;
+    prefix = bits << 1;
+    for (int unsigned shift = 1; shift < NUM_SLICES; shift = shift * 2) begin
+      prefix = prefix | (prefix << shift);
+    end
+    return prefix;
+  endfunction
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
+        join_request[s][a] = !wavefront_first && pending_i[s][a] && line_room_q[a]
+            && !slice_waited_q[s] && !agent_waited_q[a];
+      end
+      join_pick[s] = join_request[s] & ~agents_below(join_request[s]);
+    end
+
+    for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        join_offer[a][s] = join_pick[s][a];
+      end
+      join_win[a] = join_offer[a] & ~slices_below(join_offer[a]);
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        pending_by_agent[a][s] = pending_i[s][a];
+      end
+      join_agent[a] = |join_offer[a];
+    end
+
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      join_grant[s] = 1'b0;
+      join_col[s]   = '0;
+      for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
+        join_grant[s] |= join_win[a][s];
+        join_col[s] |= join_pick[s][a] ? ColW'(a) : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slice_waited_q <= '0;
+      agent_waited_q <= '0;
+      join_slice_q   <= '0;
+      join_agent_q   <= '0;
+    end else begin
+      join_slice_q <= join_grant;
+      join_agent_q <= join_agent;
+      if (wavefront_first) begin
+        for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+          slice_waited_q[s] <= |pending_i[s];
+        end
+        for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
+          agent_waited_q[a] <= |pending_by_agent[a];
+        end
+      end
     end
   end
 
@@ -70,12 +161,14 @@ module smn_router_rdat
       .ROWS(NUM_SLICES),
       .COLS(NUM_AGENTS)
   ) u_wavefront (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .request_i  (request),
-      .first_o    (wavefront_first),
-      .grant_o    (slice_grant),
-      .grant_col_o(slice_grant_col)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .request_i   (request),
+      .join_grant_i(join_grant),
+      .join_col_i  (join_col),
+      .first_o     (wavefront_first),
+      .grant_o     (slice_grant),
+      .grant_col_o (slice_grant_col)
   );
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_grant
@@ -232,6 +325,11 @@ module smn_router_rdat
     `SMN_ASSERT_VALID_KNOWN(SliceDataKnown, slice_valid_i[s], slice_rdat_i[s])
   end
 
-  `SMN_ASSERT(GrantOnlySecondStage, (|slice_grant) |-> !wavefront_first)
+  // In a first cycle only the joiners picked in the cycle before are granted,
+  // and a joiner never shares its slice or agent with the frame's grants
+  `SMN_ASSERT(FirstCycleOnlyJoiners, wavefront_first |-> slice_grant == join_slice_q)
+  `SMN_ASSERT(JoinSliceApart, (join_grant & slice_grant) == '0)
+  `SMN_ASSERT(JoinAgentApart, (join_agent & grant_dest) == '0)
+  `SMN_ASSERT(JoinOneAgentEach, $countones(join_agent) == $countones(join_grant))
 
 endmodule

@@ -4,9 +4,12 @@
 // second. The matrix is padded to N x N and its columns are rotated so that
 // the diagonal with top priority comes first; the wavefront then visits the N
 // wrapped diagonals in order, two thirds in the first cycle and the rest in
-// the second, and a cell wins when its row and column are still free. The result is a maximal matching, and the top
-// diagonal moves on by one every frame. A new frame starts in the cycle after
-// a second stage, or at once when the allocator is idle.
+// the second, and a cell wins when its row and column are still free. The
+// result is a maximal matching, and the top diagonal moves on by one every
+// frame. A new frame starts in the cycle after a second stage, or at once
+// when the allocator is idle. Joiner grants handed in during a second stage
+// are issued in the first cycle that follows, from the same registers that
+// hold the frame's own grants.
 
 `include "smn_assert.svh"
 
@@ -22,6 +25,8 @@ module smn_router_wavefront #(
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic [ROWS-1:0][COLS-1:0] request_i,
+    input  logic [ROWS-1:0]           join_grant_i,
+    input  logic [ROWS-1:0][ColW-1:0] join_col_i,
     output logic                      first_o,
     output logic [ROWS-1:0]           grant_o,
     output logic [ROWS-1:0][ColW-1:0] grant_col_o
@@ -112,8 +117,13 @@ module smn_router_wavefront #(
       col_q <= '0;
       late_request_q <= '0;
     end else if (second_q) begin
-      second_q   <= 1'b0;
+      second_q <= 1'b0;
       rotation_q <= rotation_next;
+      granted_q <= join_grant_i;
+      late_request_q <= '0;
+      for (int unsigned r = 0; r < ROWS; r++) begin
+        col_q[r] <= IndexW'(join_col_i[r]);
+      end
     end else begin
       second_q <= |request_i;
       row_free_q <= early_row_free;
@@ -148,11 +158,17 @@ module smn_router_wavefront #(
     end
   end
 
+  // In a first cycle the later diagonals hold no requests, so the grants
+  // are the joiners alone and need no gate on second_q
   for (genvar r = 0; r < ROWS; r++) begin : g_grant
-    assign grant_o[r] = second_q && final_granted[r];
+    assign grant_o[r] = final_granted[r];
     assign grant_col_o[r] = ColW'(final_col[r]);
 
-    `SMN_ASSERT(GrantRequested, grant_o[r] |-> request_i[r][grant_col_o[r]])
+    `SMN_ASSERT(GrantRequested, second_q && grant_o[r] |-> request_i[r][grant_col_o[r]])
+    `SMN_ASSERT(JoinIssued, !second_q |-> grant_o[r] == $past(second_q && join_grant_i[r]))
+    `SMN_ASSERT(JoinColumnIssued,
+                !second_q && grant_o[r] |-> grant_col_o[r] == $past(join_col_i[r]))
+    `SMN_ASSERT(JoinOnlyInSecond, !second_q |-> !join_grant_i[r])
   end
 
   `SMN_ASSERT(ColumnOnce, second_q |-> $countones(~late_col_free) == $countones(final_granted))
