@@ -30,6 +30,8 @@ tests=(
   "stall_4x4          4  4 14 stall         4000"
   "saturate_req_4x4   4  4 15 saturate_req  10000"
   "saturate_rdat_4x4  4  4 16 saturate_rdat 10000"
+  "late_join_16      16 17 17 late_join     2000"
+  "late_join_4x4      4  4 18 late_join     2000"
 )
 
 run_one() {

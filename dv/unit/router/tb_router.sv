@@ -47,6 +47,10 @@ module tb_router;
   bit traffic_on;
   bit io_traffic;
   bit saturate_req, saturate_rdat;
+
+  // A slice that makes no RDAT lines of its own, and an agent that the
+  // other slices send no RDAT lines to, or -1
+  int quiet_slice, quiet_agent;
   bit atomic_lines;
 
   // Slice tracker model: limit per agent, tracker lifetime, issue rate
@@ -633,11 +637,14 @@ module tb_router;
         end
 
         // New messages
-        while (traffic_on && rdat_lines[s] < RespLines && (saturate_rdat || chance(
+        while (traffic_on && s != quiet_slice && rdat_lines[s] < RespLines && (saturate_rdat ||
+                                                                               chance(
             rdat_rate
         ))) begin
           rdat_t line;
-          d = random_dest(NUM_AGENTS);
+          do begin
+            d = random_dest(NUM_AGENTS);
+          end while (int'(d) == quiet_agent);
           line.data = {8{$urandom()}};
           line.beat = 1'b0;
           line.last = atomic_lines && chance(10);
@@ -883,6 +890,8 @@ module tb_router;
     stalled_agent = -1;
     focus_slice = 0;
     focus_percent = 0;
+    quiet_slice = -1;
+    quiet_agent = -1;
   endtask
 
   // Lets the stalled agent's trackers retire
@@ -1052,6 +1061,70 @@ module tb_router;
     drain(100);
   endtask
 
+  // Late joiner: lines for one agent turn pending in a quiet slice while the
+  // other slices keep the RDAT frames busy toward the other agents. Wherever
+  // the pending bit rises in a frame, the line reaches its agent in the
+  // unloaded latency.
+  task automatic test_late_join();
+    int unsigned sent_at, seen_at, latency, worst, second_cycle_samples;
+    set_random_traffic();
+    req_rate = 0;
+    wdat_rate = 0;
+    srsp_rate = 0;
+    rsp_rate = 0;
+    snp_rate = 0;
+    rdat_rate = 50;
+    atomic_lines = 0;
+    agent_ready_rate = 100;
+    slice_ready_rate = 100;
+    quiet_slice = NUM_SLICES - 1;
+    quiet_agent = LatencyCore;
+    start(10);
+    traffic_on = 1;
+    wait_cycles(200);
+
+    worst = 0;
+    second_cycle_samples = 0;
+    for (int unsigned k = 0; k < 20; k++) begin
+      @(negedge clk);
+      begin
+        rdat_t line;
+        line = '0;
+        line.slice = slice_id_t'(quiet_slice);
+        line.data = 256'(k);
+        rdat_queue[quiet_slice][LatencyCore].push_back(line);
+        rdat_lines[quiet_slice]++;
+      end
+      while (!slice_rdat_pending[quiet_slice][LatencyCore]) begin
+        @(negedge clk);
+      end
+      sent_at = cycle;
+      // Only counts the case; the latency is checked against the fixed figure
+      if (dut.u_rdat.u_wavefront.second_q) begin
+        second_cycle_samples++;
+      end
+      while (!rdat_valid[LatencyCore]) begin
+        @(negedge clk);
+      end
+      seen_at = cycle;
+      latency = seen_at - sent_at;
+      if (latency > worst) begin
+        worst = latency;
+      end
+      if (latency > 4) begin
+        fail($sformatf("RDAT line %0d took %0d cycles beside busy slices, 4 expected", k, latency));
+      end
+      wait_cycles($urandom_range(12, 5));
+    end
+    $display(
+        "RDAT latency, pending to agent valid beside busy slices: worst %0d cycles, %0d of 20 lines pending first in a frame's second cycle",
+        worst, second_cycle_samples);
+    if (second_cycle_samples == 0) begin
+      fail("no line turned pending in the second cycle of a frame");
+    end
+    drain(2000);
+  endtask
+
   // Saturation: every core sends whenever it holds a credit, uniform over slices
   task automatic test_saturate_req();
     int unsigned window;
@@ -1170,6 +1243,7 @@ module tb_router;
       "random": test_random();
       "reset": test_reset();
       "latency": test_latency();
+      "late_join": test_late_join();
       "stall": test_stall();
       "saturate_req": test_saturate_req();
       "saturate_rdat": test_saturate_rdat();
