@@ -778,7 +778,9 @@ can. A request takes four cycles from the port to the slice: buffer write,
 port offer, slice grant and crossbar traversal. The slice side of each slice
 FIFO is a head register with a three-entry two-lane FIFO behind it, so
 ``slice_req_o`` comes straight from flops while the depth (four) and the
-latency stay as they were.
+latency stay as they were. Whether a slice FIFO has room is kept in a flop
+of its own, written from the next room count, because it starts the ports'
+offer logic, which needs the whole cycle.
 
 A port offers a slice again while an earlier offer to it is in flight only
 when a second request for that slice waits behind the first and the
@@ -848,6 +850,25 @@ FIFO holds six beats, which keeps one line a frame flowing to a ready agent
 The allocator keeps a registered table of the unrotated column of every
 rotated position, which steps with the rotation, so no add follows the
 second stage.
+
+A line whose pending bit rises in the second cycle of a frame would wait
+for the next frame's grant, a cycle longer than in an idle router. It joins
+late instead when its slice had nothing pending in the frame's first cycle
+and no slice had anything pending for its agent then. Such a pair cannot be
+in the frame, so a joiner never takes a slice or agent that the frame
+grants and never passes a line that was waiting. In the second cycle the
+router picks among the joiners, the lowest agent of each slice and then the
+lowest slice of each agent, and writes them into the allocator's grant
+registers. They are granted in the next cycle, the first of the next frame,
+and that frame leaves their slices and agents out. A joiner that loses the
+pick is pending at the next frame's start and takes part in it. For
+example, while slices 0, 2 and 3 keep every frame busy toward cores 1 to
+15, a line for core 0 in slice 1 is granted in the cycle after its pending
+bit rises wherever that falls in the frame, so a read hit there keeps its
+16 cycles. The joiners' grants leave through the second stage itself: in a
+first cycle the later diagonals hold no requests, so the stage passes its
+registers through, and ``slice_rdat_grant_o`` needs no gate on the frame's
+phase.
 
 RSP and SNP
 -----------
