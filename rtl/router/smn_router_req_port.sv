@@ -93,7 +93,6 @@ module smn_router_req_port
   logic [NUM_SLICES-1:0] upper, upper_rest, lower;
   logic [NUM_SLICES-1:0] first_pick, second_pick;
   logic [NUM_SLICES-1:0] pointer_mask_d;
-  logic pointer_move;
 
   always_comb begin
     in_flight = '0;
@@ -133,6 +132,13 @@ module smn_router_req_port
   assign lower_rest_below = any_below(lower_rest);
   assign rest_below = any_below(upper_rest);
 
+  // Either plane has an offer when so many slices are eligible, which the
+  // flags take from eligible itself rather than from the picks
+  logic any_eligible, two_eligible;
+
+  assign any_eligible = |eligible;
+  assign two_eligible = |(eligible & any_below(eligible));
+
   always_comb begin
     if (|upper) begin
       first_pick  = upper & ~upper_below;
@@ -147,7 +153,6 @@ module smn_router_req_port
   // set are the bits above any of its bits, so the new mask is one of the
   // prefixes above and waits for no pick.
   always_comb begin
-    pointer_move = 1'b1;
     if (|upper_rest) begin
       pointer_mask_d = rest_below;
     end else if (|upper && |lower) begin
@@ -158,7 +163,6 @@ module smn_router_req_port
       pointer_mask_d = lower_rest_below;
     end else begin
       pointer_mask_d = lower_below;
-      pointer_move   = |lower;
     end
   end
 
@@ -168,11 +172,11 @@ module smn_router_req_port
       offer_onehot_q <= '0;
       pointer_mask_q <= '1;
     end else begin
-      offer_valid_q[0]  <= |first_pick;
-      offer_valid_q[1]  <= |second_pick;
+      offer_valid_q[0]  <= any_eligible;
+      offer_valid_q[1]  <= two_eligible;
       offer_onehot_q[0] <= first_pick;
       offer_onehot_q[1] <= second_pick;
-      if (pointer_move) begin
+      if (any_eligible) begin
         pointer_mask_q <= pointer_mask_d;
       end
     end
@@ -332,9 +336,10 @@ module smn_router_req_port
   `SMN_ASSERT(OfferLive1, offer_valid_q[1] |-> |(offer_onehot_q[1] & nonempty_q))
   `SMN_ASSERT(GrantOnlyOffered0, (grant_slice_i[0] & ~offer_onehot_q[0]) == '0)
   `SMN_ASSERT(GrantOnlyOffered1, (grant_slice_i[1] & ~offer_onehot_q[1]) == '0)
-  `SMN_ASSERT(PointerPastLastPick, pointer_move |-> pointer_mask_d == any_below(
+  `SMN_ASSERT(PointerPastLastPick, any_eligible |-> pointer_mask_d == any_below(
                                    (|second_pick) ? second_pick : first_pick))
-  `SMN_ASSERT(PointerMovesOnPick, pointer_move == (|first_pick))
+  `SMN_ASSERT(FirstOfferFlag, any_eligible == (|first_pick))
+  `SMN_ASSERT(SecondOfferFlag, two_eligible == (|second_pick))
   `SMN_ASSERT(OffersDistinct, (offer_onehot_q[0] & offer_onehot_q[1]) == '0)
   `SMN_ASSERT(OfferOneHot, $onehot0(offer_onehot_q[0]) && $onehot0(offer_onehot_q[1]))
   `SMN_ASSERT(TakenWasUsed, ((taken_onehot[0] | taken_onehot[1]) & ~used_q) == '0)
