@@ -225,14 +225,21 @@ module smn_router_in_fifo
       end
     end
 
+    // The port has a valid flop of its own, because synthesis drove the
+    // head's data enables from the port's net, too late for the slice. The
+    // keep attribute stops synthesis from joining the two equal flops.
+    (* keep *) logic port_valid_q;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         head_valid_q <= 1'b0;
+        port_valid_q <= 1'b0;
         body_read_q  <= '0;
         body_count_q <= '0;
       end else begin
         if (head_load) begin
           head_valid_q <= !body_empty || lane_valid_q[s];
+          port_valid_q <= !body_empty || lane_valid_q[s];
         end
         if (body_pop) begin
           body_read_q <= BodyPtrW'((32'(body_read_q) + 1) % BodyDepth);
@@ -248,16 +255,17 @@ module smn_router_in_fifo
       end
     end
 
-    assign slice_valid_o[s] = head_valid_q;
+    assign slice_valid_o[s] = port_valid_q;
     assign slice_data_o[s] = head_q.data;
     assign slice_port_o[s] = head_q.port;
-    assign slice_pop[s] = slice_valid_o[s] && slice_ready_i[s];
+    assign slice_pop[s] = head_valid_q && slice_ready_i[s];
 
     `SMN_ASSERT(RoomAccounted,
                 (32'(avail_q[s]) + 32'(body_count_q) + 32'(head_valid_q) + 32'(lane_valid_q[s]))
                 == SliceFifoDepth)
     `SMN_ASSERT(BodyNoOverflow, lane_valid_q[s] |-> 32'(body_count_q) < BodyDepth)
     `SMN_ASSERT(HeadBeforeBody, !head_valid_q |-> body_empty)
+    `SMN_ASSERT(PortValidTracks, port_valid_q == head_valid_q)
     `SMN_ASSERT(SliceOutStable, slice_valid_o[s] && !slice_ready_i[s] |=> $stable(head_q))
     `SMN_ASSERT(SliceOutHeld, slice_valid_o[s] && !slice_ready_i[s] |=> slice_valid_o[s])
   end
