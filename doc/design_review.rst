@@ -554,8 +554,8 @@ whose logic alone took most of the cycle. Each row is one such path, the
 change to the RTL, and the runs that cover it. The slice with all of them
 (RTL of 76c2e72) passes ``make pnr-slice`` at WC and BC with +13.01 ps of
 setup slack at WC (Layout, Results, in ``syn/pnr/README.rst``). The router,
-whose RTL changed with the slice's edge, misses by 48 ps in ``make synth``
-and was not laid out again.
+whose RTL changed with the slice's edge, missed by 48 ps in ``make synth``
+until L10 and L11.
 
 .. list-table::
    :header-rows: 1
@@ -669,3 +669,39 @@ and was not laid out again.
        record before the retirement rather than the release.
      - ``dv/unit/tracker/run.sh`` (``tracker_48_1``, and a copy without the
        fix whose records were held up to 16 cycles, which failed).
+   * - L10
+     - ``make synth`` missed the clock by 48 ps in the router, from the REQ
+       room count (``u_req.avail_q``) through a port's two offer picks into
+       its priority mask (``pointer_mask_q``). Before repair the REQ unit
+       showed -697.7 ps.
+     - Timing
+     - Whether a slice FIFO has room is kept in a flop of its own. A port
+       takes its new mask from the prefixes that it forms for its picks,
+       and its offer flags from the count of eligible slices, rather than
+       from the picks, and its lists take the grants slice by slice. None of
+       this changes an offer or a grant (the unit testbench's
+       ``saturate_req`` gives 0.924 requests a cycle before and after). The
+       change moved the RTL enough for synthesis to drive the WDAT head's 136
+       data enables of one slice from the net of ``slice_wdat_valid_o``,
+       which then missed by 214 ps, so the WDAT and SRSP ports' valid now
+       has a flop of its own with a keep attribute.
+     - ``make synth-router`` on the RTL of 8fa2614 (+4.5 ps after repair,
+       REQ unit -384.6 ps before repair), ``dv/unit/router/run.sh``,
+       ``formal/router.sby``, ``test_performance``.
+   * - L11
+     - A read hit in an idle slice took 17 cycles in 7 of 10 hits while
+       other slices kept every RDAT frame busy, because a pending bit that
+       rose in a frame's second cycle waited for the next frame. Letting the
+       line join the frame's second stage lengthened ``slice_rdat_grant_o``
+       by about 100 ps before repair.
+     - Performance
+     - A line whose slice and agent had nothing pending at the frame's start
+       is picked in the second cycle and granted in the next from the
+       allocator's own grant registers, and the next frame leaves that slice
+       and agent out. Only a pair that nobody waited on may join, so the
+       frame's grants and its fairness are unchanged, and the grant port
+       gains no gate.
+     - ``test_probe_outbound.test_hit_latency_beside_busy_receivers`` (16
+       cycles, worst of 10), ``dv/unit/router/run.sh`` (``late_join_16`` and
+       ``late_join_4x4``, which failed with 5 cycles on the RTL before the
+       change), ``formal/router.sby``, ``make synth-router``.
