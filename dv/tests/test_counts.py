@@ -346,7 +346,10 @@ async def test_plain_write_during_events(dut):
     await env.set_all_modes(secure=True)
     # the test writes the counts under traffic and checks them itself
     env.counts.enabled = False
-    await env.apb.write(regs.per_class(regs.XCORE_THRESH, 1), 20)
+    # The threshold sits above every count the traffic can reach before the write and below the
+    # written value, so only the write could take the count across it.
+    threshold = 1000
+    await env.apb.write(regs.per_class(regs.XCORE_THRESH, 1), threshold)
     streams = background_traffic(env)
     tasks = [cocotb.start_soon(stream.run()) for stream in streams]
     await env.cycles(600)
@@ -374,6 +377,9 @@ async def test_plain_write_during_events(dut):
     value = await env.apb.read(caused)
     assert 7000 + len(after) <= value <= 7000 + len(after) + len(unsure), \
         f"caused count {value} after writing 7000"
+    before = [event for event in events if event.earliest <= write_cycle + slack]
+    assert len(before) < threshold, \
+        f"{len(before)} events may have come before the write, enough to cross {threshold}"
     assert not (await env.apb.read(regs.XCORE_ALARM)) >> 1 & 1, \
         "a write above the threshold caused a crossing"
     env.report("cross-core evictions around the plain write", len(events))
