@@ -441,6 +441,39 @@ async def test_swap_beside_one_event(dut):
     assert await env.apb.read(regs.XCORE_ALARM) == 0
 
 
+@cocotb.test()
+async def test_plain_write_beside_one_event(dut):
+    """Plain writes of T - 1 back to back around a single eviction, the eviction shifted by one
+    cycle each round. An update that meets a write drops the event and crosses nothing, one that
+    falls between writes crosses, so some rounds must end without the alarm."""
+    env = await setup(dut, ordered=True, seed=41)
+    source = await secure_source(env)
+    env.counts.enabled = False
+    threshold = 10
+    target = regs.per_class(regs.XCORE_COUNT, 1)
+    await env.apb.write(regs.per_class(regs.XCORE_THRESH, 1), threshold)
+    alarms = []
+    for phase in range(8):
+        await env.apb.write(target, threshold - 1)
+        await env.apb.write(regs.XCORE_ALARM, 0xFFFF)
+        await env.apb.write(regs.IRQ_STATUS, 0xFFFF)
+        random_before = await env.apb.read(regs.per_class(regs.RAND_COUNT, 1))
+        line = source._line()
+        task = cocotb.start_soon(env.run(IO, Op.READ_ONCE, line, 1))
+        await env.cycles(phase)
+        while not task.done():
+            await env.apb.write(target, threshold - 1)
+        txn = await task
+        assert txn.expected.victim.tier == Tier.RANDOM
+        alarms.append((await env.apb.read(regs.XCORE_ALARM)) >> 1 & 1)
+        assert await env.apb.read(target) == threshold - 1, f"round {phase}: a later write lost"
+        assert await env.apb.read(regs.per_class(regs.RAND_COUNT, 1)) == random_before + 1, \
+            f"round {phase}: a write of the cross-core count dropped the random-tier event"
+        await env.run(source._next_holder(), Op.READ_SHARED, line, 0)
+    env.report("cross-core alarm of each round", alarms)
+    assert 0 in alarms, "no write met the update of its event, or a write that did crossed"
+
+
 async def crossing_core(env, sources, agents, delay):
     """Two cross-core evictions of class 1 from two slices, the second agent's miss delay cycles
     after the first's, with the threshold at 2. Returns the core that got the interrupt."""
