@@ -13,30 +13,39 @@ BUILDS        := FULL REDUCED
 include tools/flow.mk
 include syn/synth.mk
 
-.PHONY: all ci ci-full-size test-full-size test-ci test-x release lint elab test coverage formal model mutants \
+.PHONY: all ci ci-full-size test-full-size test-ci test-x release lint elab test coverage coverage-model formal model mutants \
   assertion-bugs synth soak clean
 
 all: lint elab test
 
-# What CI runs, in two stages. The first is one make -jN with N the cores
-# this process may use (nproc follows taskset). The runners share make's
-# jobserver, so the simulations, proofs and compiles of its steps together
-# never run more than N jobs, and every wall-clock limit holds on 2 cores as
-# on 8. Each reduced-build test runs once, on the coverage model from a random
-# two-state start. The tests of dv/x_start.txt also run from X in the
-# simulator, with the unit testbenches and the model's unit tests. The second
-# stage runs the full-build Verilator lint (about 5 GB) beside the two
-# full-size tests (up to 11 GB each, one after the other), and nothing else,
-# because beside the first stage's simulations they ran the machine out of
-# memory. A failed first stage still lets the second run.
+# What CI runs. Every stage is one make -jN, with N the cores this process may
+# use (nproc follows taskset), and the runners share make's jobserver, so the
+# simulations, proofs and compiles of a stage together never run more than N
+# jobs and every wall-clock limit holds on 2 cores as on 8.
+#
+# The coverage model goes first, beside the short lints and the elaboration
+# check only, because every coverage test waits for it. The second stage runs
+# everything else: every reduced-build test once on the model from a random
+# two-state start, the tests of dv/x_start.txt from X in the simulator with the
+# unit testbenches and the model's unit tests, the proofs and the mutants.
+#
+# The full-build Verilator lint (about 5 GB) and the two full-size tests (up to
+# 11 GB each, one after the other) join the second stage on up to 3 cores, where
+# at most two other jobs run beside them. On more cores they wait for a third
+# stage of their own, because beside the simulations of a wider stage they ran
+# the machine out of memory. A failed stage still lets the next one run.
 CORES := $(shell nproc 2>/dev/null || echo 2)
+HEAVY_STAGE := $(shell [ $(CORES) -gt 3 ] && echo separate)
+CI_HEAVY := $(if $(HEAVY_STAGE),,test-full-size lint-verilator-FULL)
+CI_FLAGS := TEST_JOBS=$(CORES) JOBS=$(CORES) FORMAL_JOBS=$(CORES) MUTANT_JOBS=$(CORES)
 
 ci:
 	@status=0; \
-	$(MAKE) -j$(CORES) --keep-going coverage formal test-ci mutants \
-	  lint-verilator-REDUCED lint-slang-FULL lint-slang-REDUCED elab \
-	  TEST_JOBS=$(CORES) JOBS=$(CORES) FORMAL_JOBS=$(CORES) MUTANT_JOBS=$(CORES) || status=1; \
-	$(MAKE) ci-full-size || status=1; \
+	$(MAKE) -j$(CORES) --keep-going coverage-model lint-verilator-REDUCED lint-slang-FULL \
+	  lint-slang-REDUCED elab $(CI_FLAGS) || status=1; \
+	$(MAKE) -j$(CORES) --keep-going $(CI_HEAVY) formal coverage test-ci mutants \
+	  $(CI_FLAGS) COVERAGE_FLAGS=--no-build || status=1; \
+	$(if $(HEAVY_STAGE),$(MAKE) ci-full-size || status=1;) \
 	exit $$status
 
 ci-full-size:
@@ -85,7 +94,10 @@ test:
 	  --build $(BUILD)/dv --units all
 
 coverage:
-	python3 dv/coverage/run_coverage.py --build $(BUILD) $(if $(JOBS),-j $(JOBS))
+	python3 dv/coverage/run_coverage.py --build $(BUILD) $(if $(JOBS),-j $(JOBS)) $(COVERAGE_FLAGS)
+
+coverage-model:
+	python3 dv/coverage/run_coverage.py --build $(BUILD) $(if $(JOBS),-j $(JOBS)) --model-only
 
 # The random soak test on SOAK_SEEDS seeds from SOAK_FIRST_SEED, SOAK_JOBS at once, each
 # SOAK_LENGTH requests per core long, outside CI. Fails if any seed fails.

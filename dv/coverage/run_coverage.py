@@ -109,8 +109,12 @@ def group_support(obj, jobs):
     return [f"VM_SUPPORT_SLOW={' '.join(groups)}"]
 
 
-def build_model(build, jobs, exclusions):
-    """Compile the model once; reuse it while the sources and options are unchanged."""
+def build_model(build, jobs, exclusions, reuse_only=False):
+    """Compile the model once; reuse it while the sources and options are unchanged.
+
+    With reuse_only a missing or stale model fails the run instead of being built,
+    so a failed build step of make ci is not started again beside the tests.
+    """
     model = build / "model"
     model.mkdir(parents=True, exist_ok=True)
     files = runner.file_list(model)
@@ -149,6 +153,8 @@ def build_model(build, jobs, exclusions):
     if binary.exists() and stamp.exists() and stamp.read_text() == digest:
         print(f"model is up to date: {binary}", flush=True)
         return binary, parameters
+    if reuse_only:
+        raise SystemExit(f"no up-to-date model in {model}; build it first (--model-only)")
     stamp.unlink(missing_ok=True)
     shutil.rmtree(model / "obj", ignore_errors=True)
 
@@ -545,6 +551,10 @@ def main():
                         help="build folder; the coverage run goes into its coverage/ folder")
     parser.add_argument("--report-only", action="store_true",
                         help="merge the data of the last run again, for new exclusions")
+    parser.add_argument("--model-only", action="store_true",
+                        help="build the model and stop, so that it can go ahead of other steps")
+    parser.add_argument("--no-build", action="store_true",
+                        help="fail unless the model is built and up to date")
     args = parser.parse_args()
 
     build = Path(args.build).resolve() / "coverage"
@@ -563,7 +573,9 @@ def main():
         uncounted_config(build / "model", runner.file_list(build / "model"), exclusions)
         results = {name: ("pass", "", 0.0) for name in passed}
     else:
-        binary, parameters = build_model(build, args.jobs, exclusions)
+        binary, parameters = build_model(build, args.jobs, exclusions, args.no_build)
+        if args.model_only:
+            return 0
         built, built_cpu = time.monotonic(), child_cpu()
         results = run_tests(runs, binary, parameters, build, args.jobs, args.timeout)
         # CPU time as well as wall time, because the wall time depends on the load
