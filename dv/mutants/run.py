@@ -210,18 +210,20 @@ def mutant(row, base, work, logs, timeout, keep):
 
 
 def baselines(pool, rows, base, work, logs, timeout):
-    """Run each row's test once on the unmodified copy; returns whether each passed."""
+    """Run each row's test once on the unmodified copy; returns whether each passed and
+    how long it took."""
     tests = sorted({row["test"] for row in rows})
     futures = {pool.submit(SLOTS.run, baseline, test, base, work, logs, timeout): test
                for test in tests}
-    healthy = {}
+    healthy, durations = {}, {}
     for future in concurrent.futures.as_completed(futures):
         test = futures[future]
         passed, seconds, log = future.result()
         healthy[test] = passed
+        durations[test] = seconds
         print(f"baseline {'PASS' if passed else 'FAIL'} {test} ({seconds:.0f} s)"
               + ("" if passed else f", see {log}"), flush=True)
-    return healthy
+    return healthy, durations
 
 
 def select(rows, names, run_all):
@@ -262,7 +264,7 @@ def main():
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs))
 
     # Every catching test must pass without its fault first
-    healthy = baselines(pool, rows, base, work, logs, args.timeout)
+    healthy, durations = baselines(pool, rows, base, work, logs, args.timeout)
     if args.baseline:
         pool.shutdown()
         shutil.rmtree(work, ignore_errors=True)
@@ -270,9 +272,10 @@ def main():
         print(f"{len(healthy) - failed} passed, {failed} failed")
         return 1 if failed else 0
 
+    # The rows with the longest tests go first, so that the last jobs of make ci are short
     futures = {}
     results = {}
-    for row in rows:
+    for row in sorted(rows, key=lambda row: durations[row["test"]], reverse=True):
         if healthy[row["test"]]:
             futures[pool.submit(SLOTS.run, mutant, row, base, work, logs, args.timeout,
                                 args.keep)] = row
