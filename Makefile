@@ -31,9 +31,10 @@ all: lint elab test
 #
 # The full-build Verilator lint (about 5 GB) and the two full-size tests (up to
 # 11 GB each, one after the other) join the second stage on up to 3 cores, where
-# at most two other jobs run beside them. On more cores they wait for a third
-# stage of their own, because beside the simulations of a wider stage they ran
-# the machine out of memory. A failed stage still lets the next one run.
+# at most three jobs run at once and the peak stays under 20 GB. On more cores
+# they wait for a third stage of their own, because beside the simulations of a
+# wider stage they ran the machine out of memory. A failed stage still lets the
+# next one run.
 CORES := $(shell nproc 2>/dev/null || echo 2)
 HEAVY_STAGE := $(shell [ $(CORES) -gt 3 ] && echo separate)
 CI_HEAVY := $(if $(HEAVY_STAGE),,test-full-size lint-verilator-FULL)
