@@ -427,9 +427,12 @@ async def test_stash_offer_taken_late_in_snp_path(dut):
     await target.wait_evicted(line)
 
 
-async def fill_bank(env, slice_index, sets):
-    """Bring one line into each cold set. It lands in way 0, so its data bank is set[1:0]."""
-    lines = [env.lines_in_set(slice_index, set_index, 1)[0] for set_index in sets]
+async def fill_bank(env, slice_index, sets, way=0):
+    """Bring one line into each set whose lower ways are full and the rest free.
+
+    The line lands in the lowest free way, so its data bank is set[1:0] ^ way.
+    """
+    lines = [env.lines_in_set(slice_index, set_index, way + 1)[way] for set_index in sets]
     for start in range(0, len(lines), 8):
         batch = [env.io.issue(Op.READ_ONCE, line) for line in lines[start:start + 8]]
         for txn in batch:
@@ -494,14 +497,15 @@ async def test_comp_ack_wait_behind_bank_queue(dut):
 
 @cocotb.test()
 async def test_stash_comp_ack_wait_behind_bank_queue(dut):
-    """Design review T4: an accepted stash whose data waits behind writebacks to its bank.
+    """Design review T4: an accepted stash whose data waits behind a long queue in its bank.
 
     This checks the fix that starts the stash CompAck wait at the response queue. On the
-    design before that fix (the RTL of the fix commit's parent with this testbench) the test
-    failed: the slice never went quiet after the accept. The data is held back in the bank
-    queue because the specification counts every other delay in the wait. Time with RDAT
-    ready low comes after the data enters the response queue, and the target's response
-    line is taken when the WriteStash is admitted, so neither can delay the data legally.
+    design before that fix (the RTL of the fix commit's parent with an earlier version of
+    this test) the test failed: the slice never went quiet after the accept. The data is
+    held back in the bank queue because the specification counts every other delay in the
+    wait. Time with RDAT ready low comes after the data enters the response queue, and the
+    target's response line is taken when the WriteStash is admitted, so neither can delay
+    the data legally.
     """
     env = await setup(dut, seed=78)
     # Core 3 holds its SNP ready low until 10 cycles after the Comp, and a SnpStash
@@ -512,6 +516,17 @@ async def test_stash_comp_ack_wait_behind_bank_queue(dut):
     lines = await fill_bank(env, 1, bank_sets)
     subject, target, rival = lines[-1], env.cores[3], env.cores[9]
     owners = [env.cores[4 + index % 5] for index in range(40)]
+
+    # Lines of the same data bank behind the other three tag banks (way w of sets with
+    # set[1:0] = w), so that their lookups do not queue behind the writebacks' lookups
+    hit_lines = []
+    for way in range(1, 4):
+        sets = [4 * index + way for index in range(1, 9)]
+        for layer in range(way + 1):
+            placed = await fill_bank(env, 1, sets, layer)
+        hit_lines += placed
+    readers = [env.cores[index] for index in (0, 1, 2, 4, 5, 6, 7, 8, 10, 11, 12, 13)]
+
     for owner, line in zip(owners, lines[:40]):
         await owner.request(Op.READ_UNIQUE, line)
         owner.store(line)
@@ -522,13 +537,32 @@ async def test_stash_comp_ack_wait_behind_bank_queue(dut):
     recorder = record_snoops(env, 3)
     marks = {}
     writebacks = []
+    hits = []
 
-    # Forty writebacks to the bank start with the DBIDResp, and core 3 takes the offer 10
-    # cycles after the Comp, so that their array writes are queued ahead of the stash data
-    # when the accept comes in. Array writes do not wait behind later reads.
+    # Each reader keeps four ReadOnce hits in the bank until the stash data arrives. Reads
+    # go ahead of queued array writes, so the writebacks alone held the data back only
+    # about 10 cycles.
+    async def read_hits(core, position):
+        mine = []
+        stop = env.cycle + 600
+        while "data" not in marks and env.cycle < stop:
+            mine = [txn for txn in mine if not txn.done.is_set()]
+            line = hit_lines[position % len(hit_lines)]
+            if len(mine) < 4 and not core.busy(line):
+                mine.append(core.issue(Op.READ_ONCE, line))
+                hits.append(mine[-1])
+                position += 1
+                continue
+            await env.cycles(1)
+
+    # Forty writebacks to the bank and the read hits start with the DBIDResp, and core 3
+    # takes the offer 10 cycles after the Comp, so that the bank queue is long when the
+    # accept comes in.
     def on_io(agent, channel, fields):
         if channel == "rsp" and fields["kind"] == RspKind.DBID_RESP and not writebacks:
             writebacks.extend(owner.evict(line) for owner, line in zip(owners, lines[:40]))
+            for number, reader in enumerate(readers):
+                cocotb.start_soon(read_hits(reader, 2 * number))
         elif channel == "rsp" and fields["kind"] == RspKind.COMP:
             marks["comp"] = env.cycle
 
@@ -547,17 +581,20 @@ async def test_stash_comp_ack_wait_behind_bank_queue(dut):
     await env.until(marks["comp"] + 10)
     target.ready_probability = 1.0
     assert await wait_until(env, lambda: "rival" in marks, env.cycle + 2000), "no accept"
-    for txn in writebacks + [marks["rival"]]:
+    assert await wait_until(env, lambda: "data" in marks, env.cycle + 2000), \
+        "no stash data for the accept"
+    for txn in writebacks + hits + [marks["rival"]]:
         await txn.done.wait()
     await env.quiesce()
     target.listeners.remove(hear)
 
     assert stash.err == Err.NONE
-    assert "data" in marks, "no stash data for the accept"
+    assert all(txn.err == Err.NONE for txn in hits), "a read hit failed"
     latency = marks["data"] - marks["accept"]
-    env.log.info("writebacks issued in cycle %d, answered %s, accept in cycle %d, stash data "
-                 "in %d", writebacks[0].issue_cycle,
-                 sorted(txn.done_cycle for txn in writebacks), marks["accept"], marks["data"])
+    env.log.info("writebacks and read hits from cycle %d, answered %s, accept in cycle %d, "
+                 "stash data in %d, %d read hits", writebacks[0].issue_cycle,
+                 sorted(txn.done_cycle for txn in writebacks), marks["accept"], marks["data"],
+                 len(hits))
     env.report("accept to stash data behind the bank queue", latency)
     assert latency > 16 + timeout, f"only {latency} cycles: the bank queue was too short for the case"
     shared = [entry[0] for entry in recorder if entry[1] == SnpKind.SHARED and entry[2] == subject]
