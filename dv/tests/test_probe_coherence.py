@@ -28,6 +28,8 @@ class ShuffledMemory:
     def __init__(self, env, latency=(10, 60), gap=0.25, interleave=0.5):
         self.env = env
         self.latency = latency
+        # writes take the read latency unless a test gives them their own
+        self.write_latency = None
         self.gap = gap
         self.interleave = interleave
         self.rng = random.Random(env.seed * 17 + 5)
@@ -165,7 +167,8 @@ class ShuffledMemory:
                                      int(request.awlen))
             part.write_count += 1
             env.scoreboard.memory_write(part.slice_index, awid, line, data)
-            written.append(dict(due=env.cycle + self.rng.randint(*self.latency), awid=awid,
+            latency = self.write_latency or self.latency
+            written.append(dict(due=env.cycle + self.rng.randint(*latency), awid=awid,
                                 line=line, data=data))
 
 
@@ -298,15 +301,22 @@ async def test_memory_answers_out_of_order(dut):
     beat are reported."""
     env, memory = await start(dut, seed=301, ready_probability=0.7, memory_ready=0.6,
                               private_capacity=5, store_after_unique=0.8)
+    # Half the requests from I are ReadUnique and a B takes up to 300 cycles, so that
+    # several dirty victims of one slice wait for their B at once. The earlier traffic
+    # (12 requests a core, 26 lines a set, writes as fast as reads, interleave 0.5)
+    # reordered 1 or 2 writes and interleaved 8 reads, too close to the limits below.
     memory.latency = (5, 120)
+    memory.write_latency = (5, 300)
     memory.gap = 0.1
-    lines = (env.lines_in_set(0, 21, 26) + env.lines_in_set(2, 77, 26)
-             + env.lines_in_set(3, 78, 26))
+    memory.interleave = 0.8
+    lines = (env.lines_in_set(0, 21, 32) + env.lines_in_set(2, 77, 32)
+             + env.lines_in_set(3, 78, 32))
     stalls = ReadyStalls(env)
     watch = HandshakeWatch(env)
     for core in range(1, 12, 2):
         env.cores[core].keep_on_snp_shared = False
-    streams = [ConcurrentCore(env, core, lines, 12, depth=4, mix=dict(read_once=0.15))
+    streams = [ConcurrentCore(env, core, lines, 24, depth=4,
+                              mix=dict(read_once=0.15, read_unique=0.5))
                for core in range(12)]
     await run_concurrent(env, streams, settle=False)
     await env.quiesce()
