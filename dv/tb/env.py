@@ -244,6 +244,10 @@ class Env:
         self.model.load_seed(slice_index, seed)
         await self.cycles(regs.CONFIG_DELAY + 2)
 
+    def set_read_latency(self, cycles):
+        for part in self.memory.slices:
+            part.latency = cycles
+
     def lines_in_set(self, slice_index, set_index, count, first_tag=1):
         return self.model.map.lines_in_set(slice_index, set_index, count, first_tag)
 
