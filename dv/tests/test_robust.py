@@ -10,6 +10,11 @@ from test_errors import KIND_PROTOCOL, KIND_TIMEOUT, expect_log, log_problems
 
 ERR_DROP_COUNT = 0x0618
 HIT_LINES_PER_CYCLE = 0.45
+UNTAKEN_TIMEOUT = 100
+UNTAKEN_HOLD = 4000
+# The rounds that walk a slice's trackers one request at a time do not depend on
+# when memory answers their misses
+WALK_LATENCY = 20
 
 
 async def set_timeout(env, cycles):
@@ -219,6 +224,7 @@ async def test_late_snoop_answer_after_timeout(dut):
     # each round takes two or three trackers, so every tracker of the slice is used at least once
     others = [env.lines_in_set(slice_index, 40 + index, 1)[0]
               for index in range(env.trackers // 2 + 2)]
+    env.set_read_latency(WALK_LATENCY)
     for other in others:
         await owner.request(Op.READ_UNIQUE, other)
         owner.store(other)
@@ -227,6 +233,7 @@ async def test_late_snoop_answer_after_timeout(dut):
             break
         await env.evict(6, other)
     await env.quiesce()
+    env.set_read_latency(env.latency)
     reused = list(held.reused)
     if not held.released:
         held.release()
@@ -277,6 +284,7 @@ async def test_late_write_data_after_timeout(dut):
     others = [env.lines_in_set(slice_index, 40 + index, 1)[0]
               for index in range(env.trackers // 2 + 2)]
     written = []
+    env.set_read_latency(WALK_LATENCY)
     for other in others:
         await writer.request(Op.READ_UNIQUE, other)
         writer.store(other)
@@ -285,6 +293,7 @@ async def test_late_write_data_after_timeout(dut):
         if held.reused:
             break
     await env.quiesce()
+    env.set_read_latency(env.latency)
     reused = list(held.reused)
     if not held.released:
         held.release()
@@ -319,12 +328,14 @@ async def test_late_comp_ack_after_timeout(dut):
     # each round takes two or three trackers, so every tracker of the slice is used at least once
     others = [env.lines_in_set(slice_index, 40 + index, 1)[0]
               for index in range(env.trackers // 2 + 2)]
+    env.set_read_latency(WALK_LATENCY)
     for other in others:
         await reader.request(Op.READ_SHARED, other)
         if held.reused:
             break
         await env.evict(3, other)
     await env.quiesce()
+    env.set_read_latency(env.latency)
     reused = list(held.reused)
     if not held.released:
         held.release()
@@ -543,6 +554,9 @@ async def test_snoop_answer_with_illegal_state(dut):
 async def test_unaccepted_response_holds_no_line(dut):
     """Core 5 leaves its Comp and its ReadOnce data untaken; core 6's requests for the lines finish."""
     env = await setup(dut, hang_cycles=30000)
+    # A short timeout makes the bound H of one tracker about 1,600 cycles, so a
+    # shorter hold of the responses still outlasts it.
+    await set_timeout(env, UNTAKEN_TIMEOUT)
     quiet = env.cores[5]
     lines = [env.lines_in_set(2, 33, 1)[0], env.lines_in_set(3, 34, 1)[0]]
     await quiet.request(Op.READ_SHARED, lines[0])
@@ -558,7 +572,7 @@ async def test_unaccepted_response_holds_no_line(dut):
     waited = env.cycle - start
     env.report("cycles for core 6 beside untaken responses", waited)
     # longer than the bound H of one tracker, so the wait on ready must be outside it
-    await env.cycles(20000)
+    await env.cycles(UNTAKEN_HOLD)
     assert not evict.done.is_set() and not once.done.is_set(), "core 5 took a response"
     quiet.ready_probability = 1.0
     await env.quiesce()
