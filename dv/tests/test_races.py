@@ -6,6 +6,9 @@ from tb.env import setup
 from tb.messages import Op, Priv, Err
 from tb.traffic import final_sweep
 
+# Fills made one at a time ahead of a race do not depend on when memory answers
+FILL_LATENCY = 20
+
 
 async def fill_set(env, lines, holders):
     """Fill one set in order, each line taken by the given core (None: ReadOnce by I/O)."""
@@ -25,6 +28,7 @@ async def test_backinval_crosses_dirty_writeback(dut):
                      offset)
         lines = env.lines_in_set(1, 20 + offset, 17, first_tag=1 + 40 * offset)
         target = lines[0]
+        env.set_read_latency(FILL_LATENCY)
         await env.run(3, Op.READ_UNIQUE, target)
         env.cores[3].store(target)
         # the other ways are unheld and recently used, so X ages out first
@@ -32,6 +36,7 @@ async def test_backinval_crosses_dirty_writeback(dut):
             await env.run(16, Op.READ_ONCE, line)
         for line in lines[1:16]:
             await env.run(16, Op.READ_ONCE, line)
+        env.set_read_latency(env.latency)
         env.ordered = False
         if offset % 4 == 0:
             env.cores[3].evict(target)
@@ -57,9 +62,11 @@ async def test_snoop_crosses_evict_clean(dut):
     env = await setup(dut)
     for offset in range(0, 16):
         line = env.lines_in_set(2, 30 + offset, 1)[0]
+        env.set_read_latency(FILL_LATENCY)
         first = env.cores[2].issue(Op.READ_SHARED, line)
         await first.done.wait()
         await env.quiesce()
+        env.set_read_latency(env.latency)
         if offset % 2:
             unique = env.cores[5].issue(Op.READ_UNIQUE, line)
             await env.cycles(offset // 2)
