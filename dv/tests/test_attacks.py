@@ -10,6 +10,8 @@ VICTIM = 0
 ATTACKERS = list(range(1, 16))
 VICTIM_CLASS = 2
 ATTACKER_CLASS = 1
+# Victim choices made one request at a time do not depend on when memory answers
+MEMORY_LATENCY = 20
 
 
 async def configure(env, secure):
@@ -82,7 +84,8 @@ async def check_alarm(env):
 
 @cocotb.test()
 async def test_prime_reprime_probe_drrip(dut):
-    env = await setup(dut, ordered=True, seed=41, private_capacity=64)
+    env = await setup(dut, ordered=True, seed=41, private_capacity=64,
+                      latency=MEMORY_LATENCY)
     hit_victim, misses = await prime_reprime_probe(env, False, 3)
     cross, random_count = await check_alarm(env)
     env.report("DRRIP Prime+Reprime+Probe: victim lines back-invalidated by the prime", hit_victim)
@@ -93,7 +96,8 @@ async def test_prime_reprime_probe_drrip(dut):
 
 @cocotb.test()
 async def test_prime_reprime_probe_secure(dut):
-    env = await setup(dut, ordered=True, seed=42, private_capacity=64)
+    env = await setup(dut, ordered=True, seed=42, private_capacity=64,
+                      latency=MEMORY_LATENCY)
     quiet_victim, quiet_misses = await prime_reprime_probe(env, True, 0)
     cross, random_count = await check_alarm(env)
     await env.reset()
@@ -131,7 +135,8 @@ async def prime_reprime_reprime(env, secure, held):
 
 @cocotb.test()
 async def test_prime_reprime_reprime(dut):
-    env = await setup(dut, ordered=True, seed=43, private_capacity=64)
+    env = await setup(dut, ordered=True, seed=43, private_capacity=64,
+                      latency=MEMORY_LATENCY)
     table = []
     for secure in (False, True):
         for held in (0, 2, 5):
@@ -152,7 +157,8 @@ async def test_prime_reprime_reprime(dut):
 @cocotb.test()
 async def test_borrowed_class_unshields_victim(dut):
     """Attackers that send the victim's class push it past its quota, so its lines lose the shield."""
-    env = await setup(dut, ordered=True, seed=44, private_capacity=64)
+    env = await setup(dut, ordered=True, seed=44, private_capacity=64,
+                      latency=MEMORY_LATENCY)
     await configure(env, True)
     lines = env.lines_in_set(2, 57, 6 + 15)
     victim_lines, attack_lines = lines[:6], lines[6:]
@@ -177,7 +183,8 @@ async def test_borrowed_class_unshields_victim(dut):
 async def test_threshold_aware_attacker(dut):
     """Section 6.1: staying one event below the threshold in every window never raises an alarm,
     while the attacker's RegCausedCount keeps the total."""
-    env = await setup(dut, ordered=True, seed=45, private_capacity=64)
+    env = await setup(dut, ordered=True, seed=45, private_capacity=64,
+                      latency=MEMORY_LATENCY)
     await configure(env, True)
     await env.counts.write(regs.per_class(regs.XCORE_THRESH, ATTACKER_CLASS), 4)
     env.counts.enabled = False
@@ -185,7 +192,7 @@ async def test_threshold_aware_attacker(dut):
     holders = [8 + index % 8 for index in range(16)]
     for line, core in zip(lines[:16], holders):
         await env.run(core, Op.READ_SHARED, line, 0)
-    await env.apb.write(regs.WINDOW_LENGTH, 3999)
+    await env.apb.write(regs.WINDOW_LENGTH, 1999)
     attacker = 3
     spare = iter(lines[16:])
     for window in range(3):
