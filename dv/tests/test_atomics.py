@@ -15,6 +15,9 @@ KIND_PROTOCOL = 7
 KIND_TIMEOUT = 8
 IRQ_ERROR = 1 << 16
 INJECT_DATA_DOUBLE = 3
+# The fills that bring a line into its directory case do not depend on when memory
+# answers them, so they get a 20-cycle memory. The atomics keep the usual one.
+FILL_LATENCY = 20
 
 
 def word(data, offset, size):
@@ -34,6 +37,7 @@ def operands(op, size, old, index):
 
 
 async def prepare(env, case, line, owner):
+    env.set_read_latency(FILL_LATENCY)
     if case == "clean":
         await env.run(16, Op.READ_ONCE, line)
     elif case == "shared":
@@ -42,6 +46,7 @@ async def prepare(env, case, line, owner):
     elif case == "modified":
         await env.run(owner, Op.READ_UNIQUE, line)
         env.cores[owner].store(line)
+    env.set_read_latency(env.latency)
 
 
 async def check_error_log(env, kind, problems, **fields):

@@ -9,6 +9,9 @@ from tb.traffic import ConcurrentCore, final_sweep, run_concurrent
 
 KIND_WRITE = 6
 IRQ_ERROR = 1 << 16
+# The fills that bring a line into its directory case do not depend on when memory
+# answers them, so they get a 20-cycle memory. Memory writes keep their latency.
+FILL_LATENCY = 20
 
 
 def memory_at_comp(env, agent, line):
@@ -28,6 +31,7 @@ def memory_at_comp(env, agent, line):
 
 async def make_case(env, case, line, owner):
     """Bring the line into one directory case; returns the cores expected to hold it."""
+    env.set_read_latency(FILL_LATENCY)
     if case == "clean":
         await env.run(16, Op.READ_ONCE, line)
     elif case == "clean shared":
@@ -46,6 +50,7 @@ async def make_case(env, case, line, owner):
     elif case == "owned modified":
         await env.run(owner, Op.READ_UNIQUE, line)
         env.cores[owner].store(line)
+    env.set_read_latency(env.latency)
 
 
 CASES = ["miss", "clean", "clean shared", "dirty", "dirty shared", "owned clean",
