@@ -886,15 +886,18 @@ async def test_scrub_during_range_flush(dut):
 async def test_reset_in_mid_scrub(dut):
     """Reset in the middle of a walk: registers back to reset values, old lines gone, walk restarts."""
     env = await setup(dut, latency=FILL_LATENCY)
+    planted_set = env.sets // 2
+    later_set = planted_set + 8
     for slice_index in range(env.num_slices):
         await plant(env, slice_index, 1, 1, bad={0})
-        await plant(env, slice_index, 240, 1, bad={0})
+        await plant(env, slice_index, later_set, 1, bad={0})
     interval = 0
     await scrub_on(env, interval)
     times, seen = await watch_count(env, 1, scrub_bound(env, interval, position(1, 0) + 1, 2)
                                     + SEEN_MARGIN)
     assert seen >= 1, "the scrub did not reach set 1"
-    assert seen < 2 * env.num_slices, "the walk reached set 240 too early to test a reset before it"
+    assert seen < 2 * env.num_slices, \
+        f"the walk reached set {later_set} too early to test a reset before it"
 
     await env.reset(cycles=3)
     scrub = await env.apb.read(regs.SCRUB_CTRL)
@@ -905,16 +908,16 @@ async def test_reset_in_mid_scrub(dut):
     assert scrub == regs.SCRUB_CTRL_RESET, f"RegScrubCtrl read {scrub:#x} after reset"
     assert corrected == 0 and flush_status == 0, (corrected, flush_status)
 
-    # One walk shows both that the old lines are gone and that a new line is found. The
-    # new line sits halfway through the walk, which reaches it some 10,000 cycles after
-    # the fill, so any further correction comes from a line that is gone.
-    planted_set = env.sets // 2
+    # A walk as far as the second old line of each slice shows both that the old lines
+    # are gone and that a new line is found. The new line sits halfway through the walk,
+    # which reaches it some 10,000 cycles after the fill, so any further correction comes
+    # from a line that is gone.
     lines = await plant(env, 2, planted_set, 1, bad={0})
-    bound = scrub_bound(env, interval, env.sets * 16, 1)
+    bound = scrub_bound(env, interval, position(later_set, 0) + 1, 1)
     times, seen = await watch_count(env, 2, bound + SEEN_MARGIN)
     await scrub_off(env, interval)
     assert seen <= 1, f"the walk after reset counted {seen} corrections, one line was planted"
-    assert seen == 1, "a line planted after the reset was not corrected within one walk"
+    assert seen == 1, "a line planted after the reset was not corrected by the walk"
     due = scrub_bound(env, interval, position(planted_set, 0) + 1, 1) + SEEN_MARGIN
     assert times[0] <= due, f"the planted line was corrected {times[0]} cycles after its fill, " \
         f"bound {due}"
