@@ -16,16 +16,22 @@ def footprint(env, lines_per_set, sets, first_set=40):
     return lines
 
 
+# Requests made one at a time, each checked against the model, do not depend on
+# when memory answers them
+SEQUENTIAL_LATENCY = 20
+
+
 @cocotb.test()
 async def test_sequential_fitting(dut):
-    env = await setup(dut, ordered=True, seed=11)
+    env = await setup(dut, ordered=True, seed=11, latency=SEQUENTIAL_LATENCY)
     await sequential_mix(env, footprint(env, 10, 2), 100)
     env.report("sequential fitting victims checked", env.scoreboard.counts["victims"])
 
 
 @cocotb.test()
 async def test_sequential_thrashing(dut):
-    env = await setup(dut, ordered=True, seed=12, private_capacity=8, store_after_unique=0.7)
+    env = await setup(dut, ordered=True, seed=12, private_capacity=8, store_after_unique=0.7,
+                      latency=SEQUENTIAL_LATENCY)
     lines = env.lines_in_set(0, 70, 22) + env.lines_in_set(3, 71, 22)
     await sequential_mix(env, lines, 100, mix=dict(evict=0.3))
     env.report("sequential thrashing victims checked", env.scoreboard.counts["victims"])
@@ -33,7 +39,8 @@ async def test_sequential_thrashing(dut):
 
 @cocotb.test()
 async def test_sequential_secure_thrashing(dut):
-    env = await setup(dut, ordered=True, seed=13, private_capacity=12, store_after_unique=0.5)
+    env = await setup(dut, ordered=True, seed=13, private_capacity=12, store_after_unique=0.5,
+                      latency=SEQUENTIAL_LATENCY)
     await env.set_all_modes(secure=True)
     await env.set_quota(1, 3)
     await sequential_mix(env, env.lines_in_set(2, 63, 24), 120)
@@ -248,7 +255,8 @@ async def test_concurrent_every_type_secure_masks(dut):
 @cocotb.test()
 async def test_sequential_every_type(dut):
     """One request at a time from every agent, every type, each checked against the model."""
-    env = await setup(dut, ordered=True, seed=27, private_capacity=8, store_after_unique=0.6)
+    env = await setup(dut, ordered=True, seed=27, private_capacity=8, store_after_unique=0.6,
+                      latency=SEQUENTIAL_LATENCY)
     lines = env.lines_in_set(1, 88, 20) + env.lines_in_set(2, 89, 20)
     rng = env.rng
     for core in env.cores:
