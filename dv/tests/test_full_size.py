@@ -8,7 +8,9 @@ from tb.traffic import ConcurrentCore, final_sweep, run_concurrent, sequential_m
 from test_performance import HIT_LATENCY_LIMIT, measure_hit_latency
 
 TOPLEVEL_PARAMETERS = dict(NUM_SLICES=16, SETS=2048, TRACKERS=48)
-RUN_TIMEOUT = 900
+# Each test took 754 to 819 s of wall time on 2 shared cores, so the runner's limit
+# leaves room for a loaded machine; the testbench's cycle watchdog still ends a hang.
+RUN_TIMEOUT = 1800
 
 
 @cocotb.test()
