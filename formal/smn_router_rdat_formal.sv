@@ -313,8 +313,39 @@ module smn_router_rdat_formal
   end
 
 `ifdef COVER_JOIN
-  // The cover task must reach a joiner's grant, a joiner that loses the pick, and a line that
-  // waits the whole bound
+  // The cover task must reach a joiner's grant, a joiner that loses the pick and is then left out
+  // of the next frame, and a line that waits the whole bound
+  logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] join_lost_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      join_lost_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
+          join_lost_q[s][a] <= u_rdat.join_request[s][a]
+              && !(u_rdat.join_grant[s] && 32'(u_rdat.join_col[s]) == a);
+        end
+      end
+    end
+  end
+
+  logic loser_left_out;
+
+  always_comb begin
+    loser_left_out = 1'b0;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
+        if (join_lost_q[s][a] && waiting[s][a] && room[a]
+            && (u_rdat.join_slice_q[s] || u_rdat.join_agent_q[a])) begin
+          loser_left_out = 1'b1;
+        end
+      end
+    end
+  end
+
+  JoinLoserLeftOut :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) first && loser_left_out);
   JoinGranted :
   cover property (@(posedge clk_i) disable iff (!rst_ni) first && second_q && |slice_grant);
   JoinLost :
