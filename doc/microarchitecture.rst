@@ -861,7 +861,9 @@ router picks among the joiners, the lowest agent of each slice and then the
 lowest slice of each agent, and writes them into the allocator's grant
 registers. They are granted in the next cycle, the first of the next frame,
 and that frame leaves their slices and agents out. A joiner that loses the
-pick is pending at the next frame's start and takes part in it. For
+pick takes part in the next frame, or in the one after it when it shares a
+slice or an agent with a winner, which the next frame leaves out. The RDAT
+proof in ``formal/`` bounds that wait at 8 cycles at 3 slices by 3 agents. For
 example, while slices 0, 2 and 3 keep every frame busy toward cores 1 to
 15, a line for core 0 in slice 1 is granted in the cycle after its pending
 bit rises wherever that falls in the frame, so a read hit there keeps its

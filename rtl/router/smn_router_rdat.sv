@@ -77,8 +77,9 @@ module smn_router_rdat
   // Late joiners. Only a slice and an agent that nobody waited on at the
   // frame's start may join, so a joiner never takes what the frame could
   // grant and never passes a line that waits. Among joiners the lowest agent
-  // of each slice, then the lowest slice of each agent wins; the others are
-  // pending at the next frame's start and take part in it.
+  // of each slice, then the lowest slice of each agent wins. The others take
+  // part in the next frame, or in the one after when they share a slice or
+  // an agent with a winner, which the next frame leaves out.
   logic [NUM_SLICES-1:0] slice_waited_q;
   logic [NUM_AGENTS-1:0] agent_waited_q;
   logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] join_request, join_pick;
