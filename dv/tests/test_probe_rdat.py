@@ -10,6 +10,8 @@ from test_probe_outbound import HIT_LATENCY_LIMIT, distinct_sets, hold_ready, st
 DEPTH = 4
 # Cycles of an RDAT frame
 FRAME = 2
+# Line reads per cycle per slice on hits from every agent
+READ_RATE = 0.45
 
 
 def contention_bound(env):
@@ -103,13 +105,16 @@ async def test_rdat_no_starvation_all_to_all(dut):
     With 48 trackers that is 681 cycles. Reads use lines of their own agent only, so no read
     waits for another agent's lock, and with 17 * 4 reads in flight no slice reaches its
     tracker limit. Every read must finish inside the bound and the scoreboard checks its
-    data.
+    data. The reads that end in the last 1,200 cycles must also reach the 0.45 line reads per
+    cycle per slice of "Performance targets", because frames left idle would lower it.
     """
     env, ledger, _ = await start(dut, seed=501, private_capacity=8)
     load = AllToAll(env, env.agents)
     await warm(env, load.all_lines())
     load.start()
-    await env.cycles(1500)
+    await env.cycles(300)
+    window = (env.cycle, env.cycle + 1200)
+    await env.until(window[1])
     load.stop()
     for txn in load.txns:
         await txn.done.wait()
@@ -120,12 +125,16 @@ async def test_rdat_no_starvation_all_to_all(dut):
     waits = load.waits()
     worst, slowest = max(waits, key=lambda pair: pair[0])
     beats = [txn.first_beat_cycle - txn.accept_cycle for _, txn in waits]
+    in_window = [txn for _, txn in waits if window[0] <= txn.done_cycle < window[1]]
+    rate = len(in_window) / (window[1] - window[0]) / env.num_slices
+    env.report("probe RDAT line reads per cycle per slice, all to all", round(rate, 3))
     env.report("probe RDAT reads under all-to-all contention", len(waits))
     env.report("probe RDAT worst wait, accept to last beat", worst, "cycles")
     env.report("probe RDAT mean wait to first beat", round(sum(beats) / len(beats), 1), "cycles")
     check_beats(env, ledger, load.txns)
     assert len(waits) >= 17 * 20, f"only {len(waits)} reads finished"
     assert worst <= bound, f"{slowest.describe()} took {worst} cycles, bound {bound}"
+    assert rate >= READ_RATE, f"{rate:.3f} line reads per cycle per slice"
 
 
 @cocotb.test()
