@@ -158,8 +158,7 @@ async def test_rdat_bursts_at_every_phase(dut):
              for slice_index in range(env.num_slices)}
     background = [env.cores[index] for index in range(12, 16)]
     stream_lines = distinct_sets(env, 3, 8, first_set=200)
-    await warm(env, [line for group in lines.values() for line in group]
-                        + stream_lines)
+    await warm(env, [line for group in lines.values() for line in group] + stream_lines)
     streaming = [False]
 
     def stream():
