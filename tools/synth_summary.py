@@ -17,6 +17,7 @@ ENDPOINT = re.compile(r"^Endpoint (\S+), slack (\S+)")
 STARTPOINT = re.compile(r"^Startpoint (\S+),")
 MACRO = re.compile(r"^\s*(\d+)\s+([\d.]+)\s+(fake\S+)$")
 EXIT = re.compile(r"^exit (\d+)$")
+ESTIMATE_MODULE = re.compile(r"^Module (\S+): period ")
 ESTIMATE_PATH = re.compile(r"^Path from (\S+) to (\S+): starts at .*, slack ([-\d.]+)$")
 BIT = re.compile(r"\[\d+\]$")
 PORT_GROUP = re.compile(r"^Ports (\S+) (inputs|outputs): (\d+)$")
@@ -40,7 +41,7 @@ def read(folder, name, allow_empty=False):
     return path.read_text().splitlines()
 
 
-def block_figures(folder):
+def block_figures(folder, top):
     figures = {"block": folder.name}
 
     log = read(folder, "synth.log")
@@ -83,11 +84,23 @@ def block_figures(folder):
     read(folder, "memories.txt")
 
     # The note rounds to whole ps; a listed path of the estimate can be a
-    # fraction under zero where the note says met, and the lower one counts
-    listed = [(float(m.group(3)), m.group(1), m.group(2))
-              for m in map(ESTIMATE_PATH.match, read(folder, "estimate.txt")) if m]
+    # fraction under zero where the note says met, and the lower one counts.
+    # Modules built apart get sections of their own after the top's.
+    listed = []
+    top_listed = []
+    module = None
+    for line in read(folder, "estimate.txt"):
+        if m := ESTIMATE_MODULE.match(line):
+            module = m.group(1)
+        elif m := ESTIMATE_PATH.match(line):
+            path = (float(m.group(3)), m.group(1), m.group(2))
+            listed.append(path)
+            if module == top:
+                top_listed.append(path)
     if not listed:
         raise ReportError(f"{folder}/estimate.txt: no path")
+    if not top_listed:
+        raise ReportError(f"{folder}/estimate.txt: no path of the top module {top}")
     figures["estimated_slack"] = min(figures["estimated_slack"], min(listed)[0])
     read(folder, "paths.txt")
     read(folder, "netlist.v")
@@ -112,9 +125,14 @@ def block_figures(folder):
     figures["ports"] = port_figures(folder)
 
     # Paths between registers: the estimate lists the latest paths of each
-    # kind, and those with neither end at a port of the run are internal
+    # kind, and those of the top module with neither end at a port of the
+    # run are internal. A path of a module built apart may end at that
+    # module's port, so it does not count. The latest path of the note is
+    # timed over the whole design and can lie between registers where no
+    # listed path does.
     ports = {group["pattern"] for group in figures["ports"]} | {"clk_i", "rst_ni"}
-    internal = [path for path in listed
+    candidates = top_listed + [(figures["estimated_slack"], *figures["latest_path"])]
+    internal = [path for path in candidates
                 if BIT.sub("", path[1]) not in ports and BIT.sub("", path[2]) not in ports]
     figures["internal"] = min(internal) if internal else None
     figures["crossings"] = crossing_paths(folder)
@@ -207,6 +225,8 @@ def main():
     parser.add_argument("--internal-target", action="append", default=[],
                         help="BLOCK=PS, the internal slack that BLOCK should keep; reported, "
                              "never a failure")
+    parser.add_argument("--top", action="append", default=[],
+                        help="BLOCK=MODULE, the top module of each run")
     parser.add_argument("blocks", type=Path, nargs="+")
     args = parser.parse_args()
 
@@ -219,8 +239,15 @@ def main():
             print(f"synthesis reports: --internal-target {target} is not BLOCK=PS", file=sys.stderr)
             return 1
 
+    tops = dict(top.split("=", 1) for top in args.top if "=" in top)
+    for folder in args.blocks:
+        if folder.name not in tops:
+            print(f"synthesis reports: no --top names the top module of {folder.name}",
+                  file=sys.stderr)
+            return 1
+
     try:
-        blocks = [block_figures(folder) for folder in args.blocks]
+        blocks = [block_figures(folder, tops[folder.name]) for folder in args.blocks]
     except ReportError as error:
         print(f"synthesis reports: {error}", file=sys.stderr)
         return 1
