@@ -135,6 +135,7 @@ SYN_THREADS ?= 2
 synth: $(addprefix synth-,$(SYN_BLOCKS))
 	$(SYNTH_SUMMARY) --period $(SYN_PERIOD) --out $(BUILD)/synth/summary.txt \
 	  --boxes llc:slice:16 $(addprefix --internal-target ,$(SYN_INTERNAL_TARGETS)) \
+	  $(foreach block,$(SYN_BLOCKS),--top $(block)=$(SYN_TOP_$(block))) \
 	  $(addprefix $(BUILD)/synth/,$(SYN_BLOCKS))
 
 # The whole LLC reads the slice through a timing model written from the port
