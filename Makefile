@@ -183,6 +183,12 @@ pnr-%:
 	  PNR_CELL_LIBS='$(PNR_CELL_LIBS)' PNR_MACRO_LIBS='$(PNR_MACRO_LIBS)' \
 	  PNR_DONT_USE='$(PNR_DONT_USE)' $(PNR_BLOCK_RUN)
 
+# The worst paths between registers of a block laid out before, one per end
+# register, at WC on the extracted wires
+pnr-paths-%:
+	@PNR_BLOCK=$* PNR_OUT=$(BUILD)/pnr/$* PNR_CONFIG_DIR=$(PNR_CONFIG_DIR) PNR_CORES=$(PNR_CORES) \
+	  $(PNR_PATHS_RUN)
+
 pnr-gates:
 	@echo "gate-level runs of the reduced top"
 	@PNR_OUT=$(BUILD)/pnr/gates PNR_CORES=$(PNR_CORES) PNR_GATES_PARAMS='$(PNR_GATES_PARAMS)' \
