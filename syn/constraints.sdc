@@ -43,6 +43,14 @@ if {[info exists ::env(SYN_PORT_FIGURES)]} {
   }
 }
 
+# A setup margin on paths that start and end on clk, for the runs that set
+# SYN_SETUP_MARGIN. The slice's layout added about 300 ps to its worst path,
+# so its synthesis keeps 250 ps between registers. Ports between blocks are
+# on clk_registers and keep their splits as they are.
+if {[info exists ::env(SYN_SETUP_MARGIN)] && $::env(SYN_SETUP_MARGIN) ne ""} {
+  set_clock_uncertainty -setup $::env(SYN_SETUP_MARGIN) -from [get_clocks clk] -to [get_clocks clk]
+}
+
 # The reset gets its input delay like every port, but its recovery paths are
 # left out until the reset tree is built in layout. Before placement the net
 # is one unbuffered wire to every flop, so its timing here would be noise.

@@ -37,6 +37,12 @@ SYN_PORT_MARGIN := 80
 # does not fail on it.
 SYN_INTERNAL_TARGETS := slice=250
 
+# The same 250 ps is kept in the slice's synthesis as a setup margin on the
+# paths from clk to clk (the constraints' clock uncertainty), so that
+# synthesis works on those paths until they have the room. The summary adds
+# the margin back, so its figures stay the slack at 1739 ps.
+SYN_SETUP_MARGIN_slice := 250
+
 # Units are named by the instance prefix of their endpoints. The tag pipe's
 # ECC correction, directory decision and victim choice hold no registers of
 # their own, so they are named by the stage registers they end at.
