@@ -102,6 +102,20 @@ foreach pattern $port_patterns {
   }
 }
 
+# The run's setup margin (see the constraints) and the ports between blocks,
+# which are timed on clk_registers without it, so that the summary can add
+# the margin back to each path that had it
+set margin 0
+if {[info exists ::env(SYN_SETUP_MARGIN)] && $::env(SYN_SETUP_MARGIN) ne ""} {
+  set margin $::env(SYN_SETUP_MARGIN)
+}
+set margin_report [open $reports/setup_margin.txt w]
+puts $margin_report "margin $margin"
+foreach pattern $port_patterns {
+  puts $margin_report "inner $pattern"
+}
+close $margin_report
+
 synthesize
 
 # Reports

@@ -2,6 +2,7 @@
 """Read the synthesis reports of each block and print the figures of make synth."""
 
 import argparse
+import fnmatch
 import re
 import sys
 from pathlib import Path
@@ -41,8 +42,36 @@ def read(folder, name, allow_empty=False):
     return path.read_text().splitlines()
 
 
+def setup_margin(folder):
+    """The run's setup margin on paths from clk to clk, and the ports timed on clk_registers."""
+    margin = None
+    inner = []
+    for line in read(folder, "setup_margin.txt"):
+        word, _, value = line.partition(" ")
+        if word == "margin":
+            margin = float(value)
+        elif word == "inner":
+            inner.append(value)
+        elif line.strip():
+            raise ReportError(f"{folder}/setup_margin.txt: cannot read '{line}'")
+    if margin is None:
+        raise ReportError(f"{folder}/setup_margin.txt: no margin line")
+
+    def at_inner_port(name):
+        return "/" not in name and any(fnmatch.fnmatchcase(BIT.sub("", name), pattern)
+                                       for pattern in inner)
+
+    # The margin was on a path unless one end is a port between blocks
+    def back(slack, start, end):
+        return slack if at_inner_port(start) or at_inner_port(end) else slack + margin
+
+    return margin, at_inner_port, back
+
+
 def block_figures(folder, top):
     figures = {"block": folder.name}
+    margin, at_inner_port, back = setup_margin(folder)
+    figures["margin"] = margin
 
     log = read(folder, "synth.log")
     for line in log:
@@ -86,6 +115,8 @@ def block_figures(folder, top):
     # The note rounds to whole ps; a listed path of the estimate can be a
     # fraction under zero where the note says met, and the lower one counts.
     # Modules built apart get sections of their own after the top's.
+    # Every slack gets the run's setup margin back where the path had it, so
+    # that the figures are those at the period itself.
     listed = []
     top_listed = []
     module = None
@@ -93,7 +124,7 @@ def block_figures(folder, top):
         if m := ESTIMATE_MODULE.match(line):
             module = m.group(1)
         elif m := ESTIMATE_PATH.match(line):
-            path = (float(m.group(3)), m.group(1), m.group(2))
+            path = (back(float(m.group(3)), m.group(1), m.group(2)), m.group(1), m.group(2))
             listed.append(path)
             if module == top:
                 top_listed.append(path)
@@ -101,7 +132,10 @@ def block_figures(folder, top):
         raise ReportError(f"{folder}/estimate.txt: no path")
     if not top_listed:
         raise ReportError(f"{folder}/estimate.txt: no path of the top module {top}")
-    figures["estimated_slack"] = min(figures["estimated_slack"], min(listed)[0])
+    noted = (back(figures["estimated_slack"], *figures["latest_path"]), *figures["latest_path"])
+    latest = min(listed + [noted])
+    figures["estimated_slack"] = latest[0]
+    figures["latest_path"] = latest[1:]
     read(folder, "paths.txt")
     read(folder, "netlist.v")
 
@@ -121,8 +155,9 @@ def block_figures(folder, top):
     for unit in units:
         if unit["cells"] == 0 or "slack" not in unit or "start" not in unit:
             raise ReportError(f"{folder}/units.txt: unit {unit['name']} has no timed path")
+        unit["slack"] = back(unit["slack"], unit["start"], unit["end"])
     figures["units"] = units
-    figures["ports"] = port_figures(folder)
+    figures["ports"] = port_figures(folder, margin, at_inner_port)
 
     # Paths between registers: the estimate lists the latest paths of each
     # kind, and those of the top module with neither end at a port of the
@@ -131,15 +166,17 @@ def block_figures(folder, top):
     # timed over the whole design and can lie between registers where no
     # listed path does.
     ports = {group["pattern"] for group in figures["ports"]} | {"clk_i", "rst_ni"}
-    candidates = top_listed + [(figures["estimated_slack"], *figures["latest_path"])]
+    candidates = top_listed + [noted]
     internal = [path for path in candidates
                 if BIT.sub("", path[1]) not in ports and BIT.sub("", path[2]) not in ports]
     figures["internal"] = min(internal) if internal else None
     figures["crossings"] = crossing_paths(folder)
+    for crossing in figures["crossings"]:
+        crossing["slack"] = back(crossing["slack"], crossing["start"], crossing["end"])
     return figures
 
 
-def port_figures(folder):
+def port_figures(folder, margin, at_inner_port):
     """Worst path of each port group: what an input may arrive at, or when an output is ready."""
     groups = []
     group = None
@@ -175,6 +212,8 @@ def port_figures(folder):
             continue
         if "slack" not in group or "start" not in group:
             raise ReportError(f"{folder}/ports.txt: {name} has no timed path")
+        if not at_inner_port(group["bits"][0]):
+            group["slack"] += margin
         if group["direction"] == "inputs":
             if "delay" not in group:
                 raise ReportError(f"{folder}/ports.txt: {name} has no input delay line")
@@ -278,9 +317,13 @@ def main():
             f"  estimated slack after repair {block['estimated_slack']:+.1f} ps "
             f"at {block['period']:.0f} ps",
             f"  latest path {block['latest_path'][0]} -> {block['latest_path'][1]}",
+            *([f"  setup margin {block['margin']:.0f} ps from clk to clk in synthesis, "
+               f"added back to every slack but the one before repair"]
+              if block["margin"] else []),
             internal_line(block["internal"]),
             f"  worst slack before repair {block['unrepaired_slack']:+.1f} ps, "
-            f"total {block['unrepaired_tns']:.0f} ps",
+            f"total {block['unrepaired_tns']:.0f} ps"
+            + (" (with the setup margin in)" if block["margin"] else ""),
             f"  self-check of the synthesis steps: {block['self_check']}",
             "  worst path into each unit, before repair (ps):",
         ]
