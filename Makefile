@@ -148,6 +148,7 @@ SYN_THREADS ?= 2
 synth: $(addprefix synth-,$(SYN_BLOCKS))
 	$(SYNTH_SUMMARY) --period $(SYN_PERIOD) --out $(BUILD)/synth/summary.txt \
 	  --boxes llc:slice:16 $(addprefix --internal-target ,$(SYN_INTERNAL_TARGETS)) \
+	  $(foreach block,$(SYN_BLOCKS),--top $(block)=$(SYN_TOP_$(block))) \
 	  $(addprefix $(BUILD)/synth/,$(SYN_BLOCKS))
 
 # The whole LLC reads the slice through a timing model written from the port
@@ -165,6 +166,7 @@ synth-%:
 	@SYN_TOP='$(SYN_TOP_$*)' SYN_PARAMS='$(SYN_PARAMS_$*)' SYN_UNITS='$(SYN_UNITS_$*)' \
 	  SYN_INNER_PORTS='$(SYN_INNER_PORTS_$*)' SYN_PORT_FIGURES='$(SYN_PORT_FIGURES_$*)' \
 	  SYN_KEEP='$(SYN_KEEP_$*)' SYN_CROSSINGS='$(SYN_CROSSINGS_$*)' \
+	  SYN_SETUP_MARGIN='$(SYN_SETUP_MARGIN_$*)' \
 	  SYN_BOXES='$(SYN_BOXES_$*)' SYN_MODELS='$(SYN_MODELS_$*)' \
 	  SYN_LIBS='$(SYN_LIBS)' SYN_SDC=$(SYN_SDC) SYN_FILELIST=$(FILELIST) \
 	  SYN_REPORTS=$(BUILD)/synth/$* SYN_CACHE=$(BUILD)/synth/cache SYN_THREADS=$(SYN_THREADS) \
@@ -194,6 +196,12 @@ pnr-%:
 	  PNR_OUT=$(BUILD)/pnr/$* PNR_CONFIG_DIR=$(PNR_CONFIG_DIR) PNR_CORES=$(PNR_CORES) \
 	  PNR_CELL_LIBS='$(PNR_CELL_LIBS)' PNR_MACRO_LIBS='$(PNR_MACRO_LIBS)' \
 	  PNR_DONT_USE='$(PNR_DONT_USE)' $(PNR_BLOCK_RUN)
+
+# The worst paths between registers of a block laid out before, one per end
+# register, at WC on the extracted wires
+pnr-paths-%:
+	@PNR_BLOCK=$* PNR_OUT=$(BUILD)/pnr/$* PNR_CONFIG_DIR=$(PNR_CONFIG_DIR) PNR_CORES=$(PNR_CORES) \
+	  $(PNR_PATHS_RUN)
 
 pnr-gates:
 	@echo "gate-level runs of the reduced top"
