@@ -418,7 +418,9 @@ Between the router and the slices
 These ports are internal to the LLC, but the timing between the two blocks
 sets the latency at the agent ports, and the router's unit testbench and
 proof model a slice by it. Every input of a slice from the router is
-registered at the slice's edge before any logic, and every output toward the
+registered at the slice's edge before any logic, but for ``rsp_grant_i`` and
+``snp_grant_i``, which select the granted message in the cycle they
+arrive. Every output toward the
 router leaves a flop (``rdat_o`` leaves the response queue's RAM read
 register and header flops). The table gives the handshakes in cycles, with
 the cycle of the handshake or grant at the port as 0.
@@ -449,6 +451,9 @@ the cycle of the handshake or grant at the port as 0.
      - The slice registers the grant and sends beat 0 in cycle 2 and beat 1
        in cycle 3. The slice can be granted again in cycle 2, never in
        cycle 1.
+   * - ``rsp_grant_i``, ``snp_grant_i``
+     - Not registered. The grant of cycle 0 selects the offered message,
+       which the slice sends with its valid in cycle 1.
    * - ``snp_taken_i``
      - Registered by the snoop engine before any logic, as before. The
        restart that it causes counts the cycle of the register, so the stash
