@@ -552,10 +552,11 @@ Slice timing after the second layout
 The slice's second layout missed setup at WC by up to 290 ps, on paths
 whose logic alone took most of the cycle. Each row is one such path, the
 change to the RTL, and the runs that cover it. The slice with all of them
-(RTL of 76c2e72) passes ``make pnr-slice`` at WC and BC with +13.01 ps of
-setup slack at WC (Layout, Results, in ``syn/pnr/README.rst``). The router,
-whose RTL changed with the slice's edge, missed by 48 ps in ``make synth``
-until L10 and L11.
+passes ``make pnr-slice`` at WC and BC, with +13.01 ps of setup slack at
+WC on the RTL of 76c2e72 and +30.66 ps on that of 808de81, which adds L9
+(Layout, Results, in ``syn/pnr/README.rst``). The router, whose RTL changed
+with the slice's edge, missed by 48 ps in ``make synth`` until L10, and the
+whole-LLC run still misses (L12).
 
 .. list-table::
    :header-rows: 1
@@ -704,4 +705,23 @@ until L10 and L11.
      - ``test_probe_outbound.test_hit_latency_beside_busy_receivers`` (16
        cycles, worst of 10), ``dv/unit/router/run.sh`` (``late_join_16`` and
        ``late_join_4x4``, which failed with 5 cycles on the RTL before the
-       change), ``formal/router.sby``, ``make synth-router``.
+       change), ``formal/router.sby``, ``make synth-router``,
+       ``formal/router_rdat.sby`` (unbounded at 3 slices by 3 agents, with
+       a wait of at most 8 cycles), ``test_probe_rdat`` (five tests) and
+       mutant rows 55 and 56.
+   * - L12
+     - The whole-LLC run of ``make synth`` misses by 55.0 ps from the
+       router's SNP grant register into a slice's ``snp_grant_i``, which the
+       slice does not register at its edge. The estimate starts the router's
+       flop about 139 ps after the edge for its clock tree, and the flop
+       and its inverter take about 160 ps against the slice's budget of
+       210 ps.
+     - Timing, open
+     - Tried and not kept: a grant flop of its own for the port, with a
+       keep attribute, left the router at -1.0 ps and the whole-LLC run at
+       -51.7 ps. The fix lies in the slice, by registering ``rsp_grant_i``
+       and ``snp_grant_i`` at its edge like the other inputs from the
+       router, with the offer's withdrawal moved a cycle, or in the budget
+       split between the two blocks.
+     - ``make synth`` on 971010e (Synthesis, Room for layout, in
+       ``syn/README.rst``).
