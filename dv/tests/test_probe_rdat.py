@@ -75,6 +75,23 @@ async def warm(env, lines):
         await read_all_once(env, lines[first:first + 128])
 
 
+def switched_reads(env, agents, lines):
+    """Keep two ReadOnce hits on the lines in flight from each agent while the flag is set.
+    Returns the flag and the hook, which the test removes when it is done."""
+    streaming = [False]
+
+    def stream():
+        if not streaming[0]:
+            return
+        for agent in agents:
+            if agent.outstanding() < 2:
+                free = [line for line in lines if not agent.busy(line)]
+                agent.issue(Op.READ_ONCE, agent.rng.choice(free))
+
+    env.hooks.append(stream)
+    return streaming, stream
+
+
 def check_beats(env, ledger, txns):
     """Each read has both beats from its own line's slice, with no error."""
     for txn in txns:
@@ -159,17 +176,7 @@ async def test_rdat_bursts_at_every_phase(dut):
     background = [env.cores[index] for index in range(12, 16)]
     stream_lines = distinct_sets(env, 3, 8, first_set=200)
     await warm(env, [line for group in lines.values() for line in group] + stream_lines)
-    streaming = [False]
-
-    def stream():
-        if not streaming[0]:
-            return
-        for agent in background:
-            if agent.outstanding() < 2:
-                free = [line for line in stream_lines if not agent.busy(line)]
-                agent.issue(Op.READ_ONCE, agent.rng.choice(free))
-
-    env.hooks.append(stream)
+    streaming, stream = switched_reads(env, background, stream_lines)
     reads = []
     beats_before = ledger.transfers["rdat"]
     reads_before = sum(agent.completed for agent in env.agents)
@@ -342,17 +349,7 @@ async def test_line_waits_for_a_full_output_fifo(dut):
     busy_lines = distinct_sets(env, 3, 16, first_set=120)
     await warm(env, [line for group in first.values() for line in group] + fourth + busy_lines)
     readers = env.cores[8:]
-    streaming = [False]
-
-    def keep_busy():
-        if not streaming[0]:
-            return
-        for agent in readers:
-            if agent.outstanding() < 2:
-                free = [line for line in busy_lines if not agent.busy(line)]
-                agent.issue(Op.READ_ONCE, agent.rng.choice(free))
-
-    env.hooks.append(keep_busy)
+    streaming, keep_busy = switched_reads(env, readers, busy_lines)
     until = [0]
     hold_ready(env, core.index, ("rdat",), until)
     taken = []
