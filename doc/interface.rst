@@ -1747,7 +1747,8 @@ Register access
 ---------------
 
 Every transfer takes two cycles, setup and access, and the slave never adds
-wait states. APB works from the first cycle after reset, also while the
+wait states. A read returns the value the register holds in the setup cycle
+of its transfer. APB works from the first cycle after reset, also while the
 slices initialize. ``PSLVERR`` is returned for:
 
 - An address that is not in the map, including bits 1:0 not zero and
@@ -2329,10 +2330,10 @@ KIND Error                Fields filled in
 5    Memory read error    ``SLICE``, line address
 6    Memory write error   ``SLICE``, line address
 7    Protocol error       ``SLICE``, ``AGENT``, ``OPCODE``, line address of the
-                          request. An unexpected WDAT or SRSP has ``OPCODE`` 0
-                          and line address 0. A snoop answer with a state its
-                          kind does not allow has ``OPCODE`` 0 and the line of
-                          its snoop
+                          request. An unexpected WDAT or SRSP has ``OPCODE`` 0,
+                          line address 0 and ``SLICE`` from its slice field. A
+                          snoop answer with a state its kind does not allow has
+                          ``OPCODE`` 0 and the line of its snoop
 8    Timeout              ``SLICE``, ``AGENT`` that did not answer, ``OPCODE`` of
                           the tracker's request, line address of the line waited
                           on (the victim line for a victim's snoop)
@@ -2805,9 +2806,9 @@ computed from these terms, with S and A taken at their cap of
 Performance targets
 ===================
 
-These are measured by the tests at the ports, with the reference memory
-model (150-cycle round trip) and agents that never hold ``ready`` low unless
-the test says so.
+These are measured by the tests at the ports, with a memory whose LR and LW
+are 150 cycles (see `Tracker retirement bound`_) and agents that never hold
+``ready`` low unless the test says so. Each target holds in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -2817,7 +2818,7 @@ the test says so.
      - Target
    * - Unloaded read hit, from the cycle in which ``req_valid_i`` carries
        the request to the cycle in which ``rdat_valid_o`` first carries its
-       data
+       data, counted as the difference of the two cycle numbers
      - At most 16 cycles
    * - Uniform random read hits from all cores, with private caches that
        evict
