@@ -3,9 +3,10 @@
 // We keep our own copy of every slot from its ports: the request it took, the cores it has sent
 // a SNP to and the cores that answered. A slot must close exactly once, after all its answers
 // or at its timeout, and an answer still owed after a timeout is late: it must never reach the
-// slot's next snoop. Waits are counted only in cycles that are at least two cycles clear of an
-// SRSP or WDAT arrival, because a stray answer may take the error port that a timeout record
-// needs.
+// slot's next snoop. A SnpInvalidate or SnpShared slot waits from the take of its last snoop at
+// a core's port, and never closes before every core has taken it. Waits are counted only in
+// cycles that are at least two cycles clear of an SRSP or WDAT arrival, because a stray answer
+// may take the error port that a timeout record needs.
 module smn_snoop_engine_check
   import smn_pkg::*;
   import smn_slice_pkg::*;
@@ -28,7 +29,7 @@ module smn_snoop_engine_check
     input slice_srsp_t                   srsp_i,
     input logic                          wdat_valid_i,
     input slice_wdat_t                   wdat_i,
-    input snp_taken_t     [NumCores-1:0] snp_taken_i,
+    input taken_t         [NumCores-1:0] snp_taken_i,
     input logic                          linebuf_write_valid_o,
     input linebuf_write_t                linebuf_write_o,
     input logic                          wb_data_valid_o,
@@ -78,6 +79,7 @@ module smn_snoop_engine_check
   core_vec_t   [TRACKERS-1:0]           cores_q;
   core_vec_t   [TRACKERS-1:0]           sent_q;
   core_vec_t   [TRACKERS-1:0]           answered_q;
+  core_vec_t   [TRACKERS-1:0]           took_q;
   core_vec_t   [TRACKERS-1:0]           late_q;
   core_vec_t   [TRACKERS-1:0]           asked_q;
   core_vec_t   [TRACKERS-1:0]           flight_q;
@@ -88,6 +90,7 @@ module smn_snoop_engine_check
   core_vec_t   [TRACKERS-1:0]           answer_now;
   logic        [TRACKERS-1:0]           done_now;
   core_vec_t   [TRACKERS-1:0]           taken_now;
+  core_vec_t   [TRACKERS-1:0]           took_now;
 
   for (genvar t = 0; t < TRACKERS; t++) begin : g_slot
     logic kind_fits;
@@ -102,6 +105,9 @@ module smn_snoop_engine_check
     for (genvar c = 0; c < NumCores; c++) begin : g_taken
       assign taken_now[t][c] = snp_taken_i[c].valid && 32'(snp_taken_i[c].tracker) == t;
     end
+
+    // Cores that have their snoop, by its take or their answer
+    assign took_now[t] = took_q[t] | (taken_now[t] & flight_q[t]) | answer_now[t];
 
     // SNPs on their way to a core, from snp_valid_o to the handshake at the port
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -123,6 +129,7 @@ module smn_snoop_engine_check
         cores_q[t] <= '0;
         sent_q[t] <= '0;
         answered_q[t] <= '0;
+        took_q[t] <= '0;
         age_q[t] <= '0;
         limit_q[t] <= '0;
       end else if (take && 32'(take_slot) == t) begin
@@ -134,6 +141,7 @@ module smn_snoop_engine_check
         cores_q[t] <= request_i.cores;
         sent_q[t] <= '0;
         answered_q[t] <= '0;
+        took_q[t] <= '0;
         age_q[t] <= '0;
         limit_q[t] <= timeout_i;
       end else begin
@@ -142,11 +150,16 @@ module smn_snoop_engine_check
         end
         sent_q[t] <= sent_now[t];
         answered_q[t] <= answered_q[t] | answer_now[t];
+        took_q[t] <= took_now[t];
         if (open_q[t] && quiet && age_q[t] != '1) begin
           age_q[t] <= age_q[t] + 1'b1;
         end
         // A SnpStash waits afresh for its answer once its target takes it
         if (open_q[t] && kind_q[t] == SnpStash && (taken_now[t] & flight_q[t]) != '0) begin
+          age_q[t] <= '0;
+        end
+        // Other snoops wait until every core has taken its snoop
+        if (open_q[t] && kind_q[t] != SnpStash && (cores_q[t] & ~took_now[t]) != '0) begin
           age_q[t] <= '0;
         end
         if (timeout_i > limit_q[t]) begin
@@ -247,6 +260,23 @@ module smn_snoop_engine_check
 `endif
   end
 
+  // A core answers a snoop only once it has taken it at its port. The proof assumes this and
+  // the simulations assert it.
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_answer_taken
+    logic answer_untaken;
+
+    assign answer_untaken = answer && 32'(answer_slot) == t &&
+        (flight_q[t] & ~taken_now[t] & (core_vec_t'(1) << answer_core)) != '0;
+
+`ifdef FORMAL
+    AnswerAfterTake :
+    assume property (@(posedge clk_i) disable iff (!rst_ni) !answer_untaken);
+`else
+    AnswerAfterTake :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !answer_untaken);
+`endif
+  end
+
   // A slot takes one request at a time
   RequestOnClosedSlot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -273,6 +303,10 @@ module smn_snoop_engine_check
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !done_valid_o || done_o.error ||
       (cores_q[done_o.tracker] & ~answered_q[done_o.tracker]) == '0);
+  ClosedOnlyTaken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !done_valid_o || kind_q[done_o.tracker] == SnpStash ||
+      (cores_q[done_o.tracker] & ~took_q[done_o.tracker]) == '0);
   KeptOnlyAnswered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !done_valid_o || (done_o.kept & ~answered_q[done_o.tracker]) == '0);
@@ -349,7 +383,11 @@ module smn_snoop_engine_check
   TimeoutClose :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       done_valid_o && done_o.error && done_o.tracker == '0 && cores_q[0] == core_vec_t'(3) &&
-      sent_q[0] == core_vec_t'(1));
+      kind_q[0] != SnpStash && answered_q[0] == core_vec_t'(1));
+  StashTimeoutUnsent :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      done_valid_o && done_o.error && done_o.tracker == '0 && kind_q[0] == SnpStash &&
+      sent_q[0] == '0);
 `endif
 
 endmodule

@@ -16,7 +16,7 @@ module smn_snoop_engine_equiv
     input slice_srsp_t                   srsp_i,
     input logic                          wdat_valid_i,
     input slice_wdat_t                   wdat_i,
-    input snp_taken_t     [NumCores-1:0] snp_taken_i
+    input taken_t         [NumCores-1:0] snp_taken_i
 );
 
   logic started_q = 1'b0;
@@ -34,6 +34,7 @@ module smn_snoop_engine_equiv
     core_vec_t                snp_pending;
     logic                     snp_valid;
     slice_snp_t               snp;
+    logic [TRACKERS-1:0]      take_wait;
     logic                     linebuf_write_valid;
     linebuf_write_t           linebuf_write;
     logic                     wb_data_valid;
@@ -66,6 +67,7 @@ module smn_snoop_engine_equiv
       .wdat_valid_i         (wdat_valid_i),
       .wdat_i               (wdat_i),
       .snp_taken_i          (snp_taken_i),
+      .take_wait_o          (original.take_wait),
       .linebuf_write_valid_o(original.linebuf_write_valid),
       .linebuf_write_o      (original.linebuf_write),
       .wb_data_valid_o      (original.wb_data_valid),
@@ -96,6 +98,7 @@ module smn_snoop_engine_equiv
       .wdat_valid_i         (wdat_valid_i),
       .wdat_i               (wdat_i),
       .snp_taken_i          (snp_taken_i),
+      .take_wait_o          (mutated.take_wait),
       .linebuf_write_valid_o(mutated.linebuf_write_valid),
       .linebuf_write_o      (mutated.linebuf_write),
       .wb_data_valid_o      (mutated.wb_data_valid),
@@ -115,7 +118,8 @@ module smn_snoop_engine_equiv
       original.linebuf_write_valid == mutated.linebuf_write_valid &&
       original.wb_data_valid == mutated.wb_data_valid &&
       original.owed_cores == mutated.owed_cores && original.error_event == mutated.error_event &&
-      original.late_accept_valid == mutated.late_accept_valid;
+      original.late_accept_valid == mutated.late_accept_valid &&
+      original.take_wait == mutated.take_wait;
   assign same_payload = (!original.done_valid || original.done == mutated.done) &&
       (!original.late_accept_valid ||
        original.late_accept_tracker == mutated.late_accept_tracker) &&
@@ -140,6 +144,7 @@ module smn_snoop_engine_equiv
       u_original.wb_id_q == u_mutated.wb_id_q &&
       u_original.snooped_q == u_mutated.snooped_q &&
       u_original.waiting_q == u_mutated.waiting_q &&
+      u_original.untaken_q == u_mutated.untaken_q &&
       u_original.kept_q == u_mutated.kept_q &&
       u_original.data_announced_q == u_mutated.data_announced_q &&
       u_original.data_core_valid_q == u_mutated.data_core_valid_q &&

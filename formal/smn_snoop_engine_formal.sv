@@ -18,7 +18,7 @@ module smn_snoop_engine_formal
     input slice_srsp_t                   srsp_i,
     input logic                          wdat_valid_i,
     input slice_wdat_t                   wdat_i,
-    input snp_taken_t     [NumCores-1:0] snp_taken_i
+    input taken_t         [NumCores-1:0] snp_taken_i
 );
 
   logic started_q = 1'b0;

@@ -41,6 +41,8 @@ module smn_tracker_entry_formal
     input logic           linebuf_error_i,
     input logic           operand_write_i,
     input logic           ack_i,
+    input taken_t         rsp_taken_i,
+    input rdat_taken_t    rdat_taken_i,
     input logic           wdat_late_i,
     input logic           wdat_late_beat_i,
     input logic           ack_late_i,
@@ -92,6 +94,7 @@ module smn_tracker_entry_formal
   logic           [1:0] wdat_open;
   logic                 wdat_operand;
   logic                 ack_open;
+  logic                 take_wait;
   agent_id_t            ack_agent;
   logic           [1:0] wdat_owed;
   logic                 ack_owed;
@@ -171,6 +174,11 @@ module smn_tracker_entry_formal
       .ack_open_o         (ack_open),
       .ack_agent_o        (ack_agent),
       .ack_i              (ack_i),
+      .rsp_taken_i        (rsp_taken_i),
+      .rdat_taken_i       (rdat_taken_i),
+      .take_wait_o        (take_wait),
+      .held_i             (1'b0),
+      .slice_held_i       (1'b0),
       .wdat_owed_o        (wdat_owed),
       .ack_owed_o         (ack_owed),
       .wdat_late_i        (wdat_late_i),
@@ -208,7 +216,12 @@ module smn_tracker_entry_formal
       .alloc_i          (alloc_i),
       .free_o           (free),
       .release_request_o(release_request),
-      .release_issued_i (release_issued_i)
+      .release_issued_i (release_issued_i),
+      .rsp_request_o    (rsp_request),
+      .rsp_o            (rsp),
+      .data_queued_i    (data_queued_i),
+      .rsp_taken_i      (rsp_taken_i),
+      .rdat_taken_i     (rdat_taken_i)
   );
 
   // Shared ports: a request is taken within PORT_WAIT cycles, a pass within PASS_WAIT
@@ -506,6 +519,58 @@ module smn_tracker_entry_formal
     if (offer_valid && 32'(offer_age_q) >= ANSWER_WAIT) assume (stash_finished_i);
   end
 
+  // The agent takes a DBIDResp, a Comp in E and every line of ours within
+  // ANSWER_WAIT cycles of its issue or queuing, and no other take names this
+  // tracker under our transaction ID
+  logic       rsp_out_q;
+  logic       data_out_q;
+  logic [3:0] rsp_out_age_q;
+  logic [3:0] data_out_age_q;
+  logic       rsp_take;
+  logic       data_take;
+
+  assign rsp_take = rsp_taken_i.valid && rsp_taken_i.tracker == '0;
+  assign data_take = rdat_taken_i.valid && !rdat_taken_i.stash && rdat_taken_i.tracker == '0 &&
+      rdat_taken_i.txn_id == rsp.rsp.txn_id;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_out_q      <= 1'b0;
+      data_out_q     <= 1'b0;
+      rsp_out_age_q  <= '0;
+      data_out_age_q <= '0;
+    end else if (alloc_i) begin
+      rsp_out_q      <= 1'b0;
+      data_out_q     <= 1'b0;
+      rsp_out_age_q  <= '0;
+      data_out_age_q <= '0;
+    end else begin
+      if (rsp_issued_i && (rsp.rsp.kind == RspDbidResp || rsp.rsp.state == PrivE)) begin
+        rsp_out_q     <= 1'b1;
+        rsp_out_age_q <= 4'd1;
+      end else if (rsp_take) begin
+        rsp_out_q <= 1'b0;
+      end else if (rsp_out_q) begin
+        rsp_out_age_q <= rsp_out_age_q + 4'd1;
+      end
+      if (data_queued_i) begin
+        data_out_q     <= 1'b1;
+        data_out_age_q <= 4'd1;
+      end else if (data_take) begin
+        data_out_q <= 1'b0;
+      end else if (data_out_q) begin
+        data_out_age_q <= data_out_age_q + 4'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rsp_take) assume (rsp_out_q);
+    if (data_take) assume (data_out_q);
+    if (rsp_out_q && 32'(rsp_out_age_q) >= ANSWER_WAIT) assume (rsp_take);
+    if (data_out_q && 32'(data_out_age_q) >= ANSWER_WAIT) assume (data_take);
+  end
+
   // Agents send write data, operands and CompAck only while they are awaited,
   // and late ones only while owed
   always_comb begin
@@ -519,6 +584,6 @@ module smn_tracker_entry_formal
   assign unused_outputs = ^{pass, release_info, retire_maint, retire_error, snoop, offer,
                             stash_expired, mem, ack_agent, wb, commit_id, commit_drop, record,
                             wb_granted_id_i, snoop_done_data_i, wb_error_i, linebuf_error_i,
-                            snoop_owed_i, stash_owed_i};
+                            snoop_owed_i, stash_owed_i, take_wait};
 
 endmodule

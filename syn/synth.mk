@@ -79,9 +79,9 @@ SYN_INNER_PORTS_slice := \
   rsp_pending_o rsp_grant_i rsp_valid_o rsp_o \
   snp_pending_o snp_grant_i snp_valid_o snp_o \
   cfg_i inject_i maint_valid_i maint_i maint_ready_o maint_done_o \
-  victim_event_o error_event_o init_done_o snp_taken_i
+  victim_event_o error_event_o init_done_o snp_taken_i rsp_taken_i rdat_taken_i
 SYN_PORT_FIGURES_slice := \
-  snp_taken_i=670 \
+  snp_taken_i=670 rsp_taken_i=670 rdat_taken_i=670 \
   req_i=300 req_valid_i=300 wdat_i=250 wdat_valid_i=250 srsp_i=250 srsp_valid_i=250 \
   rsp_grant_i=220 snp_grant_i=210 rdat_grant_i=1200 cfg_i=440 inject_i=440 maint_valid_i=530 \
   maint_i=460 req_ready_o=1269 req_allowance_o=1549 rdat_pending_o=1489 rdat_valid_o=1529 \

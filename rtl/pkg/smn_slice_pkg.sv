@@ -173,11 +173,23 @@ package smn_slice_pkg;
     logic        error;        // an unexpected answer was dropped
   } snoop_done_t;
 
-  // SNP handshake at a core's port, reported to the slice that sent the snoop
+  // Handshake at an agent's port of a message that asks for an answer (a
+  // snoop, a DBIDResp or the Comp of a CleanUnique), reported to the slice
+  // that sent it
   typedef struct packed {
     logic        valid;
     tracker_id_t tracker;
-  } snp_taken_t;
+  } taken_t;
+
+  // The same for the last RDAT beat of a line that a CompAck answers. A
+  // line of a read whose memory read failed looks like a ReadOnce's, so the
+  // tracker also matches the transaction ID.
+  typedef struct packed {
+    logic        valid;
+    logic        stash;
+    txn_id_t     txn_id;
+    tracker_id_t tracker;
+  } rdat_taken_t;
 
   // Writeback entry taken by a tracker for a clean operation's memory write
   typedef struct packed {
@@ -378,6 +390,7 @@ package smn_slice_pkg;
     logic complete_sent;
     logic complete_done;
     logic ack_done;
+    logic message_taken;  // the agent took the DBIDResp, or the grant its CompAck answers
     logic timed_out;
     logic protocol;
     logic recorded;

@@ -45,8 +45,10 @@ module smn_slice
     output logic        snp_valid_o,
     output slice_snp_t  snp_o,
 
-    // SNP handshakes at the core ports
-    input snp_taken_t [NumCores-1:0] snp_taken_i,
+    // Handshakes at the agent ports of messages that ask for an answer
+    input taken_t      [ NumCores-1:0] snp_taken_i,
+    input taken_t      [NumAgents-1:0] rsp_taken_i,
+    input rdat_taken_t [NumAgents-1:0] rdat_taken_i,
 
     // AXI4 master
     output logic    m_axi_awvalid_o,
@@ -197,6 +199,22 @@ module smn_slice
     end
   end
 
+  // RSP and RDAT handshakes come from the agent ports across the router, so
+  // they are registered before any logic. The snoop engine registers its
+  // own.
+  taken_t      [NumAgents-1:0] rsp_taken_q;
+  rdat_taken_t [NumAgents-1:0] rdat_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_taken_q  <= '0;
+      rdat_taken_q <= '0;
+    end else begin
+      rsp_taken_q  <= rsp_taken_i;
+      rdat_taken_q <= rdat_taken_i;
+    end
+  end
+
   // Inbound split: the request's own data and acknowledgements go to the
   // trackers, snoop answers and snoop data to the snoop engine
   logic wdat_to_tracker, wdat_to_snoop;
@@ -218,6 +236,7 @@ module smn_slice
   wb_alloc_t wb_entry;
   logic wb_unlock_valid;
   core_vec_t [TRACKERS-1:0] snoop_owed_cores;
+  logic [TRACKERS-1:0] snoop_take_wait;
   logic late_accept_valid;
   tracker_id_t late_accept_tracker;
   logic rdat_queued_valid;
@@ -392,6 +411,9 @@ module smn_slice
       .wdat_operand_o           (wdat_operand),
       .srsp_valid_i             (srsp_to_tracker),
       .srsp_i                   (srsp_q),
+      .rsp_taken_i              (rsp_taken_q),
+      .rdat_taken_i             (rdat_taken_q),
+      .snoop_take_wait_i        (snoop_take_wait),
       .snoop_owed_cores_i       (snoop_owed_cores),
       .late_accept_valid_i      (late_accept_valid),
       .late_accept_tracker_i    (late_accept_tracker),
@@ -434,6 +456,7 @@ module smn_slice
       .wdat_valid_i         (wdat_to_snoop),
       .wdat_i               (wdat_q),
       .snp_taken_i          (snp_taken_i),
+      .take_wait_o          (snoop_take_wait),
       .linebuf_write_valid_o(linebuf_write_valid[0]),
       .linebuf_write_o      (linebuf_write[0]),
       .wb_data_valid_o      (wb_data_valid[1]),

@@ -6,7 +6,9 @@
 // snoop data are matched to the slot by handle and core; data is steered at
 // once to the slot's sink, and the slot reports done when every snooped core
 // has answered and any data it announced has arrived, or when it times out.
-// A SnpStash's answer wait starts again when the target takes it at its port.
+// The timer of a slot waits until every snooped core has taken its snoop at
+// its port, and a SnpStash's answer wait starts again when the target takes
+// it.
 
 `include "smn_assert.svh"
 
@@ -40,8 +42,10 @@ module smn_snoop_engine
     input logic        wdat_valid_i,
     input slice_wdat_t wdat_i,
 
-    // SNP handshakes at the core ports for our snoops
-    input snp_taken_t [NumCores-1:0] snp_taken_i,
+    // SNP handshakes at the core ports for our snoops, and the slots whose
+    // snoops are not all taken yet
+    input  taken_t [NumCores-1:0] snp_taken_i,
+    output logic   [TRACKERS-1:0] take_wait_o,
 
     // Data sinks
     output logic           linebuf_write_valid_o,
@@ -74,6 +78,7 @@ module smn_snoop_engine
   wb_id_t      [TRACKERS-1:0]               wb_id_q;
   core_vec_t   [TRACKERS-1:0]               snooped_q;
   core_vec_t   [TRACKERS-1:0]               waiting_q;
+  core_vec_t   [TRACKERS-1:0]               untaken_q;
   core_vec_t   [TRACKERS-1:0]               kept_q;
   logic        [TRACKERS-1:0]               data_announced_q;
   logic        [TRACKERS-1:0]               data_core_valid_q;
@@ -274,6 +279,7 @@ module smn_snoop_engine
   logic [TRACKERS-1:0] complete;
   logic [TRACKERS-1:0] expired;
   logic [TRACKERS-1:0] restart;
+  logic [TRACKERS-1:0] held;
   logic [TRACKERS-1:0] done_grant;
   logic [TrackerBits-1:0] done_index;
   logic done_any;
@@ -427,13 +433,22 @@ module smn_snoop_engine
   assign snp_o = snp_q;
 
   // ---------------------------------------------------------------------
-  // SnpStash taken by its target
+  // Snoops taken at the core ports
   // ---------------------------------------------------------------------
 
   // The handshakes come from the far side of the router late in the cycle,
   // so we register them first. A restart therefore lands a cycle after the
-  // handshake, and loads 1 rather than 0 to count that cycle.
-  snp_taken_t [NumCores-1:0] taken_q;
+  // handshake, and loads 1 rather than 0 to count that cycle. The last take
+  // of a slot's other snoops lets its timer run in that same cycle, for the
+  // same count.
+  //
+  // A take can never belong to an earlier snoop of the slot. A SnpInvalidate
+  // or SnpShared slot closes only once every core has taken it, so none of
+  // them is left in the router. A SnpStash that times out before it is taken
+  // leaves its target owing the slot an answer, and the tracker is not given
+  // out again until that answer is in, which is after the late take.
+  taken_t    [NumCores-1:0] taken_q;
+  core_vec_t [TRACKERS-1:0] taken_here;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -444,15 +459,16 @@ module smn_snoop_engine
   end
 
   for (genvar t = 0; t < TRACKERS; t++) begin : g_restart
-    core_vec_t taken_here;
-
     for (genvar c = 0; c < NumCores; c++) begin : g_core
-      assign taken_here[c] = taken_q[c].valid
+      assign taken_here[t][c] = taken_q[c].valid
           && (taken_q[c].tracker == tracker_id_t'(unsigned'(t)));
     end
 
     assign restart[t] = active_q[t] && !timed_out_q[t] && (kind_q[t] == SnpStash)
-        && |(taken_here & snooped_q[t]);
+        && |(taken_here[t] & snooped_q[t]);
+    assign held[t] = active_q[t] && (kind_q[t] != SnpStash)
+        && ((untaken_q[t] & ~taken_here[t]) != '0);
+    assign take_wait_o[t] = active_q[t] && (kind_q[t] != SnpStash) && (untaken_q[t] != '0);
   end
 
   // ---------------------------------------------------------------------
@@ -480,6 +496,7 @@ module smn_snoop_engine
         wb_id_q[t] <= '0;
         snooped_q[t] <= '0;
         waiting_q[t] <= '0;
+        untaken_q[t] <= '0;
         kept_q[t] <= '0;
         data_announced_q[t] <= 1'b0;
         data_core_valid_q[t] <= 1'b0;
@@ -497,6 +514,7 @@ module smn_snoop_engine
         wb_id_q[t] <= request_i.wb_id;
         snooped_q[t] <= request_i.cores;
         waiting_q[t] <= request_i.cores;
+        untaken_q[t] <= request_i.cores;
         kept_q[t] <= '0;
         data_announced_q[t] <= 1'b0;
         data_core_valid_q[t] <= 1'b0;
@@ -508,8 +526,12 @@ module smn_snoop_engine
         if (done_here) begin
           active_q[t] <= 1'b0;
         end
+        // A core can only answer a snoop it has, so its answer also counts
+        // as its take
+        untaken_q[t] <= untaken_q[t] & ~taken_here[t];
         if (answer_here) begin
           waiting_q[t][answer_core] <= 1'b0;
+          untaken_q[t][answer_core] <= 1'b0;
           if (answer_keeps) begin
             kept_q[t][answer_core] <= 1'b1;
           end
@@ -531,6 +553,9 @@ module smn_snoop_engine
           timed_out_q[t] <= 1'b1;
         end
         timer_q[t] <= (active_q[t] && !complete[t]) ? timer_q[t] + 16'd1 : '0;
+        if (held[t]) begin
+          timer_q[t] <= '0;
+        end
         if (restart[t]) begin
           timer_q[t] <= 16'd1;
         end
@@ -779,6 +804,15 @@ module smn_snoop_engine
   `SMN_COVER(StashTakenRestart, |restart)
   `SMN_COVER(ExpiredUnsent, |(expired & send_any))
   `SMN_ASSERT(RestartOnlyStash, (restart & ~active_q) == '0)
+  `SMN_COVER(LastSnoopTaken, |(take_wait_o & ~held))
+
+  // A take reported for a slot is for a snoop it sent and has not seen taken,
+  // or for a SnpStash whose slot timed out before the target took it
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_take_check
+    `SMN_ASSERT(TakeOfSentSnoop,
+                (taken_here[t] & ~((active_q[t] ? untaken_q[t] : '0) | owed_answer_q[t])) == '0)
+    `SMN_ASSERT(NoTimeoutUntaken, expired[t] |-> kind_q[t] == SnpStash || untaken_q[t] == '0)
+  end
   `SMN_ASSERT(LateAcceptInRange, late_accept_valid_o |-> 32'(late_accept_tracker_o) < TRACKERS)
 
 endmodule

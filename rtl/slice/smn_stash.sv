@@ -4,8 +4,9 @@
 // agent's Comp. We send SnpStash to the target through the tracker's own
 // snoop slot, and on an accept we send the line to the target in E from the
 // tracker's line buffer and wait for its CompAck, timed by the tracker's own
-// wait timer. An accept that comes after its offer timed out gets two blank
-// RDAT beats with state I and ErrProtocol, so the core can end its hold.
+// wait timer from the cycle the target takes the last beat. An accept that
+// comes after its offer timed out gets two blank RDAT beats with state I and
+// ErrProtocol, so the core can end its hold.
 
 `include "smn_assert.svh"
 
@@ -46,6 +47,11 @@ module smn_stash
     input  logic        [TRACKERS-1:0] write_done_i,
     input  logic        [TRACKERS-1:0] data_queued_i,
 
+    // Last RDAT beats taken at the agent ports, and the slots whose data is
+    // not taken yet
+    input  rdat_taken_t [NumAgents-1:0] rdat_taken_i,
+    output logic        [ TRACKERS-1:0] take_wait_o,
+
     // CompAck wait, timed by the tracker entry
     output logic [TRACKERS-1:0] ack_waiting_o,
     input  logic [TRACKERS-1:0] ack_expired_i,
@@ -66,6 +72,7 @@ module smn_stash
     logic data_sent;
     logic data_queued;
     logic data_done;
+    logic data_taken;
     logic ack_done;
     logic timed_out;
   } offer_flags_t;
@@ -119,6 +126,7 @@ module smn_stash
     logic         late_here;
     logic         expired;
     logic         target_owed;
+    logic         data_take;
     logic         late_open;
     logic         late_done;
     logic         late_queued;
@@ -144,10 +152,18 @@ module smn_stash
         || (late_q[t] && !late_sent_q[t]);
     assign write_open_o[t] = (flags.data_sent && !flags.data_done) || late_open;
 
-    // The wait starts when beat 0 is in the response queue, not at the issue
+    // A CompAck is taken once beat 0 is in the response queue, and its wait
+    // starts when the target takes the last beat. Only the data of an
+    // accepted offer is reported with stash set and a state other than I, and
+    // it is awaited until taken, so no earlier offer's data can be taken for
+    // it.
+    assign data_take = rdat_taken_i[offer_i[t].target].valid
+        && rdat_taken_i[offer_i[t].target].stash
+        && (rdat_taken_i[offer_i[t].target].tracker == Self);
     assign ack_open[t] = offer_valid_i[t] && flags.accepted && flags.data_queued
         && !flags.ack_done && !flags.timed_out;
-    assign ack_waiting_o[t] = ack_open[t];
+    assign ack_waiting_o[t] = ack_open[t] && (flags.data_taken || data_take);
+    assign take_wait_o[t] = ack_open[t] && !flags.data_taken && !data_take;
     assign expired = ack_open[t] && ack_expired_i[t];
 
     assign finished_o[t] = flags.answered
@@ -206,6 +222,9 @@ module smn_stash
         end
         if (data_queued_i[t] && flags.data_sent) begin
           flags_q[t].data_queued <= 1'b1;
+        end
+        if (data_take && flags.data_queued) begin
+          flags_q[t].data_taken <= 1'b1;
         end
         if (write_done_i[t]) begin
           flags_q[t].data_done <= 1'b1;
@@ -267,13 +286,17 @@ module smn_stash
     `SMN_ASSERT(OwedTargetHeld, owed_o[t] |=> $stable(offer_i[t].target))
     `SMN_ASSERT(NewOfferNotOwed, $rose(offer_valid_i[t]) |-> !owed_o[t])
     `SMN_ASSERT(ExpiredOnlyWhenWaiting, ack_expired_i[t] |-> ack_open[t])
+    `SMN_ASSERT(ExpiredOnlyTaken, ack_expired_i[t] |-> flags.data_taken)
+    `SMN_ASSERT(DataTakenWhenQueued,
+                data_take |-> offer_valid_i[t] && flags.data_queued && !flags.data_taken)
     `SMN_ASSERT(LateAcceptAlone, late_accept_i[t] |-> !late_q[t])
     `SMN_ASSERT(LateAnswerNotWithOffer, late_q[t] |-> !(offer_valid_i[t] && flags.accepted))
   end
 
-  // Only the kept vector of an answer matters to an offer
+  // Only the kept vector of an answer matters to an offer, and a stash
+  // delivery always carries transaction ID 0
   logic unused_inputs;
-  assign unused_inputs = ^{snoop_done_data_i};
+  assign unused_inputs = ^{snoop_done_data_i, rdat_taken_i};
 
   // One slot at most per answer
   `SMN_ASSERT(AnswerOneSlot, $onehot0(snoop_done_i))

@@ -80,6 +80,13 @@ module smn_tracker
     input  logic        srsp_valid_i,
     input  slice_srsp_t srsp_i,
 
+    // Handshakes at the agent ports of RSP and last RDAT beats that ask for
+    // an answer, registered at the slice's edge, and the snoop slots whose
+    // snoops are not all taken yet
+    input taken_t      [NumAgents-1:0] rsp_taken_i,
+    input rdat_taken_t [NumAgents-1:0] rdat_taken_i,
+    input logic        [ TRACKERS-1:0] snoop_take_wait_i,
+
     // Cores that still owe each snoop slot an answer after a timeout, and a
     // stash accept that came after its slot timed out
     input core_vec_t   [TRACKERS-1:0] snoop_owed_cores_i,
@@ -193,6 +200,10 @@ module smn_tracker
   logic           [TRACKERS-1:0]      ack_open;
   agent_id_t      [TRACKERS-1:0]      ack_agent;
   logic           [TRACKERS-1:0]      ack;
+  logic           [TRACKERS-1:0]      take_wait;
+  logic           [TRACKERS-1:0]      stash_take_wait;
+  logic           [TRACKERS-1:0]      held;
+  logic                               slice_held;
 
   logic           [TRACKERS-1:0][1:0] wdat_owed;
   logic           [TRACKERS-1:0]      ack_owed;
@@ -321,6 +332,11 @@ module smn_tracker
         .ack_open_o         (ack_open[t]),
         .ack_agent_o        (ack_agent[t]),
         .ack_i              (ack[t]),
+        .rsp_taken_i        (rsp_taken_i[agent[t]]),
+        .rdat_taken_i       (rdat_taken_i[agent[t]]),
+        .take_wait_o        (take_wait[t]),
+        .held_i             (held[t]),
+        .slice_held_i       (slice_held),
         .wdat_owed_o        (wdat_owed[t]),
         .ack_owed_o         (ack_owed[t]),
         .wdat_late_i        (wdat_late[t]),
@@ -379,12 +395,18 @@ module smn_tracker
       .write_open_o     (stash_write_open),
       .write_done_i     (stash_write_done),
       .data_queued_i    (stash_data_queued),
+      .rdat_taken_i     (rdat_taken_i),
+      .take_wait_o      (stash_take_wait),
       .ack_waiting_o    (stash_ack_waiting),
       .ack_expired_i    (stash_ack_expired),
       .srsp_valid_i     (srsp_valid_i),
       .srsp_i           (srsp_i),
       .ack_expected_o   (stash_ack_expected)
   );
+
+  // Waits on a take, which the retirement bound leaves out
+  assign held = snoop_take_wait_i | stash_take_wait;
+  assign slice_held = |(take_wait | held);
 
   for (genvar t = 0; t < TRACKERS; t++) begin : g_stash_mux
     assign snoop_request[t] = entry_snoop_request[t] || stash_snoop_request[t];

@@ -106,6 +106,17 @@ module smn_tracker_entry
     output agent_id_t ack_agent_o,
     input  logic      ack_i,
 
+    // Handshakes at our agent's port of RSP and of last RDAT beats that ask
+    // for an answer, for any tracker
+    input taken_t      rsp_taken_i,
+    input rdat_taken_t rdat_taken_i,
+
+    // Waits on a take for the retirement bound: ours, those of our snoops or
+    // stash data, and those of any tracker of the slice
+    output logic take_wait_o,
+    input  logic held_i,
+    input  logic slice_held_i,
+
     // Answers still owed after a timeout; a late one is dropped by the
     // tracker and only clears the debt
     output logic [1:0] wdat_owed_o,
@@ -236,6 +247,7 @@ module smn_tracker_entry
   logic comp_needed;
   logic waiting;
   logic done;
+  logic message_taken;
 
   smn_tracker_sequence #(
       .SLICE_INDEX(SLICE_INDEX),
@@ -251,6 +263,7 @@ module smn_tracker_entry
       .beats_i             (beats_q),
       .operand_i           (operand_q),
       .linebuf_error_i     (linebuf_error_q),
+      .message_taken_i     (message_taken),
       .in_flow_i           (in_flow),
       .rsp_window_i        (state_q inside {StFlow, StRelease, StDrain}),
       .stash_finished_i    (stash_finished_i),
@@ -385,6 +398,34 @@ module smn_tracker_entry
   end
 
   // ---------------------------------------------------------------------
+  // Message taken by the agent
+  // ---------------------------------------------------------------------
+
+  // The waits on the agent start when it takes the message that asks for the
+  // answer: the DBIDResp, the Comp of a CleanUnique, or the last beat of the
+  // data. A take of a message of an earlier flow of this tracker never
+  // counts. Every such message is awaited until it is taken, so a message
+  // still in the router is final: a Comp, which the top does not report, or
+  // a line with no CompAck that carries I and ErrData. That line's request
+  // was still outstanding when ours was sent, so the agent gave ours another
+  // transaction ID.
+  logic rsp_asks;
+  logic data_asks;
+  logic rsp_take;
+  logic rdat_take;
+  logic take_now;
+
+  assign rsp_asks = decision.want_wdat || (decision.send_comp && decision.expect_ack);
+  assign data_asks = decision.expect_ack && !decision.send_comp;
+  assign rsp_take = rsp_taken_i.valid && (rsp_taken_i.tracker == tracker_id_t'(INDEX));
+  assign rdat_take = rdat_taken_i.valid && !rdat_taken_i.stash
+      && (rdat_taken_i.tracker == tracker_id_t'(INDEX)) && (rdat_taken_i.txn_id == request.txn_id);
+  assign take_now = in_flow && ((rsp_asks && rsp_take) || (data_asks && rdat_take));
+  assign message_taken = flags_q.message_taken || take_now;
+
+  assign take_wait_o = (ack_open_o || |wdat_open_o) && !message_taken;
+
+  // ---------------------------------------------------------------------
   // Progress
   // ---------------------------------------------------------------------
 
@@ -506,6 +547,9 @@ module smn_tracker_entry
       end
       if (ack_i) begin
         flags_q.ack_done <= 1'b1;
+      end
+      if (take_now) begin
+        flags_q.message_taken <= 1'b1;
       end
       if (expired) begin
         flags_q.timed_out <= 1'b1;
@@ -717,6 +761,10 @@ module smn_tracker_entry
   `SMN_ASSERT(AcceptOnlyOffered, stash_accept_i |-> offer_valid_o)
   `SMN_ASSERT(StashWaitAlone, stash_waiting_i |-> !waiting && offer_valid_o)
   `SMN_ASSERT(OwnDataAfterLookup, own_data_queued |-> state_q != StLookup)
+  `SMN_ASSERT(RspTakenWhenSent, rsp_asks && rsp_take |-> !in_flow || flags_q.response_queued)
+  `SMN_ASSERT(DataTakenWhenQueued,
+              data_asks && rdat_take |-> in_flow && flags_q.data_queued && !flags_q.message_taken)
+  `SMN_ASSERT(NoTimeoutUntaken, expired |-> flags_q.message_taken)
   `SMN_COVER(CleanWriteFailed, wb_done_i && wb_error_i)
   `SMN_COVER(DrainAfterRelease, state_q == StDrain && !retire_request_o)
   `SMN_COVER(OwedAfterRetire, state_q == StOwed)
@@ -727,7 +775,10 @@ module smn_tracker_entry
   // timeout, an array write, and the shared ports' round robin. It retires
   // within retire_bound of its allocation, behind at most every other tracker
   // and every writeback entry. A final Comp that waits on the agent's ready
-  // after the release is the agent's own time and is not counted.
+  // after the release is the agent's own time and is not counted. Nor is the
+  // time a message that asks for an answer waits to be taken: ours or our
+  // snoops' for the hold, any tracker's of the slice for the retirement,
+  // since we may be waiting behind that tracker's line.
   localparam longint Trackers = longint'(TRACKERS);
   localparam longint Entries = longint'(WbEntries);
   localparam longint PassWait = 5 * Trackers;
@@ -748,9 +799,16 @@ module smn_tracker_entry
       hold_cycles <= 0;
       life_cycles <= 0;
     end else begin
-      hold_cycles <= (state_q inside {StFlow, StRelease}) ? hold_cycles + 1 : 0;
-      life_cycles <= (state_q inside {StLookup, StParked, StRetry, StFlow, StRelease})
-          ? life_cycles + 1 : 0;
+      if (!(state_q inside {StFlow, StRelease})) begin
+        hold_cycles <= 0;
+      end else if (!(take_wait_o || held_i)) begin
+        hold_cycles <= hold_cycles + 1;
+      end
+      if (!(state_q inside {StLookup, StParked, StRetry, StFlow, StRelease})) begin
+        life_cycles <= 0;
+      end else if (!slice_held_i) begin
+        life_cycles <= life_cycles + 1;
+      end
     end
   end
 

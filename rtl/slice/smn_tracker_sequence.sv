@@ -27,6 +27,10 @@ module smn_tracker_sequence
     input logic                    operand_i,
     input logic                    linebuf_error_i,
 
+    // The agent took the message that asks for its answer, this cycle or
+    // earlier
+    input logic message_taken_i,
+
     // Lifecycle: running the flow, or still allowed to send its RSP
     input logic in_flow_i,
     input logic rsp_window_i,
@@ -340,13 +344,15 @@ module smn_tracker_sequence
   // operand is its only beat and does not go to the line buffer.
   assign wdat_open_o = {2{in_flow_i && dec.want_wdat && flags.response_queued && !flags.timed_out}}
       & (dec.atomic ? {1'b0, !operand_i} : ~beats_i);
-  // The CompAck wait starts when the grant is queued for the agent: the Comp
-  // of a CleanUnique without data, otherwise beat 0 in the response queue
+  // A CompAck is taken once the grant is queued for the agent: the Comp of a
+  // CleanUnique without data, otherwise beat 0 in the response queue
   assign ack_open_o = in_flow_i && dec.expect_ack && !flags.ack_done && !flags.timed_out
       && (dec.send_comp ? flags.response_queued : flags.data_queued);
 
-  // Timer of the agent waits, CompAck or WDAT, which never overlap
-  assign waiting_o = ack_open_o || |wdat_open_o;
+  // Timer of the agent waits, CompAck or WDAT, which never overlap. It runs
+  // only once the agent has taken the DBIDResp, or the last beat or Comp of
+  // its grant, so an agent that holds its ready low is never timed out.
+  assign waiting_o = (ack_open_o || |wdat_open_o) && message_taken_i;
 
   assign dbid_request_o = dec.want_wdat && !flags.dbid_sent;
   assign rsp_request_o = rsp_window_i && (dbid_request_o
@@ -396,7 +402,7 @@ module smn_tracker_sequence
 
   // Fields this module does not read
   logic unused_fields;
-  assign unused_fields = ^{flags.retire_sent, flags.wb_done};
+  assign unused_fields = ^{flags.retire_sent, flags.wb_done, flags.message_taken};
 
   // ---------------------------------------------------------------------
   // Checks

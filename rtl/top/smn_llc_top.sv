@@ -172,13 +172,35 @@ module smn_llc_top
     axi_w_t w;
     axi_b_t b;
     axi_r_t r;
-    smn_slice_pkg::snp_taken_t [NumCores-1:0] snp_taken;
+    smn_slice_pkg::taken_t [NumCores-1:0] snp_taken;
+    smn_slice_pkg::taken_t [NumAgents-1:0] rsp_taken;
+    smn_slice_pkg::rdat_taken_t [NumAgents-1:0] rdat_taken;
 
-    // SNP handshakes at the core ports, for the stash answer wait
+    // SNP handshakes at the core ports. A slice's wait for an answer
+    // starts at these reports.
     for (genvar c = 0; c < NumCores; c++) begin : g_taken
       assign snp_taken[c].valid = snp_valid_o[c] && snp_ready_i[c]
           && (snp_o[c].slice == slice_id_t'(unsigned'(s)));
       assign snp_taken[c].tracker = snp_o[c].handle.tracker;
+    end
+
+    // RSP and RDAT handshakes of messages that ask for an answer: a DBIDResp,
+    // the Comp in E of a CleanUnique, and the last beat of a grant in S or E.
+    // A line whose memory read failed carries I and ErrData, so it passes
+    // here whether or not a CompAck follows, and the slice tells it apart by
+    // transaction ID. The Comp and data of other requests and the state I
+    // answer to a late stash accept ask for nothing and are left out.
+    for (genvar a = 0; a < NumAgents; a++) begin : g_answer_taken
+      assign rsp_taken[a].valid = rsp_valid_o[a] && rsp_ready_i[a]
+          && (rsp_o[a].slice == slice_id_t'(unsigned'(s)))
+          && ((rsp_o[a].kind == RspDbidResp) || (rsp_o[a].state == PrivE));
+      assign rsp_taken[a].tracker = rsp_o[a].handle.tracker;
+      assign rdat_taken[a].valid = rdat_valid_o[a] && rdat_ready_i[a] && rdat_o[a].last
+          && (rdat_o[a].slice == slice_id_t'(unsigned'(s)))
+          && ((rdat_o[a].state != PrivI) || (!rdat_o[a].stash && (rdat_o[a].err == ErrData)));
+      assign rdat_taken[a].stash = rdat_o[a].stash;
+      assign rdat_taken[a].txn_id = rdat_o[a].txn_id;
+      assign rdat_taken[a].tracker = rdat_o[a].handle.tracker;
     end
 
     smn_slice #(
@@ -212,6 +234,8 @@ module smn_llc_top
         .snp_valid_o    (slice_snp_valid[s]),
         .snp_o          (slice_snp[s]),
         .snp_taken_i    (snp_taken),
+        .rsp_taken_i    (rsp_taken),
+        .rdat_taken_i   (rdat_taken),
         .m_axi_awvalid_o(m_axi_awvalid_o[s]),
         .m_axi_awready_i(m_axi_awready_i[s]),
         .m_axi_aw_o     (aw),

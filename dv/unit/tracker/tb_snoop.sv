@@ -1,5 +1,6 @@
-// Snoop engine alone: per-core snoop fairness under SNP backpressure, the snoop timeout, and the
-// stash answer wait that starts again when the target takes the SnpStash
+// Snoop engine alone: per-core snoop fairness under SNP backpressure, the snoop timeout that
+// starts when the core takes the snoop, and the stash answer wait that starts again when the
+// target takes the SnpStash
 
 module tb_snoop;
   import smn_pkg::*;
@@ -41,7 +42,7 @@ module tb_snoop;
   logic wb_data_valid;
   wb_data_t wb_data;
   error_event_t error_event;
-  snp_taken_t [NumCores-1:0] snp_taken;
+  taken_t [NumCores-1:0] snp_taken;
   core_vec_t [TRACKERS-1:0] owed_cores;
   logic late_accept_valid;
   tracker_id_t late_accept_tracker;
@@ -278,9 +279,13 @@ module tb_snoop;
   // Timeout
   // ---------------------------------------------------------------------
 
-  // One snoop on an idle slot, answered a given number of cycles after it was
-  // queued, or never when the delay is negative
-  task automatic timed_snoop(int delay, output longint queued, output bit timed_out);
+  // One snoop on an idle slot. The core takes it take_delay cycles after it
+  // leaves the slice and answers delay cycles after it took it, never when
+  // delay is negative.
+  task automatic timed_snoop(int unsigned take_delay, int delay, output longint taken,
+                             output bit timed_out);
+    longint queued;
+    longint sent;
     longint limit;
     int unsigned dones_before;
     int unsigned timeouts_before;
@@ -297,17 +302,29 @@ module tb_snoop;
     queued = cycle;
     if (state[TimerSlot] != SlotQueued) fail("timer slot did not take its snoop");
 
-    limit = queued + longint'(Timeout) + 20;
+    sent = -1;
+    taken = -1;
+    limit = queued + longint'(take_delay + Timeout) + 30;
     while (dones_seen == dones_before && cycle < limit) begin
       @(negedge clk);
+      snp_taken = '0;
       observe(TimerCore, 0);
-      if (delay >= 0 && state[TimerSlot] == SlotSent) answer_due[0] = queued + longint'(delay);
+      if (sent < 0 && state[TimerSlot] == SlotSent) sent = cycle;
+      if (sent >= 0 && taken < 0 && cycle == sent + longint'(take_delay)) begin
+        snp_taken[TimerCore] = '{valid: 1'b1, tracker: tracker_id_t'(TimerSlot)};
+        taken = cycle;
+      end
+      if (answer_queue.size() != 0) begin
+        answer_due[0] = (delay >= 0 && taken >= 0) ? taken + longint'(delay) : MaxCycles;
+      end
       if (delay < 0) begin
         answer_queue.delete();
         answer_due.delete();
       end
       drive(0, TimerCore, 1);
+      if (taken < 0 && done_valid) fail($sformatf("snoop queued at %0d done before its take", queued));
     end
+    snp_taken = '0;
     if (dones_seen == dones_before) fail($sformatf("snoop queued at %0d never done", queued));
 
     // Drain a record that trails the done
@@ -329,7 +346,7 @@ module tb_snoop;
   endtask
 
   task automatic timeout_checks();
-    longint queued;
+    longint taken;
     bit timed_out;
 
     cfg.timeout = 16'(Timeout);
@@ -337,26 +354,40 @@ module tb_snoop;
     // Answered one cycle before the timeout after an idle stretch well past it
     for (int round = 0; round < 3; round++) begin
       idle(3 * Timeout + 7 * round);
-      timed_snoop(Timeout - 1, queued, timed_out);
+      timed_snoop(1, Timeout - 1, taken, timed_out);
       if (timed_out) fail($sformatf("snoop answered after %0d cycles timed out", Timeout - 1));
       if (last_done.error) fail("snoop answered in time reported an error");
     end
 
     // Answered at the limit itself
     idle(2 * Timeout);
-    timed_snoop(Timeout, queued, timed_out);
+    timed_snoop(1, Timeout, taken, timed_out);
     if (timed_out) fail($sformatf("snoop answered after %0d cycles timed out", Timeout));
 
     // Never answered, after a slot that finished early and sat idle
     idle(3 * Timeout);
-    timed_snoop(-1, queued, timed_out);
+    timed_snoop(1, -1, taken, timed_out);
     if (!timed_out) fail("unanswered snoop logged no timeout");
-    else if (last_timeout_at <= queued + longint'(Timeout)
-             || last_timeout_at > queued + longint'(Timeout) + 6) begin
-      fail($sformatf("unanswered snoop queued at %0d timed out at %0d, timeout %0d", queued,
+    else if (last_timeout_at <= taken + longint'(Timeout)
+             || last_timeout_at > taken + longint'(Timeout) + 6) begin
+      fail($sformatf("unanswered snoop taken at %0d timed out at %0d, timeout %0d", taken,
                      last_timeout_at, Timeout));
     end
     if (!last_done.error) fail("timed-out snoop reported no error");
+
+    // Held at the port for three timeouts: the wait starts at the take, so an
+    // answer in time is never late, and silence times out only after the take
+    idle(2 * Timeout);
+    timed_snoop(3 * Timeout, Timeout - 1, taken, timed_out);
+    if (timed_out || last_done.error) fail("snoop held at the port and answered in time timed out");
+    idle(2 * Timeout);
+    timed_snoop(3 * Timeout, -1, taken, timed_out);
+    if (!timed_out) fail("snoop held at the port and never answered logged no timeout");
+    else if (last_timeout_at <= taken + longint'(Timeout)
+             || last_timeout_at > taken + longint'(Timeout) + 6) begin
+      fail($sformatf("held snoop taken at %0d timed out at %0d, timeout %0d", taken,
+                     last_timeout_at, Timeout));
+    end
   endtask
 
   // ---------------------------------------------------------------------
@@ -514,7 +545,7 @@ module tb_snoop;
     // stash target's late accept is reported, not a stray accept from the
     // core that owes the snoop answer
     quiet(Timeout);
-    stash_snoop(SnpInvalidate, TimerCore, 1, -1, -1, result, timeout_logged, protocol_logged);
+    stash_snoop(SnpInvalidate, TimerCore, 1, 8, -1, result, timeout_logged, protocol_logged);
     stash_snoop(SnpStash, OtherCore, 1, -1, -1, result, timeout_logged, protocol_logged);
     if (owed_cores[StashSlot] != (target | (core_vec_t'(1) << OtherCore))) begin
       fail($sformatf("stash check: owed %b after two timeouts of one slot", owed_cores[StashSlot]));
@@ -536,11 +567,11 @@ module tb_snoop;
     #1;
     if (owed_cores[StashSlot] != '0) fail("stash check: debts left after both late answers");
 
-    // A snoop that never left the slice is owed nothing after its timeout
+    // A SnpStash that never left the slice is owed nothing after its timeout
     quiet(Timeout);
-    stash_snoop(SnpInvalidate, TimerCore, 0, -1, -1, result, timeout_logged, protocol_logged);
-    if (!timeout_logged || !result.error) fail("stash check: snoop held in the slice did not time out");
-    if (owed_cores[StashSlot] != '0) fail("stash check: snoop that never left the slice is owed");
+    stash_snoop(SnpStash, TimerCore, 0, -1, -1, result, timeout_logged, protocol_logged);
+    if (!timeout_logged || !result.error) fail("stash check: SnpStash held in the slice did not time out");
+    if (owed_cores[StashSlot] != '0) fail("stash check: SnpStash that never left the slice is owed");
     quiet(Timeout);
   endtask
 

@@ -94,6 +94,15 @@ module tb_tracker;
   logic data_queued_valid;
   rdat_header_t data_queued;
 
+  // Handshakes at the agent ports as the top reports them, and the ones due
+  // in the next cycle
+  taken_t [NumCores-1:0] snp_taken;
+  taken_t [NumAgents-1:0] rsp_taken;
+  rdat_taken_t [NumAgents-1:0] rdat_taken;
+  taken_t [NumAgents-1:0] rsp_take_next;
+  rdat_taken_t [NumAgents-1:0] rdat_take_next;
+  logic [TRACKERS-1:0] snoop_take_wait;
+
   assign linebuf_valid[0] = snoop_linebuf_valid;
   assign linebuf[0] = snoop_linebuf;
 
@@ -148,6 +157,9 @@ module tb_tracker;
     .wdat_operand_o           (),
     .srsp_valid_i             (srsp_valid),
     .srsp_i                   (srsp),
+    .rsp_taken_i              (rsp_taken),
+    .rdat_taken_i             (rdat_taken),
+    .snoop_take_wait_i        (snoop_take_wait),
     .snoop_owed_cores_i       (snoop_owed_cores),
     .late_accept_valid_i      (late_accept_valid),
     .late_accept_tracker_i    (late_accept_tracker),
@@ -189,7 +201,8 @@ module tb_tracker;
     .srsp_i               (srsp),
     .wdat_valid_i         (wdat_valid),
     .wdat_i               (wdat),
-    .snp_taken_i          ('0),
+    .snp_taken_i          (snp_taken),
+    .take_wait_o          (snoop_take_wait),
     .linebuf_write_valid_o(snoop_linebuf_valid),
     .linebuf_write_o      (snoop_linebuf),
     .wb_data_valid_o      (wb_data_valid),
@@ -1384,6 +1397,17 @@ module tb_tracker;
     linebuf_valid[1] = 0;
     linebuf[1] = '0;
 
+    // The agents take every DBIDResp and Comp in E, and the last beat of every
+    // line that asks for a CompAck, one cycle after it leaves, and every SNP
+    // in the cycle it leaves. An SRSP takes longer than that through the
+    // router, so a core's answer never reaches the snoop engine before the
+    // report of its take.
+    snp_taken = '0;
+    rsp_taken = rsp_take_next;
+    rdat_taken = rdat_take_next;
+    rsp_take_next = '0;
+    rdat_take_next = '0;
+
     // Lookup results, five cycles after their pass
     index = take_due_result();
     if (index >= 0) begin
@@ -1549,6 +1573,12 @@ module tb_tracker;
         data_queued_valid = 1;
         data_queued = link_queue[i].header;
         if (active[link_queue[i].header.handle.tracker] == link_queue[i].txn) begin
+          rdat_header_t header;
+          header = link_queue[i].header;
+          if (header.state != PrivI || (!header.stash && link_queue[i].txn.exp_ack)) begin
+            rdat_take_next[header.agent] = '{valid: 1'b1, stash: header.stash,
+                                             txn_id: header.txn_id, tracker: header.handle.tracker};
+          end
           schedule_ack(link_queue[i].txn, 0);
         end
         link_queue.delete(i);
@@ -1583,11 +1613,19 @@ module tb_tracker;
     if (pass_valid && pass_ready) check_pass();
     if (snoop_request_valid && snoop_request_ready) check_snoop_request();
     if (snoop_done_valid) check_snoop_done();
-    if (snp_valid) check_snp();
+    if (snp_valid) begin
+      check_snp();
+      snp_taken[snp.core] = '{valid: 1'b1, tracker: snp.snp.handle.tracker};
+    end
     if (mem_read_valid && mem_read_ready) check_mem_read();
     if (data_read_valid && data_read_ready) check_data_read();
     if (data_write_valid && data_write_ready) check_data_write();
-    if (rsp_valid) check_rsp();
+    if (rsp_valid) begin
+      check_rsp();
+      if (rsp.rsp.kind == RspDbidResp || rsp.rsp.state == PrivE) begin
+        rsp_take_next[rsp.agent] = '{valid: 1'b1, tracker: rsp.rsp.handle.tracker};
+      end
+    end
     if (wb_commit_valid) check_commit();
     if (mem_done_valid) active[mem_done.tracker].mem_done_sent = 1;
     if (data_write_done_valid) active[data_write_done_tracker].write_done_sent = 1;
@@ -1892,6 +1930,11 @@ module tb_tracker;
     data_queued = '0;
     rsp_grant = '0;
     snp_grant = '0;
+    snp_taken = '0;
+    rsp_taken = '0;
+    rdat_taken = '0;
+    rsp_take_next = '0;
+    rdat_take_next = '0;
   endtask
 
 endmodule

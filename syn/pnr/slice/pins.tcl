@@ -8,7 +8,7 @@ set router_ports {
   wdat_valid_i wdat_i wdat_ready_o srsp_valid_i srsp_i srsp_ready_o
   rdat_pending_o rdat_grant_i rdat_valid_o rdat_o
   rsp_pending_o rsp_grant_i rsp_valid_o rsp_o
-  snp_pending_o snp_grant_i snp_valid_o snp_o snp_taken_i
+  snp_pending_o snp_grant_i snp_valid_o snp_o snp_taken_i rsp_taken_i rdat_taken_i
 }
 set memory_ports {
   m_axi_awvalid_o m_axi_awready_i m_axi_aw_o m_axi_wvalid_o m_axi_wready_i m_axi_w_o
