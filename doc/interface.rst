@@ -388,9 +388,12 @@ agent also holds four, so an RSP reaches the agent behind at most
 A core never receives a snoop for a line before the data of its own earlier
 request for that line. The slice keeps the line locked until the core's
 CompAck, so a snoop for the line is only sent after the core has the data
-(rule 5 below). For the same reason a core never has two snoops for one line
-outstanding, and never two RDAT lines or two RSP messages for one line on
-their way to it.
+(rule 5 below). A CompAck that times out releases the line too, but its wait
+starts only when the core takes the last beat of its data or the Comp (see
+`Slice configuration`_), so the core has its grant by then. In the same way
+a SnpInvalidate or SnpShared is never timed out before the core takes it.
+For these reasons a core never has two snoops for one line outstanding, and
+never two RDAT lines or two RSP messages for one line on their way to it.
 
 A SnpStash that timed out before its target took it is the one exception.
 The slice no longer holds the line for it, so the target can take it much
@@ -454,10 +457,13 @@ the cycle of the handshake or grant at the port as 0.
    * - ``rsp_grant_i``, ``snp_grant_i``
      - Not registered. The grant of cycle 0 selects the offered message,
        which the slice sends with its valid in cycle 1.
-   * - ``snp_taken_i``
-     - Registered by the snoop engine before any logic, as before. The
-       restart that it causes counts the cycle of the register, so the stash
-       answer wait still starts in cycle 0.
+   * - ``snp_taken_i``, ``rsp_taken_i``, ``rdat_taken_i``
+     - Formed at the top from the handshakes at the agent ports of this
+       slice's messages that ask for an answer (SNP, DBIDResp, the Comp in E
+       of a CleanUnique, the last beat of a line in S or E or with ErrData),
+       with the tracker of the handle and, for RDAT, the transaction ID and
+       ``stash``. They are registered before any logic. A wait that one of
+       them starts counts the cycle of the register, so it starts in cycle 0.
 
 Before these registers, the slice took a request and counted it in the same
 cycle, used the grant in the cycle it arrived and sent beat 0 in cycle 1,
@@ -1129,10 +1135,11 @@ tracker retires once the offer has finished and the I/O agent has taken the
 Comp. While only the Comp is left, the tracker holds no line and counts only
 against the I/O agent's tracker limit, like the final message of any other
 request (see `Tracker retirement bound`_). An I/O agent that holds
-``rsp_ready_i`` low therefore never keeps a line locked and never holds a
-core's response lines. For example, eight WriteStash offered to core 5 while
-the I/O agent holds RSP ready low all finish their offers, and core 5's own
-requests to that slice keep being admitted and retire within the bound.
+``rsp_ready_i`` low once it has taken the DBIDResp therefore never keeps a
+line locked and never holds a core's response lines. For example, eight
+WriteStash offered to core 5 while the I/O agent holds RSP ready low all
+finish their offers, and core 5's own requests to that slice keep being
+admitted and retire within the bound.
 
 The target's answer is waited for like any answer from an agent, with the
 start given in `Slice configuration`_. When the wait times out, the offer
@@ -2035,24 +2042,29 @@ request buffer at the port, as described in `Ordering`_, and other agents'
 requests pass them.
 
 RegTimeout bounds every wait of a tracker on an agent: a snoop answer and
-its data, write data after DBIDResp, a stash answer and a CompAck. A snoop
-answer and write data are counted from the cycle the slice queues the
-message that asks for them, so the wait includes any time the agent holds
-its ``ready`` low. The other two waits start later:
+its data, write data after DBIDResp, a stash answer and a CompAck. Each wait
+starts in the cycle the agent takes, at its port, the message that asks for
+the answer (valid and ready both high), so the time the message spends in
+the slice and the router and the time the agent holds its ``ready`` low are
+never counted:
 
-- A CompAck wait (ReadShared, ReadUnique, CleanUnique and an accepted stash)
-  starts in the cycle the first data beat enters the slice's response queue
-  for the agent, or the Comp of a CleanUnique served without data is queued.
-  Time spent in a bank queue or on the array read before that is not
-  counted. With ``CYCLES`` 16 and a long bank queue in front of the read, a
-  core that sends its CompAck promptly after its data never times out, and
-  the line is never released before its data has left.
-- A stash answer wait starts in the cycle the target takes the SnpStash at
-  its port (``snp_valid_o`` and ``snp_ready_i`` both high). A SnpStash that
-  the target has not taken within ``CYCLES`` cycles of being queued also
-  counts as declined. A core that takes the snoop and answers within
-  ``CYCLES`` cycles is never timed out, however long the SnpStash waited
-  behind other snoops in the router.
+- A snoop answer and its data (SnpInvalidate and SnpShared, for a request,
+  a victim or a flush step) start when the last of the snooped cores takes
+  its snoop on ``snp_o``.
+- Write data (WriteBackDirty, WriteStash and the operand of an Atomic)
+  starts when the agent takes the DBIDResp on ``rsp_o``.
+- A CompAck (ReadShared, ReadUnique, CleanUnique and an accepted stash)
+  starts when the agent takes the last beat of its data on ``rdat_o``, or
+  the Comp of a CleanUnique served without data on ``rsp_o``.
+- A stash answer starts when the target takes the SnpStash on ``snp_o``. A
+  SnpStash that the target has not taken within ``CYCLES`` cycles of being
+  queued also counts as declined, so a core that holds ``snp_ready_i`` low
+  cannot keep the line.
+
+An agent that takes its message and answers within ``CYCLES`` cycles is
+therefore never timed out, however long the message waited. A message that
+asks for an answer keeps its line locked until it is taken (see `Tracker
+retirement bound`_).
 
 A wait that lasts more than ``CYCLES`` cycles ends as follows, and logs a
 timeout error (kind 8) with the agent and opcode:
@@ -2583,6 +2595,11 @@ each request behaving as if it had run alone.
        agent's request for the line
      - The request runs, because the tracker released the line when it
        queued the message (see `Tracker retirement bound`_).
+   * - A snoop, DBIDResp, or grant answered by CompAck that its agent does
+       not take, and another request for the line
+     - The request waits. The tracker keeps the line until the answer comes
+       or times out, and that wait starts only when the message is taken
+       (see `Slice configuration`_).
    * - Misses parked behind one way, and later misses that want it
      - The parked misses take the way in the order they parked, whatever
        line the way holds meanwhile.
@@ -2741,11 +2758,12 @@ memory latency and the time agents take to answer. We write:
    * - LW
      - Longest memory write time, AW handshake to B.
    * - S
-     - Longest snoop answer time, from the snoop being queued to its SRSP and
-       data in the slice.
+     - Longest snoop answer time, from the last snooped core taking the snoop
+       to every SRSP and data in the slice.
    * - A
-     - Longest agent answer time to a DBIDResp, stash offer or RDAT (its WDAT
-       beats, stash answer or CompAck).
+     - Longest agent answer time, from taking a DBIDResp, SnpStash or RDAT to
+       its WDAT beats, stash answer or CompAck, or from the SnpStash being
+       queued to its being taken.
    * - Q
      - Longest wait of a pass for the pipeline, ``5 * TRACKERS`` cycles. Each
        tracker has at most one pass waiting, completions and retries go
@@ -2784,15 +2802,22 @@ trackers ahead of it, the way's holder and the misses that began to wait
 earlier, and later misses and later requests for the line in the way queue
 behind it, so the same bound holds for it.
 
-The bound assumes nothing about ``rsp_ready_i`` and ``rdat_ready_i`` for a
-request's final message, the last Comp or RDAT that is answered by no
-CompAck. The Comp of a WriteStash is such a message, although its offer
-goes on after it is queued. The tracker releases its lines once that message
-is queued, or for a WriteStash once the offer has finished, and stays busy
-only until the agent takes it, which may be never. In that time it holds
-no line and counts only against its own agent's tracker limit, so no other
-agent's request waits for it, and the assertions on H and R do not count the
-wait.
+The bound assumes nothing about when an agent takes a message. A message
+that asks for an answer (a SnpInvalidate or SnpShared, a DBIDResp, or the
+data or Comp that a CompAck answers) waits in the slice and the router
+until its agent takes it, which may be never, and its tracker holds its line
+all that time. H does not count the cycles from queuing such a message to
+its last take, and R does not count the cycles in which any tracker of the
+slice waits for such a take, because other trackers can be waiting behind
+that one's line.
+
+A request's final message, the last Comp or RDAT that is answered by no
+CompAck, holds no line. The Comp of a WriteStash is such a message, although
+its offer goes on after it is queued. The tracker releases its lines once
+that message is queued, or for a WriteStash once the offer has finished, and
+stays busy only until the agent takes it, which may be never. In that time
+it counts only against its own agent's tracker limit, so no other agent's
+request waits for it, and the assertions on H and R do not count the wait.
 
 With the defaults (48 trackers, ``RegTimeout`` 4,096, a 150-cycle memory and
 D = 32), H is 21,610 cycles and R is 1,046,480. The bound is loose, because it

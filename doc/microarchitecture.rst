@@ -334,6 +334,17 @@ slot's close. Another timed-out slot can close only while both registers are
 free or the record is leaving, so two timeouts close at least two cycles
 apart.
 
+The slot's timer stays at zero until every snooped core has taken its snoop
+at its port. The top reports each SNP handshake of the slice's snoops with
+the tracker of its handle (``snp_taken_i``), the engine registers the
+reports, and the slot clears a core in ``untaken_q`` at its report or its
+answer. The timer runs from the cycle of the last report, which makes up
+for the register stage. A SnpInvalidate or SnpShared slot therefore never
+closes with a snoop still in the router, so a late report can only belong to
+a SnpStash that timed out before its target took it. That target owes the
+slot an answer, which keeps the tracker from being taken again until the
+answer is in, and the answer comes after the report.
+
 The RSP queue is one pending message per tracker, offered to the router per
 destination. The trackers' requests and messages are registered at the
 queue's input, because the 48 trackers are spread across the slice and their
@@ -498,8 +509,9 @@ The progress of a flow is one packed struct, ``tracker_flags_t``, with a bit
 for every step sent or answered: snoop sent and done, memory read sent and
 done, array read accepted, data queued for the requester, line write sent
 and done, DBIDResp and Comp sent, completion pass sent and done, CompAck in,
-timeout, record, writeback entry taken and written. It is cleared with one assignment when the lookup's
-decision is taken, each bit is set by the event it names, and the sequence
+message taken by the agent, timeout, record, writeback entry taken and
+written. It is cleared with one assignment when the lookup's decision is
+taken, each bit is set by the event it names, and the sequence
 block only reads it. For example, a ReadShared hit whose owner must be
 snooped asks for the snoop while ``snoop_sent`` is clear, then waits for
 ``snoop_done``. If the owner sent no data, it asks for the array read while
@@ -509,14 +521,26 @@ CompAck is in and the completion pass, if one was needed, is done. Only
 included. A wait that times out in the cycle its answer arrives takes the
 answer and owes nothing.
 
-The CompAck wait starts when beat 0 of the grant is linked into the agent's
+A CompAck is accepted once beat 0 of the grant is linked into the agent's
 list in the response queue, which the queue reports with the line's header.
 The tracker sets ``data_queued`` only for a header with its own agent and
 transaction ID. A ReadOnce can retire while its line still waits in a bank
 queue, and its link may then reach the next request in the same tracker. The
 agent cannot reuse that transaction ID before the line has reached it, so the
-ID tells the two apart. A CleanUnique served without data starts the wait
-when its Comp is queued.
+ID tells the two apart.
+
+The waits on the agent run on the entry's timer, but only once the agent has
+taken the message that asks for the answer. The top reports, per agent and
+slice, every RSP handshake of a DBIDResp or of a Comp in E, and every last
+RDAT beat in S or E or with ErrData, with the tracker, transaction ID and
+``stash`` of the line. The slice registers them at its edge (``rsp_taken_q``,
+``rdat_taken_q``), and each entry looks at the report of its own agent and
+sets ``message_taken``. The timer runs from the cycle of that report. Such
+messages are awaited until they are taken, so a message of an earlier flow
+of the tracker that is still in the router is final. A final Comp is not
+reported. A final line is reported only when it carries I and ErrData, like
+a ReadShared whose memory read failed, and then it belongs to a request that
+was outstanding when ours was sent, so its transaction ID differs from ours.
 
 Stash, clean and atomic flows
 -----------------------------
@@ -545,9 +569,11 @@ counting only against the I/O agent's limit. The unit then:
    and asks for a respond-only line write from the tracker's line buffer:
    two RDAT beats to the target with state E, ``stash`` set and transaction
    ID 0.
-3. Waits for the target's CompAck under RegTimeout from the cycle beat 0 is
-   linked in the response queue. The wait runs on the tracker entry's own
-   timer, which is idle at that point, and the entry reports the expiry
+3. Waits for the target's CompAck under RegTimeout from the cycle the target
+   takes the last beat, which the top reports with ``stash`` set and a state
+   other than I. The answer to a late accept carries state I, so it is never
+   taken for the data of a later offer. The wait runs on the tracker entry's
+   own timer, which is idle at that point, and the entry reports the expiry
    back to the unit.
 
 A decline, or a stash answer that timed out in the snoop engine, finishes
@@ -1131,12 +1157,16 @@ later work in the statement of work.
 RegErrDropCount counts every error event that the log turns away, but it
 records no kind, so software cannot tell what was lost.
 
-The CompAck wait starts at the header whose agent and transaction ID match
-the tracker's request. An agent that reuses an ID before its data has
-arrived, which the interface rules forbid, can therefore start the wait of
-its own older request early.
+A tracker tells the take of its own grant from that of an earlier final line
+by the transaction ID. An agent that reuses an ID before its data has
+arrived, which the interface rules forbid, can therefore start the CompAck
+wait of its newer request early. A core that answers a snoop it has not
+taken, which no rule allows either, lets its slot close with the snoop still
+in the router, and the late handshake report can then start the timer of the
+slot's next snoop to that core early. The assertion ``TakeOfSentSnoop``
+fires on it in simulation.
 
-A snoop that the SNP offer picks in the cycle its slot times out is still
+A SnpStash that the SNP offer picks in the cycle its slot times out is still
 sent. The core's answer then arrives for a closed slot and is logged as
 unexpected. A stash offer that is declined at once, because its target
 still owes the tracker's snoop slot an answer, logs nothing of its own. The

@@ -266,7 +266,8 @@ module smn_snoop_engine_check
     logic answer_untaken;
 
     assign answer_untaken = answer && 32'(answer_slot) == t &&
-        (flight_q[t] & ~taken_now[t] & (core_vec_t'(1) << answer_core)) != '0;
+        (((flight_q[t] & ~taken_now[t]) | (sent_now[t] & ~sent_q[t])) &
+         (core_vec_t'(1) << answer_core)) != '0;
 
 `ifdef FORMAL
     AnswerAfterTake :
