@@ -699,34 +699,68 @@ async def test_range_step_waits_for_victim_write(dut):
 
 @cocotb.test()
 async def test_victim_snoop_timeout_logged(dut):
-    """Core 5 holds its SNP ready low on a victim's SnpInvalidate. The wait counts from the
-    queued snoop, the log names the victim line and the miss's opcode, and the late answer is
-    dropped and counted."""
+    """Core 5 holds its SNP ready low on a victim's SnpInvalidate for three timeouts, in which
+    nothing may be logged, and then takes the snoop and keeps its answer back. The wait counts
+    from the take, the log names the victim line and the miss's opcode, and the answer, sent
+    after the timeout, is dropped and counted."""
     env = await setup(dut, latency=40)
     await env.set_all_modes(masks=True)
     await env.set_way_mask(0, 0x0001)
-    await env.apb.write(regs.TIMEOUT, 100)
+    timeout = 100
+    await env.apb.write(regs.TIMEOUT, timeout)
     await env.cycles(regs.CONFIG_DELAY + 4)
     victim, line = env.lines_in_set(3, 77, 2)
-    await env.cores[5].request(Op.READ_SHARED, victim)
-    assert env.cores[5].state(victim) != Priv.I
+    holder = env.cores[5]
+    await holder.request(Op.READ_SHARED, victim)
+    assert holder.state(victim) != Priv.I
 
-    env.cores[5].snp_held = True
+    held = {}
+    plain_on_snp = holder.on_snp
+
+    def keep_answer(fields):
+        plain_on_snp(fields)
+        if fields["line_addr"] == victim and "taken" not in held:
+            held["taken"] = env.cycle
+            held["answer"] = next(entry for entry in holder.pending_snoops if entry[1] == victim)
+            holder.pending_snoops.remove(held["answer"])
+
+    holder.on_snp = keep_answer
+    holder.snp_held = True
     start = env.cycle
-    miss = await env.io.request(Op.READ_ONCE, line)
-    waited = miss.done_cycle - start
-    env.report("cycles of the ReadOnce whose victim snoop was never taken", waited)
-    await env.until(start + 300)
+    miss = env.io.issue(Op.READ_ONCE, line)
+    await env.until(start + 3 * timeout)
+    status = await env.apb.read(regs.ERR_STATUS)
+    assert not status & ERR_VALID, \
+        f"RegErrStatus {status:#x} before core 5 had taken the victim's snoop"
+
+    holder.snp_held = False
+    while "taken" not in held:
+        await env.cycles(1)
+    taken = held["taken"]
+    logged_at = None
+    while logged_at is None and env.cycle < taken + timeout + 40:
+        if (await env.apb.read(regs.ERR_STATUS)) & ERR_VALID:
+            logged_at = env.cycle
+    env.report("cycles from the victim's snoop taken to its timeout seen",
+               logged_at - taken if logged_at is not None else "never")
+    await miss.done.wait()
+    waited = miss.done_cycle - taken
+    env.report("cycles of the ReadOnce after the victim snoop was taken", waited)
     status, info, logged = await read_log(env)
     fields = info_fields(info)
     drops = await env.apb.read(regs.ERR_DROP_COUNT)
 
-    env.cores[5].snp_held = False
+    # the answer comes late
+    holder.on_snp = plain_on_snp
+    srsp, beats = held["answer"][2], held["answer"][3]
+    holder.srsp_queue.append((srsp, beats) if beats else srsp)
     await env.quiesce()
     await env.cycles(20)
     late_status = await env.apb.read(regs.ERR_STATUS)
     late_drops = await env.apb.read(regs.ERR_DROP_COUNT)
-    assert miss.err == Err.NONE and waited < 100 + 400, (miss.err, waited)
+    assert logged_at is not None and logged_at >= taken + timeout, \
+        f"timeout seen in cycle {logged_at}, the snoop was taken in cycle {taken}"
+    assert miss.err == Err.NONE and waited < timeout + 400, (miss.err, waited)
     assert status == ERR_VALID | KIND_TIMEOUT << 4 and logged == victim \
         and fields == dict(slice=3, agent=5, opcode=int(Op.READ_ONCE)), \
         f"log {status:#x} {fields} line {logged:#x}, expected the victim {victim:#x}"

@@ -14,6 +14,8 @@ DATA_ARRAY_WAIT = 32
 WRITEBACK_ENTRIES = 40
 # REQ in and RDAT out through the router, which the bounds below do not count
 ROUTER_TRANSIT = 32
+# Due cycle of an answer a core keeps back until the test releases it
+NEVER = 10**9
 
 
 async def set_timeout(env, cycles):
@@ -119,12 +121,18 @@ async def test_stash_comp_held_by_io_ready(dut):
 
 @cocotb.test()
 async def test_stash_after_timed_out_snoop(dut):
-    """Design review T2: core 3 still owes its SnpInvalidate answer when the stash is offered."""
+    """Design review T2: core 3 still owes its SnpInvalidate answer when the stash is offered.
+
+    Core 3 takes the snoop at once and keeps its answer past the timeout, sending it when the
+    I/O agent has its Comp or 30 cycles later. The slice must not ask core 3 for anything
+    under that handle before the answer is in.
+    """
     env = await setup(dut, seed=72)
     timeout = 100
     await set_timeout(env, timeout)
     target = env.cores[3]
     target.stash_accept = 1.0
+    target.snoop_delay = (0, 0)
     snoops = record_snoops(env, 3)
     answers = []
 
@@ -133,9 +141,25 @@ async def test_stash_after_timed_out_snoop(dut):
             answers.append((env.cycle, fields["slice"], fields["handle"]))
 
     target.listeners.append(hear_answer)
+    plain_on_snp = target.on_snp
+    held = {}
 
-    # With no delay core 3 answers the late snoop at once and accepts the offer behind it.
-    # With a delay the offer arrives while the answer is still owed, and core 3 declines.
+    # The answer stays in core 3's own queue, so core 3 still declines an offer of the line
+    # while it owes it (rule 8)
+    def keep_answer(fields):
+        plain_on_snp(fields)
+        if fields["kind"] == SnpKind.INVALIDATE and fields["line_addr"] == held.get("line"):
+            for position, entry in enumerate(target.pending_snoops):
+                if entry[1] == held["line"]:
+                    target.pending_snoops[position] = (NEVER,) + entry[1:]
+                    held["taken"] = env.cycle
+
+    def release(cycle):
+        for position, entry in enumerate(target.pending_snoops):
+            if entry[0] == NEVER and entry[1] == held["line"]:
+                target.pending_snoops[position] = (cycle,) + entry[1:]
+
+    target.on_snp = keep_answer
     for round_index, delay in enumerate((0, 30)):
         line = env.lines_in_set(1, 140 + round_index, 1)[0]
         for core in (3, 6):
@@ -143,27 +167,27 @@ async def test_stash_after_timed_out_snoop(dut):
         await env.quiesce()
         snoops.clear()
         answers.clear()
+        held.clear()
+        held["line"] = line
 
-        target.snoop_delay = (delay, delay)
-        target.ready_probability = 0.0
         stash = await env.io.request(Op.WRITE_STASH, line, stash_target=3)
         assert stash.err == Err.NONE, f"WriteStash answered {Err(stash.err).name}"
-        assert not snoops, "core 3 took a snoop with SNP ready low"
-
-        # core 3 now takes the timed-out SnpInvalidate and whatever follows it
-        await env.cycles(20)
-        target.ready_probability = 1.0
+        invalidates = [entry for entry in snoops if entry[1] == SnpKind.INVALIDATE]
+        assert invalidates and "taken" in held, "core 3 never took the stash's SnpInvalidate"
+        assert stash.done_cycle >= invalidates[0][0] + timeout, \
+            (f"delay {delay}: the Comp came {stash.done_cycle - invalidates[0][0]} cycles after "
+             f"core 3 took the snoop, timeout {timeout}")
+        release(env.cycle + delay)
         await env.until(stash.issue_cycle + hold_bound(env, timeout))
         for cycle, kind, _, slice_index, handle in snoops:
             env.log.info("core 3 took %s slice %d handle %#x in cycle %d", kind.name,
                          slice_index, handle, cycle)
-        invalidates = [entry for entry in snoops if entry[1] == SnpKind.INVALIDATE]
-        assert invalidates, "core 3 never received the SnpInvalidate of the stash"
         _, _, _, owed_slice, owed_handle = invalidates[0]
         answered = [cycle for cycle, slice_index, handle in answers
                     if (slice_index, handle) == (owed_slice, owed_handle)]
+        assert answered, f"delay {delay}: core 3's late answer was not sent"
         reused = [entry for entry in snoops[1:] if (entry[3], entry[4]) == (owed_slice, owed_handle)
-                  and (not answered or entry[0] <= answered[0])]
+                  and entry[0] <= answered[0]]
         assert not reused, (f"delay {delay}: {reused[0][1].name} sent to core 3 under slice "
                             f"{owed_slice} handle {owed_handle:#x} before its late answer")
         assert line not in target.stash_offers.values(), \
@@ -187,6 +211,7 @@ async def test_stash_after_timed_out_snoop(dut):
         once = await env.io.request(Op.READ_ONCE, line)
         assert once.data == stash.writeback_data, "the stash was lost"
         await env.quiesce()
+    target.on_snp = plain_on_snp
 
 
 @cocotb.test()
@@ -655,14 +680,15 @@ async def test_stash_stale_offer_to_holder(dut):
 
 
 @cocotb.test()
-async def test_snoops_timed_out_in_the_slice_owe_nothing(dut):
-    """Snoops that time out before they leave the slice leave every tracker free for reuse.
+async def test_snoops_held_in_the_slice_wait_for_the_take(dut):
+    """Snoops held inside the slice by SNP ready low never time out, and once they time out
+    after their take and get their late answers, every tracker is free again.
 
     Core 5 holds SNP ready low while 46 CleanInvalid snoop it, so most of the SnpInvalidates
-    time out inside the slice. This checks the fix that owes nothing for such a snoop. On the
-    design before that fix (the RTL of the fix commit's parent with this testbench) the test
-    failed: the slice kept those trackers out of use, and far fewer than 46 misses went to
-    memory at once afterwards.
+    wait inside the slice. No CleanInvalid may finish and nothing may be logged while the hold
+    lasts. Core 5 then takes every snoop and answers each one after the timeout, so each
+    CleanInvalid ends no sooner than the timeout after its own snoop was taken. Once the late
+    answers are in, every request tracker of the slice takes a miss at once.
     """
     env = await setup(dut, seed=80)
     timeout = 32
@@ -684,27 +710,34 @@ async def test_snoops_timed_out_in_the_slice_owe_nothing(dut):
     stalled.snp_held = True
     cleans = [cleaners[index % len(cleaners)].issue(Op.CLEAN_INVALID, line)
               for index, line in enumerate(held)]
+    await env.cycles(8 * timeout)
+    early = [txn.describe() for txn in cleans if txn.done.is_set()]
+    assert not early, f"finished while core 5 held its snoops: {early[:4]}"
+    status, agent, opcode = await read_log(env)
+    assert not status & 1, \
+        f"error status {status:#x} agent {agent} before core 5 took any snoop"
+
+    # every answer comes three timeouts after its snoop was taken
+    stalled.snoop_delay = (3 * timeout, 3 * timeout)
+    stalled.snp_held = False
     bound = retirement_bound(env, timeout)
     finished = await wait_until(env, lambda: all(txn.done.is_set() for txn in cleans),
                                 env.cycle + bound)
-    assert finished, f"CleanInvalids not answered within R = {bound} cycles"
+    assert finished, f"CleanInvalids not answered within R = {bound} cycles of the release"
     assert all(txn.err == Err.NONE for txn in cleans), [Err(txn.err).name for txn in cleans]
+    taken = {entry[2]: entry[0] for entry in snoops if entry[1] == SnpKind.INVALIDATE}
+    env.report("SnpInvalidates that reached core 5 after the hold", len(taken))
+    assert sorted(taken) == sorted(held), \
+        f"{len(taken)} of {requests} snoops reached core 5, every one must"
+    soon = [txn.describe() for txn in cleans if txn.done_cycle < taken[txn.line] + timeout]
+    assert not soon, f"finished within the timeout of the snoop's take: {soon[:4]}"
     status, agent, opcode = await read_log(env)
     assert status & 1 and (status >> 4) & 0xF == KIND_TIMEOUT and agent == 5, \
         f"error status {status:#x} agent {agent}, expected a timeout of core 5"
-    await env.apb.write(regs.ERR_STATUS, 1)
 
-    # Only snoops that had left the slice reach core 5 now. The cache took core 5 as answering
-    # I for the others, so its copies of those lines are dead and we drop them.
-    stalled.snp_held = False
-    await env.cycles(4 * timeout)
+    # the late answers are dropped, and then the trackers owe nothing
     await env.quiesce()
-    reached = {entry[2] for entry in snoops}
-    env.report("SnpInvalidates that reached core 5 after the timeouts", len(reached))
-    assert len(reached) < requests // 2, \
-        f"{len(reached)} of {requests} snoops left the slice: the case needs snoops held inside it"
-    for line in held:
-        stalled.lines.pop(line, None)
+    stalled.snoop_delay = (0, 8)
     await env.apb.write(regs.ERR_STATUS, 1)
 
     # every request tracker takes a miss again, all of them at once
