@@ -158,8 +158,8 @@ module smn_snoop_engine_check
         if (open_q[t] && kind_q[t] == SnpStash && (taken_now[t] & flight_q[t]) != '0) begin
           age_q[t] <= '0;
         end
-        // Other snoops wait until every core has taken its snoop
-        if (open_q[t] && kind_q[t] != SnpStash && (cores_q[t] & ~took_now[t]) != '0) begin
+        // Other snoops wait from the cycle the last core takes its snoop
+        if (open_q[t] && kind_q[t] != SnpStash && (cores_q[t] & ~took_q[t]) != '0) begin
           age_q[t] <= '0;
         end
         if (timeout_i > limit_q[t]) begin

@@ -148,6 +148,7 @@ module smn_tracker_entry_formal
       .stash_finished_i   (stash_finished_i),
       .stash_timed_out_i  (stash_timed_out_i),
       .stash_owed_i       (stash_owed_i),
+      .stash_taken_i      (1'b0),
       .stash_waiting_i    (1'b0),
       .stash_expired_o    (stash_expired),
       .mem_request_o      (mem_request),

@@ -52,7 +52,8 @@ module smn_stash
     input  rdat_taken_t [NumAgents-1:0] rdat_taken_i,
     output logic        [ TRACKERS-1:0] take_wait_o,
 
-    // CompAck wait, timed by the tracker entry
+    // CompAck wait, timed by the tracker entry from the take of the data
+    output logic [TRACKERS-1:0] ack_taken_o,
     output logic [TRACKERS-1:0] ack_waiting_o,
     input  logic [TRACKERS-1:0] ack_expired_i,
 
@@ -162,8 +163,9 @@ module smn_stash
         && (rdat_taken_i[offer_i[t].target].tracker == Self);
     assign ack_open[t] = offer_valid_i[t] && flags.accepted && flags.data_queued
         && !flags.ack_done && !flags.timed_out;
-    assign ack_waiting_o[t] = ack_open[t] && (flags.data_taken || data_take);
-    assign take_wait_o[t] = ack_open[t] && !flags.data_taken && !data_take;
+    assign ack_taken_o[t] = ack_open[t] && !flags.data_taken && data_take;
+    assign ack_waiting_o[t] = ack_open[t] && flags.data_taken;
+    assign take_wait_o[t] = ack_open[t] && !flags.data_taken;
     assign expired = ack_open[t] && ack_expired_i[t];
 
     assign finished_o[t] = flags.answered

@@ -187,6 +187,7 @@ module smn_tracker
   logic           [TRACKERS-1:0]      stash_write_done;
   logic           [TRACKERS-1:0]      stash_data_queued;
   logic           [TRACKERS-1:0]      stash_late_accept;
+  logic           [TRACKERS-1:0]      stash_ack_taken;
   logic           [TRACKERS-1:0]      stash_ack_waiting;
   logic           [TRACKERS-1:0]      stash_ack_expired;
   logic                               stash_ack_expected;
@@ -241,6 +242,23 @@ module smn_tracker
   logic                               linebuf_beat_q;
   logic                               linebuf_error_q;
   beat_t                              linebuf_wdata_q;
+
+  // Handshake reports padded to every agent ID, so that a read by a
+  // tracker's agent never passes the last agent
+  localparam int unsigned AgentSlots = 1 << AgentW;
+
+  taken_t      [AgentSlots-1:0] rsp_taken_at;
+  rdat_taken_t [AgentSlots-1:0] rdat_taken_at;
+
+  for (genvar a = 0; a < AgentSlots; a++) begin : g_taken_view
+    if (a < NumAgents) begin : g_live
+      assign rsp_taken_at[a]  = rsp_taken_i[a];
+      assign rdat_taken_at[a] = rdat_taken_i[a];
+    end else begin : g_pad
+      assign rsp_taken_at[a]  = '0;
+      assign rdat_taken_at[a] = '0;
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Trackers
@@ -306,6 +324,7 @@ module smn_tracker
         .stash_finished_i   (stash_finished[t]),
         .stash_timed_out_i  (stash_timed_out[t]),
         .stash_owed_i       (stash_owed[t]),
+        .stash_taken_i      (stash_ack_taken[t]),
         .stash_waiting_i    (stash_ack_waiting[t]),
         .stash_expired_o    (stash_ack_expired[t]),
         .mem_request_o      (mem_request[t]),
@@ -332,8 +351,8 @@ module smn_tracker
         .ack_open_o         (ack_open[t]),
         .ack_agent_o        (ack_agent[t]),
         .ack_i              (ack[t]),
-        .rsp_taken_i        (rsp_taken_i[agent[t]]),
-        .rdat_taken_i       (rdat_taken_i[agent[t]]),
+        .rsp_taken_i        (rsp_taken_at[agent[t]]),
+        .rdat_taken_i       (rdat_taken_at[agent[t]]),
         .take_wait_o        (take_wait[t]),
         .held_i             (held[t]),
         .slice_held_i       (slice_held),
@@ -397,6 +416,7 @@ module smn_tracker
       .data_queued_i    (stash_data_queued),
       .rdat_taken_i     (rdat_taken_i),
       .take_wait_o      (stash_take_wait),
+      .ack_taken_o      (stash_ack_taken),
       .ack_waiting_o    (stash_ack_waiting),
       .ack_expired_i    (stash_ack_expired),
       .srsp_valid_i     (srsp_valid_i),

@@ -66,7 +66,9 @@ module smn_tracker_entry
     input  logic         stash_timed_out_i,
     input  logic         stash_owed_i,
 
-    // The stash CompAck wait runs on our timer, which is idle by then
+    // The stash CompAck wait runs on our timer, which is idle by then, from
+    // the cycle the target's take is reported
+    input  logic stash_taken_i,
     input  logic stash_waiting_i,
     output logic stash_expired_o,
 
@@ -247,7 +249,6 @@ module smn_tracker_entry
   logic comp_needed;
   logic waiting;
   logic done;
-  logic message_taken;
 
   smn_tracker_sequence #(
       .SLICE_INDEX(SLICE_INDEX),
@@ -263,7 +264,7 @@ module smn_tracker_entry
       .beats_i             (beats_q),
       .operand_i           (operand_q),
       .linebuf_error_i     (linebuf_error_q),
-      .message_taken_i     (message_taken),
+      .message_taken_i     (flags_q.message_taken),
       .in_flow_i           (in_flow),
       .rsp_window_i        (state_q inside {StFlow, StRelease, StDrain}),
       .stash_finished_i    (stash_finished_i),
@@ -421,9 +422,8 @@ module smn_tracker_entry
   assign rdat_take = rdat_taken_i.valid && !rdat_taken_i.stash
       && (rdat_taken_i.tracker == tracker_id_t'(INDEX)) && (rdat_taken_i.txn_id == request.txn_id);
   assign take_now = in_flow && ((rsp_asks && rsp_take) || (data_asks && rdat_take));
-  assign message_taken = flags_q.message_taken || take_now;
 
-  assign take_wait_o = (ack_open_o || |wdat_open_o) && !message_taken;
+  assign take_wait_o = (ack_open_o || |wdat_open_o) && !flags_q.message_taken;
 
   // ---------------------------------------------------------------------
   // Progress
@@ -659,6 +659,11 @@ module smn_tracker_entry
         victim_wb_id_q <= wb_granted_id_i;
       end
       timer_q <= (waiting || stash_waiting_i) ? timer_q + 16'd1 : '0;
+      // The take is reported a cycle after the handshake, so a wait starts
+      // at 1 to count the cycle of the register
+      if (take_now || stash_taken_i) begin
+        timer_q <= 16'd1;
+      end
     end
   end
 

@@ -27,8 +27,7 @@ module smn_tracker_sequence
     input logic                    operand_i,
     input logic                    linebuf_error_i,
 
-    // The agent took the message that asks for its answer, this cycle or
-    // earlier
+    // The agent took the message that asks for its answer
     input logic message_taken_i,
 
     // Lifecycle: running the flow, or still allowed to send its RSP

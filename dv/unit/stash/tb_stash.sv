@@ -1,6 +1,7 @@
 // Stash unit alone: random offers on every slot, accepted, declined, skipped
-// for a target that still owes the slot an answer, CompAcks that come on
-// time, late, from the wrong core or never, and accepts after a timeout
+// for a target that still owes the slot an answer, stash data that the
+// target takes at once or long after, CompAcks that come on time, late, from
+// the wrong core or never, and accepts after a timeout
 
 module tb_stash;
   import smn_pkg::*;
@@ -38,6 +39,9 @@ module tb_stash;
   logic           [     TRACKERS-1:0]   write_done;
   logic           [     TRACKERS-1:0]   data_queued;
   logic           [     TRACKERS-1:0]   late_accept;
+  rdat_taken_t    [    NumAgents-1:0]   rdat_taken;
+  logic           [     TRACKERS-1:0]   take_wait;
+  logic           [     TRACKERS-1:0]   ack_taken;
   logic           [     TRACKERS-1:0]   ack_waiting;
   logic           [     TRACKERS-1:0]   ack_expired;
   logic                                 srsp_valid;
@@ -69,6 +73,9 @@ module tb_stash;
       .write_open_o     (write_open),
       .write_done_i     (write_done),
       .data_queued_i    (data_queued),
+      .rdat_taken_i     (rdat_taken),
+      .take_wait_o      (take_wait),
+      .ack_taken_o      (ack_taken),
       .ack_waiting_o    (ack_waiting),
       .ack_expired_i    (ack_expired),
       .srsp_valid_i     (srsp_valid),
@@ -112,6 +119,10 @@ module tb_stash;
   longint      data_due    [TRACKERS];
   bit          queued      [TRACKERS];
   longint      queue_due   [TRACKERS];
+  longint      queued_at   [TRACKERS];
+  bit          taken       [TRACKERS];
+  bit          take_now    [TRACKERS];
+  longint      take_due    [TRACKERS];
   bit          acked       [TRACKERS];
   bit          gave_up     [TRACKERS];
   int          ack_delay   [TRACKERS];
@@ -145,6 +156,7 @@ module tb_stash;
   int unsigned late_acks;
   int unsigned stray_acks;
   int unsigned late_accepts;
+  int unsigned late_takes;
 
   function automatic slice_srsp_t make_ack(int unsigned slot, core_id_t core);
     slice_srsp_t s;
@@ -204,14 +216,22 @@ module tb_stash;
       fail($sformatf("slot %0d: owed %0b, expected CompAck %0b, late answer %s", t, owed[t],
                      debt[t], late_state[t].name()));
     end
-    if (ack_waiting[t] != ack_open(t)) begin
-      fail($sformatf("slot %0d: CompAck wait %0b, expected %0b", t, ack_waiting[t], ack_open(t)));
+    if (ack_waiting[t] != (ack_open(t) && taken[t])) begin
+      fail($sformatf("slot %0d: CompAck wait %0b, expected %0b", t, ack_waiting[t],
+                     ack_open(t) && taken[t]));
+    end
+    if (ack_taken[t] != (ack_open(t) && !taken[t] && take_now[t])) begin
+      fail($sformatf("slot %0d: take of the data reported %0b", t, ack_taken[t]));
+    end
+    if (take_wait[t] != (ack_open(t) && !taken[t])) begin
+      fail($sformatf("slot %0d: wait for the take %0b", t, take_wait[t]));
     end
   endfunction
 
-  // The wait for the CompAck is open from the cycle after beat 0 of the line
-  // is queued until the CompAck or the timeout. It may last TIMEOUT cycles;
-  // in the one after, the tracker's timer expires it and the offer gives up.
+  // A CompAck is taken from the cycle after beat 0 of the line is queued
+  // until the CompAck or the timeout. The wait for it starts when the target
+  // takes the last beat. It may last TIMEOUT cycles; in the one after, the
+  // tracker's timer expires it and the offer gives up.
   function automatic bit ack_open(int unsigned t);
     return offer_valid[t] && accepted[t] && queued[t] && !acked[t] && !gave_up[t];
   endfunction
@@ -257,6 +277,7 @@ module tb_stash;
         data_sent[t] = 1'b0;
         data_done[t] = 1'b0;
         queued[t] = 1'b0;
+        taken[t] = 1'b0;
         acked[t] = 1'b0;
         gave_up[t] = 1'b0;
         open_cycles[t] = 0;
@@ -292,9 +313,29 @@ module tb_stash;
     end
     #1;
 
-    // The tracker's timer, modelled by the open cycles
+    // The target takes the last beat of the stash data, at most one line per
+    // core and cycle. Takes of other lines of the core, with stash clear, and
+    // of other slices' trackers never count.
+    rdat_taken = '0;
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      ack_expired[t] = ack_open(t) && open_cycles[t] >= longint'(TIMEOUT);
+      take_now[t] = 1'b0;
+      if (ack_open(t) && !taken[t] && cycle >= take_due[t]
+          && !rdat_taken[offer[t].target].valid) begin
+        rdat_taken[offer[t].target] = '{valid: 1'b1, stash: 1'b1, txn_id: '0,
+                                        tracker: tracker_id_t'(t)};
+        take_now[t] = 1'b1;
+      end
+    end
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      if (!rdat_taken[a].valid && $urandom_range(7) == 0) begin
+        rdat_taken[a] = '{valid: 1'b1, stash: 1'b0, txn_id: txn_id_t'($urandom),
+                          tracker: tracker_id_t'($urandom_range(TRACKERS - 1))};
+      end
+    end
+
+    // The tracker's timer, modelled by the cycles of the wait
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      ack_expired[t] = ack_open(t) && taken[t] && open_cycles[t] >= longint'(TIMEOUT);
     end
     #1;
 
@@ -338,7 +379,8 @@ module tb_stash;
       if (late_slot < 0 && late_state[t] == LatePlanned && cycle >= late_accept_due[t]) begin
         late_slot = t;
       end
-      if (ack_slot < 0 && ack_open(t) && ack_delay[t] >= 0 && open_cycles[t] >= ack_delay[t]) begin
+      if (ack_slot < 0 && ack_open(t) && taken[t] && ack_delay[t] >= 0
+          && open_cycles[t] >= ack_delay[t]) begin
         ack_slot = t;
       end
       if (ack_slot < 0 && debt[t] && cycle >= late_due[t]) begin
@@ -397,8 +439,12 @@ module tb_stash;
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       bit was_open;
       bit ack_now;
-      was_open = ack_open(t);
+      was_open = ack_open(t) && (taken[t] || take_now[t]);
       ack_now = 1'b0;
+      if (take_now[t]) begin
+        taken[t] = 1'b1;
+        if (cycle - queued_at[t] > longint'(TIMEOUT)) late_takes++;
+      end
       if (snoop_issued[t]) begin
         state[t] = SlotAnswer;
         due[t] = cycle + $urandom_range(1, 30);
@@ -438,6 +484,9 @@ module tb_stash;
         late_queued[t] = 1'b1;
       end else if (data_queued[t]) begin
         queued[t] = 1'b1;
+        queued_at[t] = cycle;
+        take_due[t] = cycle + ($urandom_range(3) == 0 ? $urandom_range(TIMEOUT, 3 * TIMEOUT)
+                                                       : $urandom_range(0, 3));
       end
       if (late_state[t] == LateSent && late_done[t] && late_queued[t]) begin
         late_state[t] = LateNone;
@@ -560,6 +609,8 @@ module tb_stash;
     late_acks = 0;
     stray_acks = 0;
     late_accepts = 0;
+    late_takes = 0;
+    rdat_taken = '0;
     offer_valid = '0;
     offer = '0;
     snoop_issued = '0;
@@ -599,10 +650,11 @@ module tb_stash;
       fail("offers still running at the end");
     end
     if (accepts == 0 || declines == 0 || acks_on_time == 0 || timeouts_seen == 0 || late_acks == 0
-        || stray_acks == 0 || skips == 0 || others_owed == 0 || late_accepts == 0) begin
-      fail($sformatf("a case never happened: %0d accepts, %0d declines, %0d CompAcks, %0d timeouts, %0d late, %0d stray, %0d skipped, %0d with others owed, %0d late accepts",
+        || stray_acks == 0 || skips == 0 || others_owed == 0 || late_accepts == 0
+        || late_takes == 0) begin
+      fail($sformatf("a case never happened: %0d accepts, %0d declines, %0d CompAcks, %0d timeouts, %0d late, %0d stray, %0d skipped, %0d with others owed, %0d late accepts, %0d data taken after the timeout",
                      accepts, declines, acks_on_time, timeouts_seen, late_acks, stray_acks, skips,
-                     others_owed, late_accepts));
+                     others_owed, late_accepts, late_takes));
     end
 
     if (errors == 0) begin
