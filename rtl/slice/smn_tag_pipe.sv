@@ -581,7 +581,12 @@ module smn_tag_pipe
   );
 
   // New row
-  row_t t4_new_row;
+  row_t  t4_new_row;
+  rrpv_t t4_hit_rrpv;
+
+  // Only CleanShared and CleanInvalid hits keep their RRPV
+  assign t4_hit_rrpv = t4_pass_q.opcode inside {OpCleanShared, OpCleanInvalid} ?
+      t4_row_q[t4_hit_way_q].rrpv : '0;
 
   always_comb begin
     t4_new_row = t4_row_q;
@@ -597,9 +602,10 @@ module smn_tag_pipe
 
     end else if (t4_hit_done) begin
       if (t4_action_q.write_way) begin
-        t4_new_row[t4_hit_way_q] = from_dir(t4_action_q.new_entry, t4_row_q[t4_hit_way_q].tag, '0);
+        t4_new_row[t4_hit_way_q] =
+            from_dir(t4_action_q.new_entry, t4_row_q[t4_hit_way_q].tag, t4_hit_rrpv);
       end else begin
-        t4_new_row[t4_hit_way_q].rrpv = '0;
+        t4_new_row[t4_hit_way_q].rrpv = t4_hit_rrpv;
       end
 
     end

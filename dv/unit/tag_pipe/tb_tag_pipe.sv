@@ -188,6 +188,7 @@ module tb_tag_pipe
   int unsigned              cover_uncorr_event;
   int unsigned              cover_err_tag;
   int unsigned              cover_hit_beside_error;
+  int unsigned              cover_clean_keeps_rrpv;
   int unsigned              cover_data_read;
   int unsigned              cover_cross_core;
   int unsigned              cover_shield_broken;
@@ -369,6 +370,13 @@ module tb_tag_pipe
             d.entry.state = 2'(LlcDirty);
             d.entry.cv = others;
             d.entry.ov = 0;
+          end
+        end
+        // The tracker writes a clean's final state, only the owner goes at once
+        OpCleanShared: begin
+          if (hit && e.ov) begin
+            d.write_way = 1;
+            d.entry.ov  = 0;
           end
         end
         default: ;
@@ -606,10 +614,12 @@ module tb_tag_pipe
       else if (roll < read_weight * 3 / 4) p.opcode = OpReadUnique;
       else if (roll < read_weight) p.opcode = OpReadOnce;
       else if (roll < read_weight + (100 - read_weight) / 3) p.opcode = OpEvictClean;
-      else if (roll < 98) p.opcode = OpWriteBackDirty;
-      else p.opcode = OpCleanUnique;
-      // Atomic, WriteStash and the cleans are decided by rules this model
-      // does not hold; the directory decision's own bench covers them
+      else if (roll < 94) p.opcode = OpWriteBackDirty;
+      else if (roll < 96) p.opcode = OpCleanUnique;
+      else if (roll < 98) p.opcode = OpCleanShared;
+      else p.opcode = OpCleanInvalid;
+      // Atomic and WriteStash are decided by rules this model does not
+      // hold; the directory decision's own bench covers them
     end
     return p;
   endfunction
@@ -821,9 +831,12 @@ module tb_tag_pipe
             way = hit_way;
             if (d.write_way) new_row[way] = d.entry;
             new_row[way].tag   = row[way].tag;
-            new_row[way].rrpv  = 0;
+            new_row[way].rrpv  = (p.opcode inside {OpCleanShared, OpCleanInvalid}) ?
+                row[way].rrpv : 2'd0;
             data_read_expected = d.read_array;
             if (set_error) cover_hit_beside_error++;
+            if (p.opcode inside {OpCleanShared, OpCleanInvalid} && row[way].rrpv != 0)
+              cover_clean_keeps_rrpv++;
           end else if (d.allocate) begin
             c = choose(set, p.agent, p.cls, p.opcode, a.way_locked, r.cfg);
             if (!c.any) begin
@@ -1478,6 +1491,7 @@ module tb_tag_pipe
     require("uncorrectable events", cover_uncorr_event);
     require("ErrTag misses", cover_err_tag);
     require("hits beside a bad way", cover_hit_beside_error);
+    require("clean hits on a nonzero RRPV", cover_clean_keeps_rrpv);
     require("hit data reads", cover_data_read);
     require("cross-core victims", cover_cross_core);
     require("seed loads in traffic", cover_seed_in_traffic);
