@@ -2289,7 +2289,13 @@ Error log and injection
 The error log keeps the first error. While ``VALID`` is set, a further error
 sets ``OVERFLOW`` and is otherwise dropped. When errors from several slices
 arrive in one cycle with ``VALID`` clear, the one from the lowest-numbered
-slice is logged and ``OVERFLOW`` is set. Writing 1 to ``VALID`` clears it and
+slice is logged and ``OVERFLOW`` is set. A WDAT or SRSP beat whose slice field
+names no slice is logged with that field in ``SLICE`` and ranks after the
+errors of every slice. Such a beat is dropped when it reaches the head of its
+port's queue, and every port can drop one in the same cycle. Among the beats
+dropped in one cycle (for example beats sent in one cycle to idle ports),
+WDAT ranks before SRSP and then the lower agent first, and the others are
+counted at once. Writing 1 to ``VALID`` clears it and
 ``OVERFLOW``, and an error that arrives in the cycle of the clear is logged.
 A clear leaves ``KIND`` and the information registers as they were, so they
 read the last logged error until the next one is logged, and ``KIND`` does

@@ -820,6 +820,17 @@ cycle for the split between trackers and snoop engine. That costs WDAT and
 SRSP one cycle and no throughput, since the slice takes one of each every
 cycle.
 
+In a build of fewer than 16 slices a beat can name a slice that does not
+exist. Its head is dropped at once, which frees the port's place and returns
+its credit as a delivery would, so the agent's later beats keep moving. Every
+port of both networks can drop a head in the same cycle, up to 33 in the
+LLC. We report them to the monitor from a register in the next cycle, as one
+``route_error_t``: the agent and slice field of the first drop, WDAT before
+SRSP and then by agent, and the number of the others. The monitor can log
+only one error a cycle and counts the rest in any case, so the others need
+no fields, and no drop has to wait for the report. With 16 slices no drop
+can happen and synthesis removes the logic.
+
 RDAT
 ----
 
@@ -967,10 +978,12 @@ Each slice passes its units' error events through one short queue per unit
 head leaves. An event that finds no room is dropped, and the number dropped
 in a cycle, together with the drops the units report themselves, travels in
 the ``dropped`` field of the next output event, whatever its ``valid`` bit.
-The monitor registers the slice events on entry. The error log keeps the
-first error, taking the lowest slice when several arrive together, and a
-clear in the cycle of a new error leaves the new one logged. Every error the
-log turns away and every dropped event is added to RegErrDropCount. The
+The monitor registers the slice events and the router's drop report on
+entry. The error log keeps the first error, taking the lowest slice when
+several arrive together and the router's drop after every slice, and a clear
+in the cycle of a new error leaves the new one logged. Every error the log
+turns away and every dropped event is added to RegErrDropCount, the router's
+other drops of a cycle included. The
 corrected counts and RegErrDropCount take two stages, a sum over the slices
 and then a saturating add. A software write replaces the count in the second
 stage, and the increment waiting there is lost.

@@ -11,6 +11,7 @@ module smn_monitor_errors_check
     input logic                          clk_i,
     input logic                          rst_ni,
     input error_event_t [NUM_SLICES-1:0] error_event_i,
+    input route_error_t                  route_error_i,
     input logic                          clear_i,
     input logic                          tag_count_write_i,
     input logic                          data_count_write_i,
@@ -47,12 +48,15 @@ module smn_monitor_errors_check
 
   // Events as the log sees them
   error_event_t [NUM_SLICES-1:0] seen_q;
+  route_error_t route_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seen_q <= '0;
+      route_seen_q <= '0;
     end else begin
       seen_q <= error_event_i;
+      route_seen_q <= route_error_i;
     end
   end
 
@@ -63,12 +67,19 @@ module smn_monitor_errors_check
         !error_event_i[s].valid || (error_event_i[s].kind != EvNone
         && error_event_i[s].kind <= EvTimeout));
   end
+
+  // The router names a first drop whenever it counts others
+  RouteOthersWithFirst :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      route_error_i.others == '0 || route_error_i.valid);
 `endif
 
-  // The error to log: the lowest slice with a loggable event
+  // The error to log: the lowest slice with a loggable event, and the
+  // router's first drop after every slice
   logic any, several, capture;
   entry_t expected;
-  logic [5:0] loggable_count, tag_corrected, data_corrected;
+  logic [6:0] loggable_count;
+  logic [5:0] tag_corrected, data_corrected;
   logic [8:0] dropped;
 
   always_comb begin
@@ -111,6 +122,16 @@ module smn_monitor_errors_check
           any = 1'b1;
         end
       end
+    end
+    if (route_seen_q.valid) begin
+      loggable_count += 7'(route_seen_q.others) + 1'b1;
+      several = several || any || route_seen_q.others != '0;
+      if (!any) begin
+        expected.kind  = EvProtocol;
+        expected.slice = route_seen_q.slice;
+        expected.agent = route_seen_q.agent;
+      end
+      any = 1'b1;
     end
     capture = any && (!valid_o || clear_i);
   end
@@ -199,7 +220,8 @@ module smn_monitor_errors_check
 
 `ifdef FORMAL
   // The proof must reach a clear that meets new errors from two slices while the log is full,
-  // an entry kept while another error is dropped, and counts that have moved before any write
+  // an entry kept while another error is dropped, counts that have moved before any write, and
+  // a router drop logged beside others
   ClearMeetsTwo :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       valid_o && overflow_o && clear_i && several && !drop_written_q);
@@ -208,6 +230,9 @@ module smn_monitor_errors_check
   CountsMoved :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       !tag_written_q && !data_written_q && tag_due_q > 1 && data_due_q > 1);
+  RouteDropLogged :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      captured_q && kind_o == EvProtocol && 32'(slice_o) >= NUM_SLICES && overflow_o);
 `endif
 
 endmodule
@@ -219,6 +244,7 @@ bind smn_monitor_errors smn_monitor_errors_check #(
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .error_event_i     (error_event_i),
+    .route_error_i     (route_error_i),
     .clear_i           (clear_i),
     .tag_count_write_i (tag_count_write_i),
     .data_count_write_i(data_count_write_i),

@@ -1,5 +1,5 @@
-// Proof harness of smn_monitor_errors: free events, clears and count writes after one reset
-// cycle
+// Proof harness of smn_monitor_errors: free events, router drops, clears and count writes after
+// one reset cycle
 
 module smn_monitor_errors_formal
   import smn_pkg::*;
@@ -9,6 +9,7 @@ module smn_monitor_errors_formal
     input logic                          clk_i,
     input logic                          rst_ni,
     input error_event_t [NUM_SLICES-1:0] error_event_i,
+    input route_error_t                  route_error_i,
     input logic                          clear_i,
     input logic                          tag_count_write_i,
     input logic                          data_count_write_i,
@@ -40,6 +41,7 @@ module smn_monitor_errors_formal
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .error_event_i     (error_event_i),
+      .route_error_i     (route_error_i),
       .clear_i           (clear_i),
       .tag_count_write_i (tag_count_write_i),
       .data_count_write_i(data_count_write_i),
@@ -66,6 +68,7 @@ module smn_monitor_errors_formal
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .error_event_i     (error_event_i),
+      .route_error_i     (route_error_i),
       .clear_i           (clear_i),
       .tag_count_write_i (tag_count_write_i),
       .data_count_write_i(data_count_write_i),

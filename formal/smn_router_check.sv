@@ -10,27 +10,32 @@ module smn_router_check
     parameter int unsigned NUM_SLICES = 16,
     parameter int unsigned NUM_AGENTS = NumAgents
 ) (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input logic                                 init_done_i,
-    input logic        [        NUM_AGENTS-1:0] req_valid_i,
-    input req_t        [        NUM_AGENTS-1:0] req_i,
-    input logic        [        NUM_AGENTS-1:0] req_credit_o,
-    input logic        [        NUM_AGENTS-1:0] wdat_valid_i,
-    input logic        [        NUM_AGENTS-1:0] wdat_credit_o,
-    input logic        [        NUM_AGENTS-2:0] srsp_valid_i,
-    input logic        [        NUM_AGENTS-2:0] srsp_credit_o,
-    input logic        [        NUM_SLICES-1:0] slice_req_valid_o,
-    input slice_req_t  [        NUM_SLICES-1:0] slice_req_o,
-    input logic        [        NUM_SLICES-1:0] slice_req_ready_i,
-    input logic        [        NUM_SLICES-1:0] slice_wdat_valid_o,
-    input slice_wdat_t [        NUM_SLICES-1:0] slice_wdat_o,
-    input logic        [        NUM_SLICES-1:0] slice_wdat_ready_i,
-    input logic        [        NUM_SLICES-1:0] slice_srsp_valid_o,
-    input slice_srsp_t [        NUM_SLICES-1:0] slice_srsp_o,
-    input logic        [        NUM_SLICES-1:0] slice_srsp_ready_i,
-    input logic                                 pick_i,
-    input logic        [$clog2(NUM_AGENTS)-1:0] pick_agent_i
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  init_done_i,
+    input logic         [        NUM_AGENTS-1:0] req_valid_i,
+    input req_t         [        NUM_AGENTS-1:0] req_i,
+    input logic         [        NUM_AGENTS-1:0] req_credit_o,
+    input logic         [        NUM_AGENTS-1:0] wdat_valid_i,
+    input slice_id_t    [        NUM_AGENTS-1:0] wdat_slice_i,
+    input logic         [        NUM_AGENTS-1:0] wdat_credit_o,
+    input logic         [        NUM_AGENTS-1:0] wdat_drop_i,
+    input logic         [        NUM_AGENTS-2:0] srsp_valid_i,
+    input slice_id_t    [        NUM_AGENTS-2:0] srsp_slice_i,
+    input logic         [        NUM_AGENTS-2:0] srsp_credit_o,
+    input logic         [        NUM_AGENTS-2:0] srsp_drop_i,
+    input route_error_t                          route_error_o,
+    input logic         [        NUM_SLICES-1:0] slice_req_valid_o,
+    input slice_req_t   [        NUM_SLICES-1:0] slice_req_o,
+    input logic         [        NUM_SLICES-1:0] slice_req_ready_i,
+    input logic         [        NUM_SLICES-1:0] slice_wdat_valid_o,
+    input slice_wdat_t  [        NUM_SLICES-1:0] slice_wdat_o,
+    input logic         [        NUM_SLICES-1:0] slice_wdat_ready_i,
+    input logic         [        NUM_SLICES-1:0] slice_srsp_valid_o,
+    input slice_srsp_t  [        NUM_SLICES-1:0] slice_srsp_o,
+    input logic         [        NUM_SLICES-1:0] slice_srsp_ready_i,
+    input logic                                  pick_i,
+    input logic         [$clog2(NUM_AGENTS)-1:0] pick_agent_i
 );
 
   // Messages handed to the slices
@@ -68,7 +73,8 @@ module smn_router_check
       .valid_i         (req_valid_i),
       .credit_i        (req_credit_o),
       .delivered_i     (req_out),
-      .delivered_port_i(req_port)
+      .delivered_port_i(req_port),
+      .dropped_i       ('0)
   );
 
   smn_router_credit_check #(
@@ -84,7 +90,8 @@ module smn_router_check
       .valid_i         (wdat_valid_i),
       .credit_i        (wdat_credit_o),
       .delivered_i     (wdat_out),
-      .delivered_port_i(wdat_port)
+      .delivered_port_i(wdat_port),
+      .dropped_i       (wdat_drop_i)
   );
 
   smn_router_credit_check #(
@@ -100,8 +107,67 @@ module smn_router_check
       .valid_i         (srsp_valid_i),
       .credit_i        (srsp_credit_o),
       .delivered_i     (srsp_out),
-      .delivered_port_i(srsp_port)
+      .delivered_port_i(srsp_port),
+      .dropped_i       (srsp_drop_i)
   );
+
+  // Beats for missing slices. Each one that enters is reported exactly once
+  // to the monitor: never more reports than such beats have entered, and
+  // all of them by the cycle after the WDAT and SRSP ports are empty.
+  localparam int unsigned BeatsW = $clog2(2 * NUM_AGENTS * (WdatCredits + 4)) + 1;
+
+  logic [BeatsW-1:0] beats_in, beats_out, missing_in, reported;
+  logic [BeatsW-1:0] beats_inside_q, missing_inside_q;
+
+  always_comb begin
+    beats_in   = '0;
+    beats_out  = '0;
+    missing_in = '0;
+    for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
+      beats_in += BeatsW'(wdat_valid_i[a]);
+      beats_out += BeatsW'(wdat_drop_i[a]);
+      missing_in += BeatsW'(wdat_valid_i[a] && 32'(wdat_slice_i[a]) >= NUM_SLICES);
+    end
+    for (int unsigned c = 0; c < NUM_AGENTS - 1; c++) begin
+      beats_in += BeatsW'(srsp_valid_i[c]);
+      beats_out += BeatsW'(srsp_drop_i[c]);
+      missing_in += BeatsW'(srsp_valid_i[c] && 32'(srsp_slice_i[c]) >= NUM_SLICES);
+    end
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      beats_out += BeatsW'(wdat_out[s]) + BeatsW'(srsp_out[s]);
+    end
+    reported = BeatsW'(route_error_o.valid) + BeatsW'(route_error_o.others);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beats_inside_q   <= '0;
+      missing_inside_q <= '0;
+    end else begin
+      beats_inside_q   <= beats_inside_q + beats_in - beats_out;
+      missing_inside_q <= missing_inside_q + missing_in - reported;
+    end
+  end
+
+  DropsNotMadeUp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reported <= missing_inside_q);
+  DropsAllReported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beats_inside_q != '0 || missing_inside_q == reported);
+  FirstDropHasOthers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      route_error_o.valid || route_error_o.others == '0);
+
+`ifdef COVER_DROPS
+  // The drop task must reach drops of several ports reported in one cycle,
+  // and a report that empties the router of beats for missing slices
+  DropsTogether :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      route_error_o.valid && route_error_o.others != '0);
+  LastDropReported :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      beats_inside_q == '0 && reported != '0);
+`endif
 
   // Environment rules the proof harness assumes: initialization ends once, and an agent does
   // not reuse a transaction ID while a request that carries it is still in the router
@@ -269,9 +335,14 @@ bind smn_router smn_router_check #(
     .req_i             (req_i),
     .req_credit_o      (req_credit_o),
     .wdat_valid_i      (wdat_valid_i),
+    .wdat_slice_i      (wdat_slice),
     .wdat_credit_o     (wdat_credit_o),
+    .wdat_drop_i       (wdat_drop),
     .srsp_valid_i      (srsp_valid_i),
+    .srsp_slice_i      (srsp_slice),
     .srsp_credit_o     (srsp_credit_o),
+    .srsp_drop_i       (srsp_drop),
+    .route_error_o     (route_error_o),
     .slice_req_valid_o (slice_req_valid_o),
     .slice_req_o       (slice_req_o),
     .slice_req_ready_i (slice_req_ready_i),

@@ -9,13 +9,14 @@ module smn_router_credit_check #(
     localparam int unsigned CountW = $clog2(DEPTH + SLICES + 1) + 1,
     localparam int unsigned IdleW  = $clog2(DEPTH + 4) + 1
 ) (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic                          init_done_i,
-    input logic [ PORTS-1:0]             valid_i,
-    input logic [ PORTS-1:0]             credit_i,
-    input logic [SLICES-1:0]             delivered_i,
-    input logic [SLICES-1:0][PortW-1:0] delivered_port_i
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         init_done_i,
+    input logic [ PORTS-1:0]            valid_i,
+    input logic [ PORTS-1:0]            credit_i,
+    input logic [SLICES-1:0]            delivered_i,
+    input logic [SLICES-1:0][PortW-1:0] delivered_port_i,
+    input logic [ PORTS-1:0]            dropped_i
 );
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
@@ -24,9 +25,9 @@ module smn_router_credit_check #(
     logic [ IdleW-1:0] idle_q;
     logic [CountW-1:0] delivered;
 
-    // Deliveries to the slices this cycle
+    // Deliveries to the slices this cycle, and a beat dropped for a missing slice
     always_comb begin
-      delivered = '0;
+      delivered = CountW'(dropped_i[p]);
       for (int unsigned s = 0; s < SLICES; s++) begin
         if (delivered_i[s] && 32'(delivered_port_i[s]) == p) begin
           delivered = delivered + 1'b1;

@@ -49,17 +49,21 @@ module smn_router_formal
     end
   end
 
-  // Initialization ends once, and messages name one of the slices
+  // Initialization ends once. WDAT and SRSP name one of the slices, except
+  // in the drop tasks, where they may name any slice. The other tasks take
+  // far longer with beats for missing slices, past the CI limit.
   always_comb begin
     if (!started_q) assume (!rst_ni);
     if (rst_ni) begin
       assume (!init_done_q || init_done_i);
+`ifndef MISSING_SLICES
       for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
         assume (32'(wdat_slice_i[a]) < NUM_SLICES);
       end
       for (int unsigned c = 0; c < Cores; c++) begin
         assume (32'(srsp_slice_i[c]) < NUM_SLICES);
       end
+`endif
     end
   end
 
@@ -108,6 +112,7 @@ module smn_router_formal
   slice_wdat_t [NUM_SLICES-1:0] slice_wdat;
   slice_srsp_t [NUM_SLICES-1:0] slice_srsp;
   grant_t [NUM_SLICES-1:0] rdat_grant, rsp_grant, snp_grant;
+  route_error_t route_error;
 
   // An agent never reuses a transaction ID while a request that carries it is outstanding,
   // which covers at least the time the request spends in the router
@@ -247,7 +252,8 @@ module smn_router_formal
       .slice_snp_pending_i  (snp_pending),
       .slice_snp_grant_o    (snp_grant),
       .slice_snp_valid_i    (slice_snp_valid),
-      .slice_snp_i          (slice_snp)
+      .slice_snp_i          (slice_snp),
+      .route_error_o        (route_error)
   );
 
   smn_router_check #(
@@ -261,9 +267,14 @@ module smn_router_formal
       .req_i             (req),
       .req_credit_o      (req_credit),
       .wdat_valid_i      (wdat_valid),
+      .wdat_slice_i      (wdat_slice_i),
       .wdat_credit_o     (wdat_credit),
+      .wdat_drop_i       (u_router.wdat_drop),
       .srsp_valid_i      (srsp_valid),
+      .srsp_slice_i      (srsp_slice_i),
       .srsp_credit_o     (srsp_credit),
+      .srsp_drop_i       (u_router.srsp_drop),
+      .route_error_o     (route_error),
       .slice_req_valid_o (slice_req_valid),
       .slice_req_o       (slice_req),
       .slice_req_ready_i (slice_req_ready_i),

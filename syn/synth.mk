@@ -107,7 +107,7 @@ SYN_INNER_PORTS_router := \
   slice_rdat_pending_i slice_rdat_grant_o slice_rdat_valid_i slice_rdat_i \
   slice_rsp_pending_i slice_rsp_grant_o slice_rsp_valid_i slice_rsp_i \
   slice_snp_pending_i slice_snp_grant_o slice_snp_valid_i slice_snp_i \
-  init_done_i
+  init_done_i route_error_o
 SYN_PORT_FIGURES_router := \
   slice_req_ready_i=470 slice_req_allowance_i=190 slice_rdat_pending_i=250 \
   slice_rdat_valid_i=210 slice_rdat_i=360 slice_rsp_pending_i=190 slice_rsp_valid_i=190 \
@@ -115,7 +115,7 @@ SYN_PORT_FIGURES_router := \
   slice_wdat_ready_i=0 slice_srsp_ready_i=0 slice_req_o=1439 slice_req_valid_o=1439 \
   slice_wdat_o=1489 slice_wdat_valid_o=1489 slice_srsp_o=1489 slice_srsp_valid_o=1489 \
   slice_rsp_grant_o=1519 slice_snp_grant_o=1529 slice_rdat_grant_o=539 \
-  init_done_i=500
+  init_done_i=500 route_error_o=1549
 
 SYN_TOP_monitor    := smn_monitor
 SYN_PARAMS_monitor := NUM_SLICES=16 SETS=2048 TRACKERS=48
@@ -125,10 +125,10 @@ SYN_UNITS_monitor  := \
   errors=u_errors.*
 SYN_INNER_PORTS_monitor := \
   cfg_o inject_o maint_valid_o maint_o maint_ready_i maint_done_i \
-  victim_event_i error_event_i init_done_i
+  victim_event_i error_event_i init_done_i route_error_i
 SYN_PORT_FIGURES_monitor := \
   maint_ready_i=470 maint_done_i=260 victim_event_i=190 error_event_i=190 cfg_o=1299 \
-  inject_o=1299 maint_valid_o=1209 maint_o=1279 init_done_i=500
+  inject_o=1299 maint_valid_o=1209 maint_o=1279 init_done_i=500 route_error_i=190
 
 # The whole LLC. Sixteen full slices do not fit the machine in one run, so
 # each slice is a black box with a timing model written from the slice run,

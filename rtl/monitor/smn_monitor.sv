@@ -44,6 +44,9 @@ module smn_monitor
     input  victim_event_t [NUM_SLICES-1:0] victim_event_i,
     input  error_event_t  [NUM_SLICES-1:0] error_event_i,
 
+    // Router
+    input route_error_t route_error_i,
+
     // Interrupts
     output logic [NumCores-1:0] irq_core_o,
     output logic                irq_error_o
@@ -627,6 +630,7 @@ module smn_monitor
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .error_event_i     (error_event_i),
+      .route_error_i     (route_error_i),
       .clear_i           (write && (target_q == TargetErrStatus) && wdata_q[0]),
       .tag_count_write_i (write && (target_q == TargetTagCount)),
       .data_count_write_i(write && (target_q == TargetDataCount)),

@@ -1,11 +1,11 @@
 // Error log and corrected-error counts
 //
-// Slice error events are registered on entry. The log keeps the first
-// uncorrectable, memory, protocol or timeout error with the fields its kind
-// defines, and further errors only set the overflow flag until software
-// clears the log. Corrected tag and data errors, and the errors that were
-// not logged, are counted over all slices in two stages, a sum over the
-// slices and then a saturating add.
+// Slice error events and the router's dropped beats are registered on
+// entry. The log keeps the first uncorrectable, memory, protocol or timeout
+// error with the fields its kind defines, and further errors only set the
+// overflow flag until software clears the log. Corrected tag and data
+// errors, and the errors that were not logged, are counted over all slices
+// in two stages, a sum over the slices and then a saturating add.
 
 `include "smn_assert.svh"
 
@@ -15,11 +15,12 @@ module smn_monitor_errors
     parameter int unsigned NUM_SLICES = 16,
     localparam int unsigned SliceIdxW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1,
     localparam int unsigned IncW = $clog2(NUM_SLICES + 1),
-    localparam int unsigned DropIncW = IncW + 4
+    localparam int unsigned DropIncW = $clog2(NUM_SLICES * 16 + (1 << RouteDropW) + 1)
 ) (
     input logic                          clk_i,
     input logic                          rst_ni,
     input error_event_t [NUM_SLICES-1:0] error_event_i,
+    input route_error_t                  route_error_i,
 
     // Software access
     input logic        clear_i,
@@ -46,12 +47,15 @@ module smn_monitor_errors
 
   // Input registers
   error_event_t [NUM_SLICES-1:0] event_q;
+  route_error_t route_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       event_q <= '0;
+      route_q <= '0;
     end else begin
       event_q <= error_event_i;
+      route_q <= route_error_i;
     end
   end
 
@@ -63,6 +67,7 @@ module smn_monitor_errors
   logic [NUM_SLICES-1:0] log_request;
   logic [NUM_SLICES-1:0] log_onehot;
   logic [SliceIdxW-1:0] log_index;
+  logic slice_any;
   logic log_any;
   logic log_several;
   error_event_t chosen;
@@ -77,10 +82,14 @@ module smn_monitor_errors
       .in_i    (log_request),
       .onehot_o(log_onehot),
       .index_o (log_index),
-      .valid_o (log_any)
+      .valid_o (slice_any)
   );
 
-  assign log_several = (log_request & ~log_onehot) != '0;
+  // A dropped beat names a slice the build does not have, so it ranks
+  // after every slice
+  assign log_any = slice_any || route_q.valid;
+  assign log_several = ((log_request & ~log_onehot) != '0) || (slice_any && route_q.valid)
+      || (route_q.others != '0);
 
   always_comb begin
     chosen = '0;
@@ -120,7 +129,18 @@ module smn_monitor_errors
         valid_q <= 1'b0;
         overflow_q <= 1'b0;
       end
-      if (capture) begin
+      if (capture && !slice_any) begin
+        valid_q <= 1'b1;
+        overflow_q <= log_several;
+        kind_q <= EvProtocol;
+        slice_q <= route_q.slice;
+        set_q <= '0;
+        way_q <= '0;
+        beat_q <= 1'b0;
+        agent_q <= route_q.agent;
+        opcode_q <= OpReadShared;
+        line_addr_q <= '0;
+      end else if (capture) begin
         valid_q <= 1'b1;
         overflow_q <= log_several;
         kind_q <= chosen.kind;
@@ -188,7 +208,7 @@ module smn_monitor_errors
   endfunction
 
   // Events not logged: the ones the log turns away and the ones the slices
-  // could not pass on, of any kind
+  // could not pass on, of any kind, and the router's drops
   logic [DropIncW-1:0] drop_inc, drop_inc_q;
   logic [31:0] drop_count_q;
 
@@ -197,6 +217,7 @@ module smn_monitor_errors
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
       drop_inc += DropIncW'(event_q[s].dropped) + DropIncW'(log_request[s]);
     end
+    drop_inc += DropIncW'(route_q.valid) + DropIncW'(route_q.others);
     drop_inc -= DropIncW'(capture);
   end
 
@@ -238,6 +259,9 @@ module smn_monitor_errors
                      EvAxiWrite, EvProtocol, EvTimeout})
   end
 
+  `SMN_ASSERT_KNOWN(RouteCountKnown, {route_error_i.valid, route_error_i.others})
+  `SMN_ASSERT_VALID_KNOWN(RouteKnown, route_error_i.valid, route_error_i)
+  `SMN_ASSERT(RouteOthersNeedValid, route_error_i.others != '0 |-> route_error_i.valid)
   `SMN_ASSERT(LogKeepsFirst, valid_q && !clear_i |=> $stable(kind_q) && $stable(line_addr_q))
   `SMN_ASSERT(OverflowNeedsValid, overflow_q |-> valid_q)
 

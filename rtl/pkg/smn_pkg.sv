@@ -423,6 +423,22 @@ package smn_pkg;
     logic [3:0]  dropped;
   } error_event_t;
 
+  // ---------------------------------------------------------------------
+  // Router to monitor
+  // ---------------------------------------------------------------------
+
+  // Up to one WDAT and one SRSP beat a port can be dropped in one cycle
+  localparam int unsigned RouteDropW = $clog2(2 * NumAgents);
+
+  // WDAT and SRSP beats whose slice field names no slice of the build: the
+  // first drop of the cycle with its fields, and how many more there were
+  typedef struct packed {
+    logic                  valid;
+    agent_id_t             agent;
+    slice_id_t             slice;
+    logic [RouteDropW-1:0] others;
+  } route_error_t;
+
   // Maintenance: flush of one (set, way) or a clean by address, or a scrub
   // step of one (set, way)
   typedef enum logic [1:0] {

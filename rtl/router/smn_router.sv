@@ -66,7 +66,10 @@ module smn_router
     input  logic        [NUM_SLICES-1:0][     Cores-1:0]                 slice_snp_pending_i,
     output grant_t      [NUM_SLICES-1:0]                                 slice_snp_grant_o,
     input  logic        [NUM_SLICES-1:0]                                 slice_snp_valid_i,
-    input  slice_snp_t  [NUM_SLICES-1:0]                                 slice_snp_i
+    input  slice_snp_t  [NUM_SLICES-1:0]                                 slice_snp_i,
+
+    // Monitor
+    output route_error_t route_error_o
 );
 
   // REQ
@@ -89,6 +92,7 @@ module smn_router
   // WDAT
   slice_id_t [NUM_AGENTS-1:0] wdat_slice;
   logic [NUM_AGENTS-1:0] wdat_drop;
+  slice_id_t [NUM_AGENTS-1:0] wdat_drop_slice;
   wdat_t [NUM_SLICES-1:0] wdat_out;
   logic [NUM_SLICES-1:0][AgentBits-1:0] wdat_port;
 
@@ -110,6 +114,7 @@ module smn_router
       .slice_i      (wdat_slice),
       .credit_o     (wdat_credit_o),
       .drop_o       (wdat_drop),
+      .drop_slice_o (wdat_drop_slice),
       .slice_valid_o(slice_wdat_valid_o),
       .slice_data_o (wdat_out),
       .slice_port_o (wdat_port),
@@ -124,6 +129,7 @@ module smn_router
   // SRSP
   slice_id_t [Cores-1:0] srsp_slice;
   logic [Cores-1:0] srsp_drop;
+  slice_id_t [Cores-1:0] srsp_drop_slice;
   srsp_t [NUM_SLICES-1:0] srsp_out;
   logic [NUM_SLICES-1:0][CoreBits-1:0] srsp_port;
 
@@ -145,6 +151,7 @@ module smn_router
       .slice_i      (srsp_slice),
       .credit_o     (srsp_credit_o),
       .drop_o       (srsp_drop),
+      .drop_slice_o (srsp_drop_slice),
       .slice_valid_o(slice_srsp_valid_o),
       .slice_data_o (srsp_out),
       .slice_port_o (srsp_port),
@@ -224,14 +231,73 @@ module smn_router
       .ready_i      (snp_ready_i)
   );
 
+  // Dropped beats. Every port can drop a beat in the same cycle, so the
+  // monitor gets the first one's fields and the count of the others, which
+  // it can only count anyway. WDAT ranks before SRSP, then by agent.
+  localparam int unsigned DropPorts = NUM_AGENTS + Cores;
+  localparam int unsigned DropIndexW = $clog2(DropPorts);
+
+  logic [DropPorts-1:0] drop;
+  logic [DropPorts-1:0] drop_onehot;
+  slice_id_t [DropPorts-1:0] drop_slice;
+  logic [DropIndexW-1:0] drop_index;
+  logic drop_any;
+  logic [RouteDropW-1:0] drop_count;
+  route_error_t route_error_d, route_error_q;
+
+  assign drop = {srsp_drop, wdat_drop};
+  assign drop_slice = {srsp_drop_slice, wdat_drop_slice};
+
+  smn_lowest_one #(
+      .N(DropPorts)
+  ) u_drop_pick (
+      .in_i    (drop),
+      .onehot_o(drop_onehot),
+      .index_o (drop_index),
+      .valid_o (drop_any)
+  );
+
+  always_comb begin
+    drop_count = '0;
+    for (int unsigned p = 0; p < DropPorts; p++) begin
+      drop_count += RouteDropW'(drop[p]);
+    end
+  end
+
+  always_comb begin
+    route_error_d = '0;
+    route_error_d.valid = drop_any;
+    if (32'(drop_index) < NUM_AGENTS) begin
+      route_error_d.agent = agent_id_t'(drop_index);
+    end else begin
+      route_error_d.agent = agent_id_t'(32'(drop_index) - NUM_AGENTS);
+    end
+    for (int unsigned p = 0; p < DropPorts; p++) begin
+      route_error_d.slice |= drop_onehot[p] ? drop_slice[p] : '0;
+    end
+    route_error_d.others = drop_count - RouteDropW'(drop_any);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      route_error_q <= '0;
+    end else begin
+      route_error_q <= route_error_d;
+    end
+  end
+
+  assign route_error_o = route_error_q;
+
   // Checks
   `SMN_ASSERT_INIT(
       SlicesFitMessages,
       NUM_SLICES >= 1 && NUM_SLICES <= MaxSlices && (NUM_SLICES & (NUM_SLICES - 1)) == 0)
   `SMN_ASSERT_INIT(AgentsFitMessages, NUM_AGENTS >= 3 && NUM_AGENTS <= NumAgents)
   `SMN_ASSERT_KNOWN(InitDoneKnown, init_done_i)
-  `SMN_ASSERT(NoWdatDrop, wdat_drop == '0)
-  `SMN_ASSERT(NoSrspDrop, srsp_drop == '0)
+  `SMN_ASSERT_INIT(DropsFitCount, DropPorts < 2 ** RouteDropW)
+  `SMN_ASSERT(DropsReported, $past(drop_count)
+              == route_error_o.others + RouteDropW'(route_error_o.valid))
+  `SMN_ASSERT(ReportedSliceMissing, route_error_o.valid |-> 32'(route_error_o.slice) >= NUM_SLICES)
   `SMN_ASSERT(NoTrafficBeforeInit,
               !init_done_i |-> (req_valid_i == '0) && (wdat_valid_i == '0) && (srsp_valid_i == '0))
 

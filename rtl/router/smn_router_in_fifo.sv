@@ -32,6 +32,7 @@ module smn_router_in_fifo
     input  slice_id_t [NUM_PORTS-1:0] slice_i,
     output logic      [NUM_PORTS-1:0] credit_o,
     output logic      [NUM_PORTS-1:0] drop_o,
+    output slice_id_t [NUM_PORTS-1:0] drop_slice_o,
 
     // Slices
     output logic [NUM_SLICES-1:0]            slice_valid_o,
@@ -64,8 +65,10 @@ module smn_router_in_fifo
     assign head_slice[p] = target_q[p][read_ptr_q[p]];
 
     // A beat for a slice that this build does not have is dropped so that
-    // the port keeps moving; it is a protocol error of the agent
+    // the port keeps moving. It is a protocol error of the agent, which the
+    // router reports to the monitor.
     assign drop_o[p] = head_valid[p] && (32'(head_slice[p]) >= NUM_SLICES);
+    assign drop_slice_o[p] = head_slice[p];
     assign port_pop[p] = port_grant[p] || drop_o[p];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -113,7 +116,7 @@ module smn_router_in_fifo
     `SMN_ASSERT_VALID_KNOWN(DataKnown, valid_i[p], data_i[p])
     `SMN_ASSERT_VALID_KNOWN(SliceKnown, valid_i[p], slice_i[p])
     `SMN_ASSERT(PortOverflow, valid_i[p] |-> (count_q[p] != CountW'(DEPTH)) || port_pop[p])
-    `SMN_ASSERT(SliceExists, head_valid[p] |-> 32'(head_slice[p]) < NUM_SLICES)
+    `SMN_ASSERT(DropNeverGranted, !(drop_o[p] && port_grant[p]))
   end
 
   // Slice grants

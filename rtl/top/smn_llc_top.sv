@@ -113,6 +113,7 @@ module smn_llc_top
   error_event_t  [NUM_SLICES-1:0]                                slice_error_event;
   logic          [NUM_SLICES-1:0]                                slice_init_done;
   logic                                                          init_done_all;
+  route_error_t                                                  route_error;
 
   // No port takes a transfer until every slice has initialized its tags
   assign init_done_all = &slice_init_done;
@@ -163,7 +164,8 @@ module smn_llc_top
       .slice_snp_pending_i  (slice_snp_pending),
       .slice_snp_grant_o    (slice_snp_grant),
       .slice_snp_valid_i    (slice_snp_valid),
-      .slice_snp_i          (slice_snp)
+      .slice_snp_i          (slice_snp),
+      .route_error_o        (route_error)
   );
 
   // Slices, each with its own AXI4 master
@@ -286,6 +288,7 @@ module smn_llc_top
       .maint_done_i  (slice_maint_done),
       .victim_event_i(slice_victim_event),
       .error_event_i (slice_error_event),
+      .route_error_i (route_error),
       .irq_core_o    (irq_core_o),
       .irq_error_o   (irq_error_o)
   );

@@ -110,6 +110,7 @@ module tb_monitor;
   victim_event_t [NUM_SLICES-1:0] selector_event;
   victim_event_t [NUM_SLICES-1:0] victim_event = '0;
   error_event_t [NUM_SLICES-1:0] error_event = '0;
+  route_error_t route_error = '0;
   logic [NumCores-1:0] irq_core;
   logic irq_error;
 
@@ -139,6 +140,7 @@ module tb_monitor;
       .maint_done_i  (maint_done),
       .victim_event_i(victim_event),
       .error_event_i (error_event),
+      .route_error_i (route_error),
       .irq_core_o    (irq_core),
       .irq_error_o   (irq_error)
   );
@@ -992,6 +994,17 @@ module tb_monitor;
     return kind inside {4'd2, 4'd4, 4'd5, 4'd6, 4'd7, 4'd8};
   endfunction
 
+  // A dropped beat is a protocol error with OPCODE 0 and line address 0
+  function automatic error_log_t route_capture(route_error_t drop);
+    error_log_t entry;
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.kind = 4'd7;
+    entry.slice = drop.slice;
+    entry.agent = drop.agent;
+    return entry;
+  endfunction
+
   // The fields each kind keeps
   function automatic error_log_t capture(error_event_t event_in, int unsigned slice);
     error_log_t entry;
@@ -1278,11 +1291,21 @@ module tb_monitor;
           end
         end
       end
+      // Router drops rank after every slice
+      if (route_error.valid) begin
+        settle_until = now + SettlePeriods;
+        if (logged == 0) first_logged = NUM_SLICES;
+        logged += 1 + route_error.others;
+      end
       tag_count  = saturating_add(tag_count, tag_increment);
       data_count = saturating_add(data_count, data_increment);
       if (logged != 0) begin
         if (!error_log.valid) begin
-          error_log = capture(error_event[first_logged], first_logged);
+          if (first_logged == NUM_SLICES) begin
+            error_log = route_capture(route_error);
+          end else begin
+            error_log = capture(error_event[first_logged], first_logged);
+          end
           error_log.overflow = (logged > 1);
           drop_increment += logged - 1;
         end else begin
@@ -1374,6 +1397,27 @@ module tb_monitor;
     error_event = '0;
   endtask
 
+  task automatic pulse_with_drops(error_event_t [NUM_SLICES-1:0] events, route_error_t drops);
+    error_event = events;
+    route_error = drops;
+    @(negedge clk);
+    error_event = '0;
+    route_error = '0;
+  endtask
+
+  // A drop for a missing slice: at 16 slices every field value names one, so
+  // the router never reports there, but the monitor logs what it is given
+  function automatic route_error_t random_drop(int unsigned others);
+    route_error_t value;
+    value.valid = 1'b1;
+    value.agent = agent_id_t'($urandom_range(NumAgents - 1, 0));
+    value.slice = slice_id_t'($urandom_range(
+        MaxSlices - 1, (NUM_SLICES < MaxSlices) ? NUM_SLICES : 0
+    ));
+    value.others = RouteDropW'(others);
+    return value;
+  endfunction
+
   function automatic error_event_t random_error(error_kind_e kind);
     error_event_t value;
     value.valid = 1'b1;
@@ -1393,6 +1437,7 @@ module tb_monitor;
     penable = 1'b0;
     init_done = '0;
     error_event = '0;
+    route_error = '0;
     rst_n = 1'b0;
     idle(periods);
   endtask
@@ -2289,6 +2334,76 @@ module tb_monitor;
     end_test();
   endtask
 
+  // Beats the router dropped for a missing slice: logged as protocol errors
+  // with the error interrupt, ranked after the slices, and the others of the
+  // same cycle counted
+  task automatic test_router_drops();
+    error_event_t [NUM_SLICES-1:0] events;
+    route_error_t drops;
+    error_log_t want;
+    int unsigned total;
+    begin_test("router_drops");
+    write_expect(address_of(MapIrqEnable), 32'h0001_0000, 0);
+    write_expect(address_of(MapErrDropCount), 32'd0, 0);
+    total = 0;
+
+    // One drop with the log clear
+    events = '0;
+    drops  = random_drop(0);
+    drops.agent = 5'd9;
+    pulse_with_drops(events, drops);
+    want = route_capture(drops);
+    check_log(want);
+    if (irq_error !== 1'b1) fail("irq_error_o not raised by a router drop");
+    read_expect(address_of(MapErrDropCount), 0);
+
+    // With the log full every drop is counted
+    drops = random_drop(5);
+    pulse_with_drops(events, drops);
+    total += 6;
+    want.overflow = 1'b1;
+    check_log(want);
+    read_expect(address_of(MapErrDropCount), total);
+    clear_log();
+
+    // Several drops in one cycle with the log clear
+    drops = random_drop(2 * NumAgents - 2);
+    pulse_with_drops(events, drops);
+    total += 2 * NumAgents - 2;
+    want = route_capture(drops);
+    want.overflow = 1'b1;
+    check_log(want);
+    read_expect(address_of(MapErrDropCount), total);
+    clear_log();
+
+    // A slice's error in the same cycle is logged first
+    events[NUM_SLICES-1] = random_error(EvTimeout);
+    drops = random_drop(0);
+    pulse_with_drops(events, drops);
+    total += 1;
+    want = capture(events[NUM_SLICES-1], NUM_SLICES - 1);
+    want.overflow = 1'b1;
+    check_log(want);
+    read_expect(address_of(MapErrDropCount), total);
+    clear_log();
+
+    // Drops and slice events every cycle
+    for (int unsigned k = 0; k < 100; k++) begin
+      events = '0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        if ($urandom_range(3, 0) == 0) events[s] = random_error(EvProtocol);
+      end
+      drops = $urandom_range(1, 0) ? random_drop($urandom_range(2 * NumAgents - 2, 0)) : '0;
+      pulse_with_drops(events, drops);
+    end
+    settle();
+    read_expect(address_of(MapErrDropCount), drop_count);
+    check_log(error_log);
+    clear_log();
+    write_expect(address_of(MapIrqEnable), 32'h0, 0);
+    end_test();
+  endtask
+
   function automatic logic [31:0] random_data(map_e index);
     randcase
       1: return $urandom;
@@ -2690,6 +2805,7 @@ module tb_monitor;
     test_error_interrupt();
     test_counters();
     test_drop_count();
+    test_router_drops();
     test_crossing();
     test_cross_core();
     test_saturation();

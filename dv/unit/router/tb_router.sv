@@ -48,6 +48,11 @@ module tb_router;
   bit io_traffic;
   bit saturate_req, saturate_rdat;
 
+  // WDAT and SRSP beats that name a slice the build does not have, percent
+  // of those sent, and a cycle in which every port sends one
+  int unsigned missing_rate;
+  bit missing_burst;
+
   // A slice that makes no RDAT lines of its own, and an agent that the
   // other slices send no RDAT lines to, or -1
   int quiet_slice, quiet_agent;
@@ -123,6 +128,7 @@ module tb_router;
   grant_t      [NUM_SLICES-1:0]                                 slice_snp_grant;
   logic        [NUM_SLICES-1:0]                                 slice_snp_valid;
   slice_snp_t  [NUM_SLICES-1:0]                                 slice_snp;
+  route_error_t                                                 route_error;
 
   smn_router #(
       .NUM_SLICES(NUM_SLICES),
@@ -170,7 +176,8 @@ module tb_router;
       .slice_snp_pending_i  (slice_snp_pending),
       .slice_snp_grant_o    (slice_snp_grant),
       .slice_snp_valid_i    (slice_snp_valid),
-      .slice_snp_i          (slice_snp)
+      .slice_snp_i          (slice_snp),
+      .route_error_o        (route_error)
   );
 
   // ---------------------------------------------------------------------
@@ -208,6 +215,13 @@ module tb_router;
   int unsigned serial;
   int unsigned total_wdat, total_srsp, total_rsp, total_snp;
 
+  // Beats for missing slices: sent, and reported by the router in all and
+  // with their fields, by agent, and the slices each agent named
+  int unsigned missing_sent, missing_reported;
+  int unsigned missing_sent_by[NUM_AGENTS];
+  int unsigned missing_first_by[NUM_AGENTS];
+  logic [MaxSlices-1:0] missing_slices_by[NUM_AGENTS];
+
   // ---------------------------------------------------------------------
   // Agents: credits and inbound traffic
   // ---------------------------------------------------------------------
@@ -231,6 +245,16 @@ module tb_router;
     r.atomic_size = atomic_size_e'($urandom_range(1, 0));
     r.stash_target = core_id_t'($urandom());
     return r;
+  endfunction
+
+  function automatic slice_id_t missing_slice();
+    return slice_id_t'($urandom_range(MaxSlices - 1, NUM_SLICES));
+  endfunction
+
+  function automatic void note_missing(int unsigned agent, slice_id_t slice);
+    missing_sent++;
+    missing_sent_by[agent]++;
+    missing_slices_by[agent][slice] = 1'b1;
   endfunction
 
   // Moves an address to the given slice by flipping bits of its lowest hash group
@@ -305,31 +329,41 @@ module tb_router;
         end
 
         wdat_valid[a] <= 1'b0;
-        if (may_send && held_wdat[a] > 0 && chance(wdat_rate)) begin
+        if (held_wdat[a] > 0 && (missing_burst || (may_send && chance(wdat_rate)))) begin
           wdat_t w;
           w.data   = {8{$urandom()}};
           w.beat   = 1'($urandom());
           w.slice  = slice_id_t'($urandom_range(NUM_SLICES - 1, 0));
           w.handle = handle_t'($urandom());
+          if (missing_burst || chance(missing_rate)) begin
+            w.slice = missing_slice();
+            note_missing(a, w.slice);
+          end else begin
+            exp_wdat[a][w.slice].push_back(w);
+          end
           wdat[a] <= w;
           wdat_valid[a] <= 1'b1;
           held_wdat[a]--;
-          exp_wdat[a][w.slice].push_back(w);
         end
 
         if (a < Cores) begin
           srsp_valid[a] <= 1'b0;
-          if (may_send && held_srsp[a] > 0 && chance(srsp_rate)) begin
+          if (held_srsp[a] > 0 && (missing_burst || (may_send && chance(srsp_rate)))) begin
             srsp_t r;
             r.kind = srsp_kind_e'($urandom());
             r.slice = slice_id_t'($urandom_range(NUM_SLICES - 1, 0));
             r.handle = handle_t'($urandom());
             r.state = priv_state_e'($urandom());
             r.data_follows = 1'($urandom());
+            if (missing_burst || chance(missing_rate)) begin
+              r.slice = missing_slice();
+              note_missing(a, r.slice);
+            end else begin
+              exp_srsp[a][r.slice].push_back(r);
+            end
             srsp[a] <= r;
             srsp_valid[a] <= 1'b1;
             held_srsp[a]--;
-            exp_srsp[a][r.slice].push_back(r);
           end
         end
       end
@@ -786,6 +820,13 @@ module tb_router;
   endtask
 
   task automatic reset_models();
+    missing_sent = 0;
+    missing_reported = 0;
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      missing_sent_by[a] = 0;
+      missing_first_by[a] = 0;
+      missing_slices_by[a] = '0;
+    end
     for (int a = 0; a < NUM_AGENTS; a++) begin
       for (int s = 0; s < NUM_SLICES; s++) begin
         exp_req[a][s].delete();
@@ -883,6 +924,8 @@ module tb_router;
     atomic_lines = 1;
     saturate_req = 0;
     saturate_rdat = 0;
+    missing_rate = 0;
+    missing_burst = 0;
     tracker_limit = $urandom_range(8, 1);
     hold_min = 1;
     hold_max = 40;
@@ -1001,6 +1044,81 @@ module tb_router;
     traffic_on = 1;
     wait_cycles(traffic_cycles / 2);
     drain(4000);
+    check_credits_returned();
+  endtask
+
+  // Every dropped beat is reported once, the first of a cycle with the agent
+  // and slice field of a beat that agent sent for a missing slice
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (route_error.valid) begin
+        if (32'(route_error.agent) >= NUM_AGENTS) begin
+          fail($sformatf("drop reported for agent %0d", route_error.agent));
+        end else begin
+          missing_first_by[route_error.agent]++;
+          if (missing_first_by[route_error.agent] > missing_sent_by[route_error.agent]) begin
+            fail($sformatf("agent %0d has more drops reported than it sent beats for missing slices",
+                           route_error.agent));
+          end
+          if (!missing_slices_by[route_error.agent][route_error.slice]) begin
+            fail($sformatf("drop of agent %0d reported with slice %0d, which it never named",
+                           route_error.agent, route_error.slice));
+          end
+        end
+      end else if (route_error.others != '0) begin
+        fail("drops counted with no first drop");
+      end
+      missing_reported += 32'(route_error.valid) + 32'(route_error.others);
+      if (missing_reported > missing_sent) begin
+        fail($sformatf("%0d drops reported, %0d beats sent for missing slices", missing_reported,
+                       missing_sent));
+      end
+    end
+  end
+
+  task automatic check_missing_reported();
+    wait_cycles(4);
+    $display("Missing slices: %0d beats sent, %0d drops reported", missing_sent, missing_reported);
+    if (missing_reported != missing_sent) begin
+      fail($sformatf("%0d beats for missing slices, %0d drops reported", missing_sent,
+                     missing_reported));
+    end
+  endtask
+
+  // Beats for missing slices among the other traffic, then one from every
+  // port in the same cycle into empty FIFOs. The burst must be reported in
+  // one cycle, as the WDAT beat of agent 0 and every other port counted.
+  task automatic test_missing();
+    int unsigned reported_before;
+    set_random_traffic();
+    missing_rate = 15;
+    start(30);
+    traffic_on = 1;
+    wait_cycles(traffic_cycles);
+    drain(4000);
+    check_missing_reported();
+    check_credits_returned();
+
+    reported_before = missing_reported;
+    @(negedge clk);
+    missing_burst = 1;
+    @(negedge clk);
+    missing_burst = 0;
+    for (int unsigned k = 0; k < 8 && !route_error.valid; k++) begin
+      @(negedge clk);
+    end
+    if (!route_error.valid || route_error.agent != '0
+        || 32'(route_error.others) != NUM_AGENTS + Cores - 1) begin
+      fail($sformatf("burst reported as agent %0d with %0d others, agent 0 with %0d expected",
+                     route_error.agent, route_error.others, NUM_AGENTS + Cores - 1));
+    end
+    @(negedge clk);
+    if (route_error.valid) fail("burst reported over more than one cycle");
+    check_missing_reported();
+    if (missing_reported - reported_before != NUM_AGENTS + Cores) begin
+      fail($sformatf("burst of %0d beats, %0d reported", NUM_AGENTS + Cores,
+                     missing_reported - reported_before));
+    end
     check_credits_returned();
   endtask
 
@@ -1247,6 +1365,7 @@ module tb_router;
       "stall": test_stall();
       "saturate_req": test_saturate_req();
       "saturate_rdat": test_saturate_rdat();
+      "missing": test_missing();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
