@@ -29,7 +29,7 @@ all: lint elab test
 # two-state start, the tests of dv/x_start.txt from X in the simulator with the
 # unit testbenches and the model's unit tests, the proofs and the mutants.
 #
-# The full-build Verilator lint (about 5 GB) and the two full-size tests (up to
+# The full-build Verilator lint (about 5 GB) and the three full-size tests (up to
 # 11 GB each, one after the other) join the second stage on up to 3 cores, where
 # at most three jobs run at once and the peak stays under 20 GB. On more cores
 # they wait for a third stage of their own, because beside the simulations of a

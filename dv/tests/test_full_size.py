@@ -1,11 +1,14 @@
 """The full-size top level: 16 slices of 2,048 sets."""
 
+import time
+
 import cocotb
 
 from tb.env import setup
-from tb.messages import Priv
+from tb.messages import Op, Priv
 from tb.traffic import ConcurrentCore, final_sweep, run_concurrent, sequential_mix
-from test_performance import HIT_LATENCY_LIMIT, measure_hit_latency
+from test_performance import (HIT_LATENCY_LIMIT, measure_hit_latency, measure_hit_throughput,
+                              place_lines)
 
 TOPLEVEL_PARAMETERS = dict(NUM_SLICES=16, SETS=2048, TRACKERS=48)
 # Each test took 754 to 819 s of wall time on 2 shared cores, so the runner's limit
@@ -37,3 +40,50 @@ async def test_full_size_concurrent_mix(dut):
     await run_concurrent(env, streams)
     await final_sweep(env, lines[::5])
     assert env.cores[0].state(lines[0]) in (Priv.I, Priv.S, Priv.E, Priv.M)
+
+
+class ReadSharedOrEvict:
+    """A core that every cycle evicts a line while it holds more than its capacity,
+    and otherwise reads a line it does not hold."""
+
+    def __init__(self, core, lines, depth):
+        self.core = core
+        self.lines = lines
+        self.depth = depth
+
+    def _free(self, line):
+        core = self.core
+        return (core.state(line) == Priv.I and not core.busy(line)
+                and not any(pending[1] == line for pending in core.pending_snoops))
+
+    def tick(self):
+        core = self.core
+        if core.outstanding() >= self.depth:
+            return
+        if len(core.lines) > core.capacity:
+            victim = core.victim_line()
+            if victim is not None:
+                core.evict(victim)
+                return
+        line = core.rng.choice(self.lines)
+        while not self._free(line):
+            line = core.rng.choice(self.lines)
+        core.issue(Op.READ_SHARED, line)
+
+
+@cocotb.test()
+async def test_full_size_hit_throughput(dut):
+    env = await setup(dut, seed=33, private_capacity=8, max_cycles=100_000)
+    started = time.monotonic()
+    lines = []
+    for slice_index in range(16):
+        for set_index in range(1024):
+            lines += env.lines_in_set(slice_index, set_index, 1)
+    await place_lines(env, lines, depth=64, latency=20)
+    env.log.info("%d lines placed at cycle %d, %.0f s", len(lines), env.cycle,
+                 time.monotonic() - started)
+
+    # 200 in flight is more than the REQ credits let out, so the credits set the pace
+    streams = [ReadSharedOrEvict(core, lines, depth=200) for core in env.cores]
+    await measure_hit_throughput(env, [stream.tick for stream in streams],
+                                 "full-size hit throughput", warm_up=300, measured=2500)

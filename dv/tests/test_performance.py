@@ -50,6 +50,43 @@ class Window:
         return cycles, reads / per_slice, misses / per_slice
 
 
+async def place_lines(env, lines, depth=12, latency=None):
+    """ReadOnce every line into the cache, all cores at once, with the memory's read latency
+    set to latency until the last fill."""
+    if latency is not None:
+        env.set_read_latency(latency)
+    queues = [list(lines[core::16]) for core in range(16)]
+
+    def place():
+        for core, queue in zip(env.cores, queues):
+            if queue and core.outstanding() < depth:
+                core.issue(Op.READ_ONCE, queue.pop())
+
+    env.hooks.append(place)
+    while any(queues):
+        await env.cycles(50)
+    env.hooks.remove(place)
+    await env.quiesce()
+    env.set_read_latency(env.latency)
+
+
+async def measure_hit_throughput(env, ticks, name, warm_up=300, measured=2000):
+    """Line reads per cycle per slice while ticks run, on lines already in the cache."""
+    misses_before = env.scoreboard.counts["memory_reads"]
+    env.hooks.extend(ticks)
+    await env.cycles(warm_up)
+    window = Window(env)
+    await env.cycles(measured)
+    cycles, reads, _ = window.rates()
+    for tick in ticks:
+        env.hooks.remove(tick)
+    await env.quiesce()
+    extra_misses = env.scoreboard.counts["memory_reads"] - misses_before
+    env.report(name, f"{reads:.3f}", f"lines/cycle/slice over {cycles} cycles")
+    assert extra_misses == 0, f"{extra_misses} reads missed in a footprint that fits"
+    assert reads >= HIT_LINES_PER_CYCLE, f"{reads:.3f} lines/cycle/slice, target {HIT_LINES_PER_CYCLE}"
+
+
 @cocotb.test()
 async def test_hit_throughput(dut):
     env = await setup(dut, private_capacity=12, max_cycles=400_000)
@@ -58,37 +95,12 @@ async def test_hit_throughput(dut):
     for slice_index in range(env.num_slices):
         for set_index in range(64):
             lines += env.lines_in_set(slice_index, set_index, 6)
-    # warm: every line into the cache, all cores at once
-    queues = [list(lines[core::16]) for core in range(16)]
-
-    def warm():
-        for core, queue in zip(env.cores, queues):
-            if queue and core.outstanding() < 12:
-                core.issue(Op.READ_ONCE, queue.pop())
-
-    env.hooks.append(warm)
-    while any(queues):
-        await env.cycles(50)
-    env.hooks.remove(warm)
-    await env.quiesce()
+    await place_lines(env, lines)
     env.log.info("warm-up done at cycle %d, %.0f s", env.cycle, time.monotonic() - started)
-    misses_before = env.scoreboard.counts["memory_reads"]
 
     mix = dict(read_once=0.0, read_unique=0.0, evict=0.0)
     streams = [ConcurrentCore(env, core, lines, 10**9, depth=16, mix=mix) for core in range(16)]
-    for stream in streams:
-        env.hooks.append(stream.tick)
-    await env.cycles(300)
-    window = Window(env)
-    await env.cycles(2000)
-    cycles, reads, _ = window.rates()
-    for stream in streams:
-        env.hooks.remove(stream.tick)
-    await env.quiesce()
-    extra_misses = env.scoreboard.counts["memory_reads"] - misses_before
-    env.report("hit throughput", f"{reads:.3f}", f"lines/cycle/slice over {cycles} cycles")
-    assert extra_misses == 0, f"{extra_misses} reads missed in a footprint that fits"
-    assert reads >= HIT_LINES_PER_CYCLE, f"{reads:.3f} lines/cycle/slice, target {HIT_LINES_PER_CYCLE}"
+    await measure_hit_throughput(env, [stream.tick for stream in streams], "hit throughput")
 
 
 class FreshLines:
