@@ -191,11 +191,12 @@ class LlcModel:
 
     # one request, applied whole
     def access(self, agent, op, line, cls=0, cores=None, stash_target=0, atomic_op=0,
-               atomic_size=0, offset=0, write_fails=False, read_fails=False):
+               atomic_size=0, offset=0, write_fails=False, read_fails=False, locked=0):
         """Apply one request. cores(core, line) gives the CoreView of a private cache.
 
         write_fails and read_fails stand for an SLVERR on the request's own memory write
-        or read. A WriteStash ends with its offer: stash_answer applies the target's reply.
+        or read. locked gives the ways of the set that trackers hold at a miss's lookup.
+        A WriteStash ends with its offer: stash_answer applies the target's reply.
         """
         if cores is None:
             cores = lambda core, line: CoreView()
@@ -309,8 +310,8 @@ class LlcModel:
         config = slice_model.config
         if op == Op.WRITE_STASH:
             config = replace(config, masks_on=True)
-        choice = slice_model.replacement.choose(ways, 0, agent, cls, set_index, config)
-        assert not choice.park, "nothing is locked in a sequential model"
+        choice = slice_model.replacement.choose(ways, locked, agent, cls, set_index, config)
+        assert not choice.park, "a parked miss is not modelled"
         victim_entry = row[choice.way]
         if victim_entry is not None:
             dirty = victim_entry.dirty

@@ -469,6 +469,56 @@ def test_hits_of_every_kind_set_rrpv_zero():
     assert model.entry(lines[0]).rrpv == 2
 
 
+
+def follower_set_with_two_old_ways(model, lines):
+    """Ways 0 to 15 of follower set 5 in slice 0, all at RRPV 0 but ways 3 and 9 at 3."""
+    for line in lines[:16]:
+        model.access(16, Op.READ_ONCE, line)
+    for way, line in enumerate(lines[:16]):
+        if way not in (3, 9):
+            model.access(16, Op.READ_ONCE, line)
+    rrpv = [entry.rrpv for entry in model.slices[0].row(5)]
+    assert rrpv == [0, 0, 0, 3, 0, 0, 0, 0, 0, 3, 0, 0, 0, 0, 0, 0]
+    return rrpv
+
+
+def test_clean_shared_hit_keeps_the_next_victim():
+    model = LlcModel(4, 256)
+    lines = model.map.lines_in_set(0, 5, 17)
+    before = follower_set_with_two_old_ways(model, lines)
+    model.access(16, Op.CLEAN_SHARED, lines[3])
+    assert [entry.rrpv for entry in model.slices[0].row(5)] == before
+    outcome = model.access(16, Op.READ_ONCE, lines[16])
+    assert (outcome.victim.way, outcome.victim.line) == (3, lines[3])
+
+
+def test_clean_invalid_hit_leaves_the_other_ways():
+    model = LlcModel(4, 256)
+    lines = model.map.lines_in_set(0, 5, 17)
+    before = follower_set_with_two_old_ways(model, lines)
+    model.access(16, Op.CLEAN_INVALID, lines[3])
+    row = model.slices[0].row(5)
+    assert row[3] is None
+    assert [row[way].rrpv for way in range(16) if way != 3] == before[:3] + before[4:]
+
+
+def test_miss_beside_a_locked_clean_invalid():
+    """A CleanInvalid hit holds way 3 at RRPV 3 while a miss in the set picks among the others
+    at 0. The locked way's RRPV still sets the aging, so the set does not age."""
+    model = LlcModel(4, 256)
+    lines = model.map.lines_in_set(0, 5, 17)
+    for line in lines[:16]:
+        model.access(16, Op.READ_ONCE, line)
+    for way, line in enumerate(lines[:16]):
+        if way != 3:
+            model.access(16, Op.READ_ONCE, line)
+    outcome = model.access(16, Op.READ_ONCE, lines[16], locked=1 << 3)
+    assert (outcome.victim.way, outcome.victim.line) == (0, lines[0])
+    model.access(16, Op.CLEAN_INVALID, lines[3])
+    after = [entry.rrpv if entry is not None else None for entry in model.slices[0].row(5)]
+    assert after == [3, 0, 0, None] + [0] * 12
+
+
 # scoreboard records of writes the ports do not show
 def scoreboard_alone():
     memory = SimpleNamespace(store=LineStore(), read_errors=set(), write_errors=set())

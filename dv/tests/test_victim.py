@@ -387,3 +387,75 @@ async def test_quota_change_with_misses_in_flight(dut):
     assert await env.apb.read(regs.per_class(regs.RAND_COUNT, 4)) == random_count
     assert await env.apb.read(regs.per_class(regs.XCORE_COUNT, 4)) == 9
 
+
+
+async def follower_set_with_old_ways(env, lines, old_ways, holders=None):
+    """Fill follower set 5 of slice 0 from a fresh reset and bring every way but old_ways to
+    RRPV 0 with ReadOnce hits. holders maps a way to the core whose ReadShared fills it."""
+    holders = holders or {}
+    for way, line in enumerate(lines[:16]):
+        if way in holders:
+            await env.run(holders[way], Op.READ_SHARED, line)
+        else:
+            await env.run(16, Op.READ_ONCE, line)
+    for way, line in enumerate(lines[:16]):
+        if way not in old_ways:
+            await env.run(16, Op.READ_ONCE, line)
+
+
+@cocotb.test()
+async def test_clean_shared_hit_keeps_rrpv(dut):
+    """A CleanShared hit on the way of highest RRPV leaves it there, so the next miss takes it
+    (ways 3 and 9 at RRPV 3, the lowest-numbered one goes)."""
+    env = await setup(dut, ordered=True, seed=41, latency=FILL_LATENCY)
+    lines = env.lines_in_set(0, 5, 17)
+    await follower_set_with_old_ways(env, lines, (3, 9))
+    clean = await env.run(16, Op.CLEAN_SHARED, lines[3])
+    assert clean.expected.hit
+    miss = await env.run(16, Op.READ_ONCE, lines[16])
+    victim = miss.expected.victim
+    assert (victim.way, victim.line) == (3, lines[3]), f"model victim way {victim.way}"
+    # the victim is clean and unheld, so only the next reads show which line left
+    await probe(env, [lines[9], lines[3]])
+
+
+@cocotb.test()
+async def test_clean_invalid_hit_keeps_rrpv(dut):
+    """A CleanInvalid hit on way 3, the only way at RRPV 3, waits for core 5's snoop answer.
+    A miss in the set meanwhile takes way 0 among the others at RRPV 0, and the locked way's
+    RRPV of 3 leaves the set unaged. After fills and hits bring every way to 0, the next miss
+    takes way 0. A CleanInvalid that set way 3 to 0 would let the set age to 3, and that miss
+    would then take way 1."""
+    env = await setup(dut, ordered=True, seed=42, latency=FILL_LATENCY)
+    lines = env.lines_in_set(0, 5, 19)
+    await follower_set_with_old_ways(env, lines, (3,), holders={3: 5})
+    holder = env.cores[5]
+    assert holder.state(lines[3]) != Priv.I
+
+    # the model applies the miss beside the locked way, then the CleanInvalid
+    env.ordered = False
+    beside = env.model.access(16, Op.READ_ONCE, lines[16], locked=1 << 3)
+    env.model.access(16, Op.CLEAN_INVALID, lines[3], cores=env.core_view)
+    assert (beside.victim.way, beside.victim.line) == (0, lines[0]), beside.victim
+
+    holder.snp_held = True
+    clean = env.io.issue(Op.CLEAN_INVALID, lines[3])
+    while 5 not in env.driver.snp_head_since:
+        await env.cycles(1)
+    miss = env.io.issue(Op.READ_ONCE, lines[16])
+    await miss.done.wait()
+    held_for = env.cycle - env.driver.snp_head_since[5]
+    holder.snp_held = False
+    await clean.done.wait()
+    await env.quiesce()
+    assert clean.err == 0 and holder.state(lines[3]) == Priv.I
+    env.log.info("the snoop waited %d cycles while the miss ran", held_for)
+
+    env.ordered = True
+    await env.run(16, Op.READ_ONCE, lines[17])
+    for line in lines[16:18]:
+        await env.run(16, Op.READ_ONCE, line)
+    decisive = await env.run(16, Op.READ_ONCE, lines[18])
+    victim = decisive.expected.victim
+    assert (victim.way, victim.line) == (0, lines[16]), f"model victim way {victim.way}"
+    await probe(env, [lines[1], lines[16]])
