@@ -4,7 +4,7 @@ import cocotb
 
 from tb import regs
 from tb.env import setup
-from tb.messages import Op, Priv, Err
+from tb.messages import SRSP, SRSP_CREDITS, WDAT, WDAT_CREDITS, Err, Op, Priv, SrspKind
 from tb.traffic import final_sweep
 
 KIND_READ = 5
@@ -333,3 +333,103 @@ async def test_inject_data_group_replaces(dut):
     await env.quiesce()
     assert gained == 1 and txn.err == Err.NONE, (gained, txn.beat_err)
     assert await env.apb.read(regs.TAG_CORR_COUNT) >= 1, "the tag arm beside the data arm was lost"
+
+
+# Answers and write data whose slice field names no slice
+
+MISSING_SLICE = 4
+STRAY_HANDLE = 0x45
+
+
+async def stray_problems(env, agent, slice_index):
+    """The log after one stray message, read with the error interrupt enabled beforehand."""
+    problems = []
+    if int(env.dut.irq_error.value) != 1:
+        problems.append("irq_error_o low")
+    lost = await env.apb.read(regs.ERR_DROP_COUNT)
+    if lost:
+        problems.append(f"RegErrDropCount {lost}")
+    status = await env.apb.read(regs.ERR_STATUS)
+    if status >> 8 & 1:
+        problems.append("OVERFLOW set after one error")
+    address = ((await env.apb.read(regs.ERR_ADDR_HI)) & 0xFF) << 32
+    address |= await env.apb.read(regs.ERR_ADDR_LO)
+    if status & 1 and address:
+        problems.append(f"logged line {address:#x}, expected 0")
+    problems += await log_problems(env, KIND_PROTOCOL, agent=agent, opcode=0,
+                                   slice_index=slice_index)
+    return problems
+
+
+def credits_missing(env):
+    return [f"agent {agent.index} holds {agent.wdat_credits} WDAT and {agent.srsp_credits} "
+            "SRSP credits" for agent in env.agents
+            if agent.wdat_credits != WDAT_CREDITS
+            or (agent.is_core and agent.srsp_credits != SRSP_CREDITS)]
+
+
+@cocotb.test()
+async def test_answer_for_missing_slice_logged(dut):
+    """In the 4-slice build core 9 sends an SrspSnoop for slice 4 (handle 0x45), and after a
+    reset one WDAT beat for slice 4. Each is a protocol error with AGENT 9, OPCODE 0, line 0
+    and SLICE 4, and raises the error interrupt."""
+    env = await setup(dut)
+    assert env.num_slices == 4
+    core = env.cores[9]
+    messages = {
+        "SRSP": lambda: core.srsp_queue.append(SRSP.pack(
+            kind=SrspKind.SNOOP, slice=MISSING_SLICE, handle=STRAY_HANDLE, state=0,
+            data_follows=0)),
+        "WDAT": lambda: core.wdat_queue.append(WDAT.pack(
+            data=0x5A, beat=0, slice=MISSING_SLICE, handle=STRAY_HANDLE)),
+    }
+    failures = []
+    for index, (channel, send) in enumerate(messages.items()):
+        if index:
+            await env.reset()
+            await env.wait_credits()
+        assert (await env.apb.read(regs.ERR_STATUS)) & 1 == 0
+        await env.apb.write(regs.IRQ_ENABLE, IRQ_ERROR)
+        send()
+        await env.quiesce()
+        await env.cycles(20)
+        problems = await stray_problems(env, 9, MISSING_SLICE) + credits_missing(env)
+        failures += [f"{channel}: {problem}" for problem in problems]
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
+async def test_answers_for_missing_slices_in_one_cycle(dut):
+    """Every agent sends a WDAT beat and every core an SRSP in one cycle, each naming a slice
+    from 4 to 15. Logged errors plus RegErrDropCount equal the 33 messages."""
+    env = await setup(dut)
+    assert env.num_slices == 4
+    await env.apb.write(regs.IRQ_ENABLE, IRQ_ERROR)
+    sent = []
+    for agent in env.agents:
+        slice_index = 4 + agent.index % 12
+        agent.wdat_queue.append(WDAT.pack(data=agent.index, beat=agent.index % 2,
+                                          slice=slice_index, handle=agent.index))
+        sent.append((agent.index, slice_index))
+        if agent.is_core:
+            slice_index = 15 - agent.index % 12
+            agent.srsp_queue.append(SRSP.pack(kind=SrspKind.COMP_ACK, slice=slice_index,
+                                              handle=agent.index, state=0, data_follows=0))
+            sent.append((agent.index, slice_index))
+    await env.quiesce()
+    await env.cycles(100)
+
+    status = await env.apb.read(regs.ERR_STATUS)
+    lost = await env.apb.read(regs.ERR_DROP_COUNT)
+    info = await env.apb.read(regs.ERR_INFO)
+    env.report("stray messages logged and counted", f"valid {status & 1} lost {lost}",
+               f"of {len(sent)}")
+    assert (status & 1) + lost == len(sent), \
+        f"{status & 1} logged and {lost} counted of {len(sent)} messages"
+    assert (status >> 4) & 0xF == KIND_PROTOCOL and status >> 8 & 1, f"RegErrStatus {status:#x}"
+    logged = ((info >> 9) & 0x1F, info & 0xF)
+    assert logged in sent, f"logged agent {logged[0]} slice {logged[1]}, not a message sent"
+    assert (info >> 14) & 0xF == 0, f"logged opcode {(info >> 14) & 0xF}"
+    assert int(env.dut.irq_error.value) == 1, "irq_error_o low"
+    missing = credits_missing(env)
+    assert not missing, "; ".join(missing)
