@@ -75,10 +75,9 @@ class ReadSharedOrEvict:
 async def test_full_size_hit_throughput(dut):
     env = await setup(dut, seed=33, private_capacity=8, max_cycles=100_000)
     started = time.monotonic()
-    lines = []
-    for slice_index in range(16):
-        for set_index in range(1024):
-            lines += env.lines_in_set(slice_index, set_index, 1)
+    # consecutive lines are in consecutive slices, so each core's fills walk all 16 slices
+    lines = [env.lines_in_set((set_index + step) % 16, set_index, 1)[0]
+             for set_index in range(1024) for step in range(16)]
     await place_lines(env, lines, depth=64, latency=20)
     env.log.info("%d lines placed at cycle %d, %.0f s", len(lines), env.cycle,
                  time.monotonic() - started)
