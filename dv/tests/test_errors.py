@@ -401,7 +401,8 @@ async def test_answer_for_missing_slice_logged(dut):
 @cocotb.test()
 async def test_answers_for_missing_slices_in_one_cycle(dut):
     """Every agent sends a WDAT beat and every core an SRSP in one cycle, each naming a slice
-    from 4 to 15. Logged errors plus RegErrDropCount equal the 33 messages."""
+    from 4 to 15. Logged errors plus RegErrDropCount equal the 33 messages, and core 0's WDAT
+    beat is the one logged."""
     env = await setup(dut)
     assert env.num_slices == 4
     await env.apb.write(regs.IRQ_ENABLE, IRQ_ERROR)
@@ -427,8 +428,10 @@ async def test_answers_for_missing_slices_in_one_cycle(dut):
     assert (status & 1) + lost == len(sent), \
         f"{status & 1} logged and {lost} counted of {len(sent)} messages"
     assert (status >> 4) & 0xF == KIND_PROTOCOL and status >> 8 & 1, f"RegErrStatus {status:#x}"
+    # of beats dropped in one cycle, WDAT ranks before SRSP and a lower agent first
     logged = ((info >> 9) & 0x1F, info & 0xF)
-    assert logged in sent, f"logged agent {logged[0]} slice {logged[1]}, not a message sent"
+    assert logged == sent[0], f"logged agent {logged[0]} slice {logged[1]}, expected core 0's " \
+        f"WDAT for slice {sent[0][1]}"
     assert (info >> 14) & 0xF == 0, f"logged opcode {(info >> 14) & 0xF}"
     assert int(env.dut.irq_error.value) == 1, "irq_error_o low"
     missing = credits_missing(env)
