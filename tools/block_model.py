@@ -78,12 +78,20 @@ def port_times(group, margin):
     return min(group["required"], group["arrival"] + margin)
 
 
-def pin_text(group, period, margin, indent):
+def pin_times(group, margin, wire):
+    """Port time as seen across the route: an output arrives the route's share
+    later and an input must leave that much earlier."""
+    if group["direction"] == "inputs":
+        return port_times(group, margin) - wire
+    return port_times(group, margin) + wire
+
+
+def pin_text(group, period, margin, wire, indent):
     lines = [f"direction : {'input' if group['direction'] == 'inputs' else 'output'};"]
     if group["direction"] == "inputs":
         lines.append("capacitance : 0.6;")
         if not group.get("untimed"):
-            setup = period - port_times(group, margin)
+            setup = period - pin_times(group, margin, wire)
             lines += [
                 "timing () {",
                 '  related_pin : "clk_i";',
@@ -93,7 +101,7 @@ def pin_text(group, period, margin, indent):
                 "}",
             ]
     elif not group.get("untimed"):
-        ready = port_times(group, margin)
+        ready = pin_times(group, margin, wire)
         lines += [
             "timing () {",
             '  related_pin : "clk_i";',
@@ -116,12 +124,20 @@ def main():
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--margin", type=float, required=True,
                         help="ps that repair may add to a port path after the port report")
+    parser.add_argument("--wire", type=float, default=0.0,
+                        help="ps of route between blocks, added at each port of --wire-ports")
+    parser.add_argument("--wire-ports", default="",
+                        help="names of the ports that cross to another block, spaced")
     parser.add_argument("--table", type=Path,
                         help="also write each port's figure and budget as a text table")
     args = parser.parse_args()
+    wire_ports = set(args.wire_ports.split())
 
     try:
         groups = read_ports(args.ports)
+        unknown = wire_ports - {g["name"] for g in groups}
+        if unknown:
+            raise ValueError(f"{args.ports}: no port {' '.join(sorted(unknown))}")
         areas = [float(m.group(1)) for m in map(ESTIMATE.search, args.log.read_text().splitlines()) if m]
         if not areas:
             raise ValueError(f"{args.log}: no FLOW-040 line")
@@ -178,20 +194,24 @@ def main():
             text.append(f"      bus_type : bus_{group['width']};")
         else:
             text.append(f"    pin ({group['name']}) {{")
-        text += pin_text(group, args.period, args.margin, "      ")
+        wire = args.wire if group["name"] in wire_ports else 0.0
+        text += pin_text(group, args.period, args.margin, wire, "      ")
         text.append("    }")
     text += ["  }", "}"]
     args.out.write_text("\n".join(text) + "\n")
 
     if args.table:
-        rows = [f"{'port':<24} {'direction':<9} {'budget':>7} {'model':>7}"]
+        rows = [f"{'port':<24} {'direction':<9} {'budget':>7} {'slice':>7} {'route':>7} {'model':>7}"]
         for group in groups:
             if group.get("untimed"):
-                rows.append(f"{group['name']:<24} {group['direction']:<9} {'none':>7} {'none':>7}")
+                rows.append(f"{group['name']:<24} {group['direction']:<9} "
+                            f"{'none':>7} {'none':>7} {'none':>7} {'none':>7}")
                 continue
             budget = group["delay"] if group["direction"] == "inputs" else group["required"]
+            wire = args.wire if group["name"] in wire_ports else 0.0
             rows.append(f"{group['name']:<24} {group['direction']:<9} {budget:7.0f} "
-                        f"{port_times(group, args.margin):7.0f}")
+                        f"{port_times(group, args.margin):7.0f} {wire:7.0f} "
+                        f"{pin_times(group, args.margin, wire):7.0f}")
         args.table.write_text("\n".join(rows) + "\n")
     return 0
 

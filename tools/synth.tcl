@@ -84,16 +84,11 @@ set_reset_inputs rst_ni
 read_sdc $sdc
 set_thread_count $threads
 
-# A port figure whose port was renamed or removed would leave the new port
-# at the default budget, so every named pattern must still match a port
+# A port between blocks that was renamed or removed would leave the new port
+# at the edge budget, so every named pattern must still match a port
 set port_patterns {}
 if {[info exists ::env(SYN_INNER_PORTS)]} {
   lappend port_patterns {*}$::env(SYN_INNER_PORTS)
-}
-if {[info exists ::env(SYN_PORT_FIGURES)]} {
-  foreach figure $::env(SYN_PORT_FIGURES) {
-    lappend port_patterns [lindex [split $figure =] 0]
-  }
 }
 foreach pattern $port_patterns {
   if {[llength [get_ports -quiet $pattern]] == 0} {
