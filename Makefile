@@ -158,13 +158,17 @@ synth-llc: synth-slice-model
 synth-slice-model: synth-slice
 	$(BLOCK_MODEL) --cell smn_slice --period $(SYN_PERIOD) --log $(BUILD)/synth/slice/synth.log \
 	  --ports $(BUILD)/synth/slice/ports.txt --margin $(SYN_PORT_MARGIN) \
+	  --wire $(SYN_WIRE) --wire-ports '$(call SYN_INNER_PORTS,slice)' \
 	  --out $(BUILD)/synth/slice/smn_slice.lib --table $(BUILD)/synth/slice/model_ports.txt
 
 synth-%:
 	@echo "synthesis, $* block"
 	@mkdir -p $(BUILD)/synth/$*
 	@SYN_TOP='$(SYN_TOP_$*)' SYN_PARAMS='$(SYN_PARAMS_$*)' SYN_UNITS='$(SYN_UNITS_$*)' \
-	  SYN_INNER_PORTS='$(SYN_INNER_PORTS_$*)' SYN_PORT_FIGURES='$(SYN_PORT_FIGURES_$*)' \
+	  SYN_INNER_PORTS='$(call SYN_INNER_PORTS,$*)' SYN_REGISTERED_PORTS='$(SYN_REGISTERED_PORTS_$*)' \
+	  SYN_LOGIC_PORTS='$(SYN_LOGIC_PORTS_$*)' SYN_TIED_PORTS='$(SYN_TIED_PORTS_$*)' \
+	  SYN_WIRE=$(SYN_WIRE) SYN_REGISTER_OUT=$(SYN_REGISTER_OUT) SYN_REGISTER_IN=$(SYN_REGISTER_IN) \
+	  SYN_PORT_LOAD=$(SYN_PORT_LOAD) SYN_PORT_SLEW=$(SYN_PORT_SLEW) \
 	  SYN_KEEP='$(SYN_KEEP_$*)' SYN_CROSSINGS='$(SYN_CROSSINGS_$*)' \
 	  SYN_SETUP_MARGIN='$(SYN_SETUP_MARGIN_$*)' \
 	  SYN_BOXES='$(SYN_BOXES_$*)' SYN_MODELS='$(SYN_MODELS_$*)' \

@@ -15,32 +15,64 @@ set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
 set_input_delay $edge_delay -clock clk $data_inputs
 set_output_delay $edge_delay -clock clk [all_outputs]
 
-# Ports between blocks, budgeted half and half
-proc delay_ports {pattern delay} {
-  foreach port [get_ports -quiet $pattern] {
+# Ports between blocks (syn/synth.mk). A port that leaves or enters one of
+# our registers gets that register's own time. A port with logic on our side
+# gets the rest of the period, once the route and the register on the far
+# side have taken theirs. A ready that the far side ties high arrives at 0.
+proc inner_ports {name} {
+  set ports {}
+  if {[info exists ::env($name)]} {
+    foreach pattern $::env($name) {
+      lappend ports {*}[get_ports -quiet $pattern]
+    }
+  }
+  return $ports
+}
+
+proc port_delay {port delay} {
+  if {[get_property $port direction] eq "input"} {
+    set_input_delay $delay -clock clk_registers $port
+  } else {
+    set_output_delay $delay -clock clk_registers $port
+  }
+}
+
+set registered_ports [inner_ports SYN_REGISTERED_PORTS]
+set logic_ports [inner_ports SYN_LOGIC_PORTS]
+set tied_ports [inner_ports SYN_TIED_PORTS]
+
+if {[llength $registered_ports] + [llength $logic_ports] > 0} {
+  set wire $::env(SYN_WIRE)
+  set register_out $::env(SYN_REGISTER_OUT)
+  set register_in $::env(SYN_REGISTER_IN)
+
+  foreach port $registered_ports {
     if {[get_property $port direction] eq "input"} {
-      set_input_delay $delay -clock clk_registers $port
+      port_delay $port [expr {$clock_period - $register_in}]
     } else {
-      set_output_delay $delay -clock clk_registers $port
+      port_delay $port [expr {$clock_period - $register_out}]
+    }
+  }
+  foreach port $logic_ports {
+    if {[get_property $port direction] eq "input"} {
+      port_delay $port [expr {$register_out + $wire}]
+    } else {
+      port_delay $port [expr {$wire + $register_in}]
+    }
+  }
+
+  # Load of the route on our outputs, slew of its last repeater on our inputs
+  foreach port [concat $registered_ports $logic_ports] {
+    if {[get_property $port direction] eq "input"} {
+      set_input_transition $::env(SYN_PORT_SLEW) $port
+    } else {
+      set_load $::env(SYN_PORT_LOAD) $port
     }
   }
 }
 
-if {[info exists ::env(SYN_INNER_PORTS)]} {
-  foreach pattern $::env(SYN_INNER_PORTS) {
-    delay_ports $pattern [expr {0.5 * $clock_period}]
-  }
-}
-
-# Ports between blocks, split where the driving block's output was measured
-# to be ready. The receiver gets that figure as its input delay, and the
-# driver the rest of the period as its output delay, so the two add up to
-# one period.
-if {[info exists ::env(SYN_PORT_FIGURES)]} {
-  foreach figure $::env(SYN_PORT_FIGURES) {
-    lassign [split $figure =] pattern delay
-    delay_ports $pattern $delay
-  }
+foreach port $tied_ports {
+  port_delay $port 0
 }
 
 # A setup margin on paths that start and end on clk, for the runs that set

@@ -18,13 +18,27 @@ SYN_MACROS := \
 SYN_LIBS := $(addprefix $(SYN_LIB_DIR)/,$(SYN_CELL_LIBS)) \
   $(addprefix $(SYN_LIB_DIR)/,$(addsuffix .lib,$(SYN_MACROS)))
 
-# Ports between blocks are listed in SYN_INNER_PORTS and get half the period
-# on each side, unless SYN_PORT_FIGURES gives them a split. The splits are
-# budgets for the block runs, so that each block closes its own side: the
-# receiver takes the split as its input delay and the driver the rest of the
-# period as its output delay. The whole-LLC run does not use them. It times
-# the router and the monitor in place and reads the slice through a model
-# of the port times that the slice run of the same make synth measured.
+# Ports between blocks. Each block's run times its own side of such a port,
+# and the two sides of every connection leave SYN_WIRE for the route between
+# the blocks (the reasoning is in syn/README.rst). A port that leaves one of
+# our registers must be ready SYN_REGISTER_OUT after the edge, and one that a
+# register of ours takes at its edge must arrive SYN_REGISTER_IN before it.
+# A port with logic on our side gets the rest of the period once the route
+# and the register on the far side have their share, so every connection
+# needs a register on at least one side.
+SYN_WIRE         := 800
+SYN_REGISTER_OUT := 350
+SYN_REGISTER_IN  := 200
+
+# Every output drives the first wire and repeater of the route, and every
+# input sees the slew of the last repeater at the end of its wire
+SYN_PORT_LOAD := 28
+SYN_PORT_SLEW := 60
+
+# The whole-LLC run does not use the budgets. It times the router and the
+# monitor in place and reads the slice through a model of the port times
+# that the slice run of the same make synth measured, with the route's share
+# added at every port between blocks.
 #
 # SYN_PORT_MARGIN is what repair can add to a port path after the port
 # report (the port buffer and the real load, 65 ps on the paths we checked).
@@ -72,22 +86,14 @@ SYN_UNITS_slice  := \
   wb_axi=u_wb_axi.* \
   event_merge=u_event_merge.*
 
-SYN_INNER_PORTS_slice := \
+SYN_REGISTERED_PORTS_slice := \
   req_valid_i req_i req_ready_o req_allowance_o \
   wdat_valid_i wdat_i wdat_ready_o srsp_valid_i srsp_i srsp_ready_o \
   rdat_pending_o rdat_grant_i rdat_valid_o rdat_o \
-  rsp_pending_o rsp_grant_i rsp_valid_o rsp_o \
-  snp_pending_o snp_grant_i snp_valid_o snp_o \
+  rsp_pending_o rsp_valid_o rsp_o snp_pending_o snp_valid_o snp_o snp_taken_i \
   cfg_i inject_i maint_valid_i maint_i maint_ready_o maint_done_o \
-  victim_event_o error_event_o init_done_o snp_taken_i
-SYN_PORT_FIGURES_slice := \
-  snp_taken_i=670 \
-  req_i=300 req_valid_i=300 wdat_i=250 wdat_valid_i=250 srsp_i=250 srsp_valid_i=250 \
-  rsp_grant_i=220 snp_grant_i=210 rdat_grant_i=1200 cfg_i=440 inject_i=440 maint_valid_i=530 \
-  maint_i=460 req_ready_o=1269 req_allowance_o=1549 rdat_pending_o=1489 rdat_valid_o=1529 \
-  rdat_o=1379 rsp_pending_o=1549 rsp_valid_o=1549 rsp_o=1549 snp_pending_o=1549 \
-  snp_valid_o=1549 snp_o=1549 maint_ready_o=1269 maint_done_o=1479 victim_event_o=1549 \
-  error_event_o=1549 init_done_o=1319
+  victim_event_o error_event_o init_done_o
+SYN_LOGIC_PORTS_slice := rsp_grant_i snp_grant_i
 
 SYN_TOP_router    := smn_router
 SYN_PARAMS_router := NUM_SLICES=16
@@ -100,22 +106,16 @@ SYN_UNITS_router  := \
   rsp=u_rsp.* \
   snp=u_snp.*
 
-SYN_INNER_PORTS_router := \
-  slice_req_valid_o slice_req_o slice_req_ready_i slice_req_allowance_i \
-  slice_wdat_valid_o slice_wdat_o slice_wdat_ready_i \
-  slice_srsp_valid_o slice_srsp_o slice_srsp_ready_i \
+SYN_REGISTERED_PORTS_router := \
+  slice_req_valid_o slice_req_o slice_wdat_valid_o slice_wdat_o \
+  slice_srsp_valid_o slice_srsp_o slice_rsp_grant_o slice_snp_grant_o
+SYN_LOGIC_PORTS_router := \
+  slice_req_ready_i slice_req_allowance_i \
   slice_rdat_pending_i slice_rdat_grant_o slice_rdat_valid_i slice_rdat_i \
-  slice_rsp_pending_i slice_rsp_grant_o slice_rsp_valid_i slice_rsp_i \
-  slice_snp_pending_i slice_snp_grant_o slice_snp_valid_i slice_snp_i \
-  init_done_i
-SYN_PORT_FIGURES_router := \
-  slice_req_ready_i=470 slice_req_allowance_i=190 slice_rdat_pending_i=250 \
-  slice_rdat_valid_i=210 slice_rdat_i=360 slice_rsp_pending_i=190 slice_rsp_valid_i=190 \
-  slice_rsp_i=190 slice_snp_pending_i=190 slice_snp_valid_i=190 slice_snp_i=190 \
-  slice_wdat_ready_i=0 slice_srsp_ready_i=0 slice_req_o=1439 slice_req_valid_o=1439 \
-  slice_wdat_o=1489 slice_wdat_valid_o=1489 slice_srsp_o=1489 slice_srsp_valid_o=1489 \
-  slice_rsp_grant_o=1519 slice_snp_grant_o=1529 slice_rdat_grant_o=539 \
-  init_done_i=500
+  slice_rsp_pending_i slice_rsp_valid_i slice_rsp_i \
+  slice_snp_pending_i slice_snp_valid_i slice_snp_i init_done_i
+# The slices tie these readies high
+SYN_TIED_PORTS_router := slice_wdat_ready_i slice_srsp_ready_i
 
 SYN_TOP_monitor    := smn_monitor
 SYN_PARAMS_monitor := NUM_SLICES=16 SETS=2048 TRACKERS=48
@@ -123,12 +123,10 @@ SYN_UNITS_monitor  := \
   whole=* \
   counts=u_counts.* \
   errors=u_errors.*
-SYN_INNER_PORTS_monitor := \
-  cfg_o inject_o maint_valid_o maint_o maint_ready_i maint_done_i \
-  victim_event_i error_event_i init_done_i
-SYN_PORT_FIGURES_monitor := \
-  maint_ready_i=470 maint_done_i=260 victim_event_i=190 error_event_i=190 cfg_o=1299 \
-  inject_o=1299 maint_valid_o=1209 maint_o=1279 init_done_i=500
+SYN_REGISTERED_PORTS_monitor := cfg_o inject_o maint_valid_o maint_o error_event_i
+SYN_LOGIC_PORTS_monitor := maint_ready_i maint_done_i victim_event_i init_done_i
+
+SYN_INNER_PORTS = $(SYN_REGISTERED_PORTS_$(1)) $(SYN_LOGIC_PORTS_$(1)) $(SYN_TIED_PORTS_$(1))
 
 # The whole LLC. Sixteen full slices do not fit the machine in one run, so
 # each slice is a black box with a timing model written from the slice run,
