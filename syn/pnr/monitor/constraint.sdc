@@ -24,14 +24,45 @@ set_input_delay -min 35 {*}$port_clock $data_inputs
 set_output_delay -max [expr {0.2 * $clock_period}] {*}$port_clock [all_outputs]
 set_output_delay -min 0 {*}$port_clock [all_outputs]
 
-# Ports to the slices
-set inner_inputs [get_ports {init_done_i maint_ready_i maint_done_i}]
-set inner_outputs [get_ports {cfg_o inject_o maint_valid_o maint_o}]
-set_input_delay -max [expr {0.5 * $clock_period}] {*}$port_clock $inner_inputs
-set_output_delay -max [expr {0.5 * $clock_period}] {*}$port_clock $inner_outputs
+# Ports between blocks, budgeted as in synthesis (syn/synth.mk). The route
+# between blocks takes 800 ps. A port that leaves one of our registers must
+# be ready 350 ps after the edge, and one that a register of ours takes at
+# its edge must arrive 200 ps before it. A port with logic on our side gets
+# what the route and the far side's register leave. Every output drives the
+# route's first wire and repeater, and every input sees the slew of its last
+# repeater (about 60 ps at WC and 30 ps at BC).
+set wire 800
+set register_out 350
+set register_in 200
 
-# Events come straight from slice flops
-set_input_delay -max [expr {0.2 * $clock_period}] {*}$port_clock [get_ports {victim_event_i error_event_i}]
+proc budget {delay names} {
+  global port_clock
+  foreach name $names {
+    set ports [get_ports -quiet $name]
+    if {[llength $ports] == 0} {
+      error "constraint.sdc: no port $name"
+    }
+    if {[get_property [lindex $ports 0] direction] eq "input"} {
+      set_input_delay -max $delay {*}$port_clock $ports
+      set_input_transition -max 60 $ports
+      set_input_transition -min 30 $ports
+    } else {
+      set_output_delay -max $delay {*}$port_clock $ports
+      set_load 28 $ports
+    }
+  }
+}
+
+# Into our registers
+budget [expr {$clock_period - $register_in}] {error_event_i}
+
+# Out of our registers
+budget [expr {$clock_period - $register_out}] {cfg_o inject_o maint_valid_o maint_o}
+
+# Into our logic, from registers on the far side
+budget [expr {$register_out + $wire}] {
+  maint_ready_i maint_done_i victim_event_i init_done_i
+}
 
 # Reset
 set_input_delay -max [expr {0.2 * $clock_period}] {*}$port_clock [get_ports rst_ni]

@@ -24,17 +24,53 @@ set_input_delay -min 35 {*}$port_clock $data_inputs
 set_output_delay -max [expr {0.2 * $clock_period}] {*}$port_clock [all_outputs]
 set_output_delay -min 0 {*}$port_clock [all_outputs]
 
-# Ports to the slices
-set inner_inputs [get_ports {slice_*_i init_done_i}]
-set inner_outputs [get_ports {slice_*_o}]
-set_input_delay -max [expr {0.5 * $clock_period}] {*}$port_clock $inner_inputs
-set_output_delay -max [expr {0.5 * $clock_period}] {*}$port_clock $inner_outputs
+# Ports between blocks, budgeted as in synthesis (syn/synth.mk). The route
+# between blocks takes 800 ps. A port that leaves one of our registers must
+# be ready 350 ps after the edge, and one that a register of ours takes at
+# its edge must arrive 200 ps before it. A port with logic on our side gets
+# what the route and the far side's register leave. Every output drives the
+# route's first wire and repeater, and every input sees the slew of its last
+# repeater (about 60 ps at WC and 30 ps at BC).
+set wire 800
+set register_out 350
+set register_in 200
 
-# Ports fed straight from flops on one side
-set flop_inputs [get_ports {slice_rdat_pending_i slice_rsp_pending_i slice_snp_pending_i}]
-set flop_outputs [get_ports {slice_wdat_o slice_wdat_valid_o slice_srsp_o slice_srsp_valid_o slice_rsp_grant_o slice_snp_grant_o}]
-set_input_delay -max [expr {0.2 * $clock_period}] {*}$port_clock $flop_inputs
-set_output_delay -max [expr {0.8 * $clock_period}] {*}$port_clock $flop_outputs
+proc budget {delay names} {
+  global port_clock
+  foreach name $names {
+    set ports [get_ports -quiet $name]
+    if {[llength $ports] == 0} {
+      error "constraint.sdc: no port $name"
+    }
+    if {[get_property [lindex $ports 0] direction] eq "input"} {
+      set_input_delay -max $delay {*}$port_clock $ports
+      set_input_transition -max 60 $ports
+      set_input_transition -min 30 $ports
+    } else {
+      set_output_delay -max $delay {*}$port_clock $ports
+      set_load 28 $ports
+    }
+  }
+}
+
+# Out of our registers
+budget [expr {$clock_period - $register_out}] {
+  slice_req_valid_o slice_req_o slice_wdat_valid_o slice_wdat_o
+  slice_srsp_valid_o slice_srsp_o slice_rsp_grant_o slice_snp_grant_o
+}
+
+# Into our logic, from registers on the far side
+budget [expr {$register_out + $wire}] {
+  slice_req_ready_i slice_req_allowance_i slice_rdat_pending_i
+  slice_rdat_valid_i slice_rdat_i slice_rsp_pending_i slice_rsp_valid_i
+  slice_rsp_i slice_snp_pending_i slice_snp_valid_i slice_snp_i init_done_i
+}
+
+# Out of our logic, into registers on the far side
+budget [expr {$wire + $register_in}] {slice_rdat_grant_o}
+
+# The slices tie these readies high
+set_input_delay -max 0 {*}$port_clock [get_ports {slice_wdat_ready_i slice_srsp_ready_i}]
 
 # Reset
 set_input_delay -max [expr {0.2 * $clock_period}] {*}$port_clock [get_ports rst_ni]

@@ -24,18 +24,51 @@ set_input_delay -min 35 {*}$port_clock $data_inputs
 set_output_delay -max [expr {0.2 * $clock_period}] {*}$port_clock [all_outputs]
 set_output_delay -min 0 {*}$port_clock [all_outputs]
 
-# Ports to the router and the monitor
-set axi_ports [get_ports m_axi_*]
-set inner_inputs [delete_from_list $data_inputs $axi_ports]
-set inner_outputs [delete_from_list [all_outputs] $axi_ports]
-set_input_delay -max [expr {0.5 * $clock_period}] {*}$port_clock $inner_inputs
-set_output_delay -max [expr {0.5 * $clock_period}] {*}$port_clock $inner_outputs
+# Ports between blocks, budgeted as in synthesis (syn/synth.mk). The route
+# between blocks takes 800 ps. A port that leaves one of our registers must
+# be ready 350 ps after the edge, and one that a register of ours takes at
+# its edge must arrive 200 ps before it. A port with logic on our side gets
+# what the route and the far side's register leave. Every output drives the
+# route's first wire and repeater, and every input sees the slew of its last
+# repeater (about 60 ps at WC and 30 ps at BC).
+set wire 800
+set register_out 350
+set register_in 200
 
-# Ports fed straight from flops on one side
-set flop_inputs [get_ports {wdat_i wdat_valid_i srsp_i srsp_valid_i rsp_grant_i snp_grant_i}]
-set flop_outputs [get_ports {rdat_pending_o rsp_pending_o snp_pending_o victim_event_o error_event_o}]
-set_input_delay -max [expr {0.2 * $clock_period}] {*}$port_clock $flop_inputs
-set_output_delay -max [expr {0.8 * $clock_period}] {*}$port_clock $flop_outputs
+proc budget {delay names} {
+  global port_clock
+  foreach name $names {
+    set ports [get_ports -quiet $name]
+    if {[llength $ports] == 0} {
+      error "constraint.sdc: no port $name"
+    }
+    if {[get_property [lindex $ports 0] direction] eq "input"} {
+      set_input_delay -max $delay {*}$port_clock $ports
+      set_input_transition -max 60 $ports
+      set_input_transition -min 30 $ports
+    } else {
+      set_output_delay -max $delay {*}$port_clock $ports
+      set_load 28 $ports
+    }
+  }
+}
+
+# Into our registers
+budget [expr {$clock_period - $register_in}] {
+  req_valid_i req_i wdat_valid_i wdat_i srsp_valid_i srsp_i rdat_grant_i
+  snp_taken_i cfg_i inject_i maint_valid_i maint_i
+}
+
+# Out of our registers
+budget [expr {$clock_period - $register_out}] {
+  req_ready_o req_allowance_o wdat_ready_o srsp_ready_o rdat_pending_o
+  rdat_valid_o rdat_o rsp_pending_o rsp_valid_o rsp_o snp_pending_o
+  snp_valid_o snp_o maint_ready_o maint_done_o victim_event_o error_event_o
+  init_done_o
+}
+
+# Into our logic, from registers on the far side
+budget [expr {$register_out + $wire}] {rsp_grant_i snp_grant_i}
 
 # Reset
 set_input_delay -max [expr {0.2 * $clock_period}] {*}$port_clock [get_ports rst_ni]
