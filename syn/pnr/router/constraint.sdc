@@ -69,8 +69,8 @@ budget [expr {$register_out + $wire}] {
 # Out of our logic, into registers on the far side
 budget [expr {$wire + $register_in}] {slice_rdat_grant_o}
 
-# The slices tie these readies high
-set_input_delay -max 0 {*}$port_clock [get_ports {slice_wdat_ready_i slice_srsp_ready_i}]
+# The slices tie these readies high, so they arrive with the edge
+set_input_delay -max 35 {*}$port_clock [get_ports {slice_wdat_ready_i slice_srsp_ready_i}]
 
 # Reset
 set_input_delay -max [expr {0.2 * $clock_period}] {*}$port_clock [get_ports rst_ni]
