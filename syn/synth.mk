@@ -144,4 +144,5 @@ SYN_CROSSINGS_llc := \
   router_to_slices=$(call slice_pins,req_i* req_valid_i* wdat_i* wdat_valid_i* srsp_i* srsp_valid_i* rdat_grant_i* rsp_grant_i* snp_grant_i*) \
   slices_to_router=$(call slice_pins,req_ready_o* req_allowance_o* rdat_*o* rsp_*o* snp_*o*) \
   monitor_to_slices=$(call slice_pins,cfg_i* inject_i* maint_i* maint_valid_i*) \
-  slices_to_monitor=$(call slice_pins,maint_ready_o* maint_done_o* victim_event_o* error_event_o* init_done_o*)
+  slices_to_monitor=$(call slice_pins,maint_ready_o* maint_done_o* victim_event_o* error_event_o* init_done_o*) \
+  agents_to_slices=$(call slice_pins,snp_taken_i*)
