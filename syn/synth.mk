@@ -126,6 +126,7 @@ SYN_UNITS_monitor  := \
 SYN_REGISTERED_PORTS_monitor := cfg_o inject_o maint_valid_o maint_o error_event_i
 SYN_LOGIC_PORTS_monitor := maint_ready_i maint_done_i victim_event_i init_done_i
 
+# All ports between blocks of a run
 SYN_INNER_PORTS = $(SYN_REGISTERED_PORTS_$(1)) $(SYN_LOGIC_PORTS_$(1)) $(SYN_TIED_PORTS_$(1))
 
 # The whole LLC. Sixteen full slices do not fit the machine in one run, so
