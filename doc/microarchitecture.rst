@@ -1207,15 +1207,8 @@ that sends requests in the victim's class unshields the victim's lines. An
 attacker that stays below its class threshold in every window raises no
 alarm, and only the free-running RegCausedCount keeps its total.
 
-Offers
-------
-
-A tracker that queues a Comp in the cycle right after its DBIDResp was
-granted (a write that has already timed out) waits one more cycle, because
-the offer leaves the granted entry out of its pick for a cycle.
-
 Module size
 -----------
 
-``smn_tag_pipe`` has 617 lines of logic and ``smn_tracker_entry`` 600,
+``smn_tag_pipe`` has 617 lines of logic and ``smn_tracker_entry`` 636,
 which is at the limit past which we split a module.
