@@ -388,7 +388,6 @@ async def test_quota_change_with_misses_in_flight(dut):
     assert await env.apb.read(regs.per_class(regs.XCORE_COUNT, 4)) == 9
 
 
-
 async def follower_set_with_old_ways(env, lines, old_ways, holders=None):
     """Fill follower set 5 of slice 0 from a fresh reset and bring every way but old_ways to
     RRPV 0 with ReadOnce hits. holders maps a way to the core whose ReadShared fills it."""
