@@ -102,9 +102,14 @@ module smn_arb_buffer
   logic       [$clog2(Entries)-1:0] write_index;
   logic                             write_any;
 
+  logic                             room_d;
   logic                             room_q;
 
-  assign req_ready_o = room_q;
+  // The ready leaves a copy of the room flag that drives nothing else, so
+  // that the buffer's own load is kept off the port
+  (* keep = "true" *)logic                             ready_q;
+
+  assign req_ready_o = ready_q;
   assign accept = req_valid_i;
 
   always_comb begin
@@ -248,24 +253,33 @@ module smn_arb_buffer
   // The ready is registered, because the router reads it late in its cycle.
   // It promises a place in the buffer to the request that the port may hand
   // over in the next cycle, which lands a cycle after that, so one place must
-  // be free beyond the request that enters the edge register now. Both
-  // outcomes of the late take_new_i are formed ahead of it.
+  // be free beyond the request that enters the edge register now. The valid
+  // at the port comes too late for this register, so we count a request
+  // into the edge register whenever the ready was high. Both outcomes of the
+  // late take_new_i are formed ahead of it.
   function automatic logic room_after(entry_vec_t next, logic arrival);
     return ($countones(~next) >= 2) || (!(&next) && !arrival);
   endfunction
 
   entry_vec_t next_if_taken;
   entry_vec_t next_if_kept;
+  logic       room_if_taken;
+  logic       room_if_kept;
 
   assign next_if_taken = (valid_q & ~pick) | ((accept && !buffer_empty) ? write_onehot : '0);
   assign next_if_kept  = valid_q | (accept ? write_onehot : '0);
 
+  assign room_if_taken = room_after(next_if_taken, room_q);
+  assign room_if_kept = room_after(next_if_kept, room_q);
+  assign room_d = init_done_i && (take_new_i ? room_if_taken : room_if_kept);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      room_q <= 1'b0;
+      room_q  <= 1'b0;
+      ready_q <= 1'b0;
     end else begin
-      room_q <= init_done_i &&
-          (take_new_i ? room_after(next_if_taken, arrival_i) : room_after(next_if_kept, arrival_i));
+      room_q  <= room_d;
+      ready_q <= room_d;
     end
   end
 
@@ -312,6 +326,7 @@ module smn_arb_buffer
   `SMN_ASSERT(WriteIntoFreeSlot, (written & valid_q) == '0)
   `SMN_ASSERT(WriteSlotFound, accept |-> write_any)
   `SMN_ASSERT(ArrivalOnlyWithRoom, arrival_i |-> req_ready_o)
+  `SMN_ASSERT(ReadyCopy, ready_q == room_q)
   `SMN_ASSERT(RoomForEdgeRequest, req_ready_o && req_valid_i |-> $countones(~valid_q) >= 2)
 
   // A request passes the buffer only when it is empty
