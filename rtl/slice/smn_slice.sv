@@ -84,6 +84,7 @@ module smn_slice
   logic pass_valid;
   pass_t pass;
   logic tag_init_done;
+  logic tag_init_done_next;
   logic alloc_valid;
   tracker_alloc_t alloc;
   logic [TRACKERS-1:0] tracker_free;
@@ -287,6 +288,7 @@ module smn_slice
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
       .init_done_i             (tag_init_done),
+      .init_done_next_i        (tag_init_done_next),
       .cfg_i                   (cfg_q),
       .req_valid_i             (req_valid_i),
       .req_i                   (req_i),
@@ -345,6 +347,7 @@ module smn_slice
       .cfg_i            (cfg_i),
       .inject_i         (inject_i),
       .init_done_o      (tag_init_done),
+      .init_done_next_o (tag_init_done_next),
       .pass_valid_i     (pass_valid),
       .pass_i           (pass),
       .query_valid_o    (query_valid),
@@ -595,10 +598,22 @@ module smn_slice
     end
   end
 
-  assign init_done_o = tag_init_done;
+  // The port has a flop of its own, because the flag fans out to every unit
+  (* keep = "true" *) logic init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= tag_init_done_next;
+    end
+  end
+
+  assign init_done_o = init_done_q;
 
   `SMN_ASSERT_INIT(SupportedSlices, NUM_SLICES == 4 || NUM_SLICES == 16)
   `SMN_ASSERT(PassOnlyAfterInit, pass_valid |-> tag_init_done)
+  `SMN_ASSERT(InitDoneCopy, init_done_q == tag_init_done)
   `SMN_ASSERT(SnoopDataTaken, linebuf_write_valid[0] |-> linebuf_write_ready[0])
   `SMN_COVER(ErrorEventsLost, events_lost)
 

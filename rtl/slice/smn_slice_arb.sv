@@ -25,6 +25,7 @@ module smn_slice_arb
     input logic clk_i,
     input logic rst_ni,
     input logic init_done_i,
+    input logic init_done_next_i,
 
     // Only the tracker limit is read here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -260,23 +261,35 @@ module smn_slice_arb
   // maint_ready_o comes from a flop: the monitor drives the step and reads the
   // ready in the same cycle, and a path through the slice would cross the
   // block boundary twice. A step can be taken every other cycle.
+  logic                       maint_held_d;
   logic                       maint_held_q;
+  logic                       maint_ready_q;
   maint_req_t                 maint_q;
 
-  assign maint_ready_o = init_done_i && !maint_held_q;
+  assign maint_ready_o = maint_ready_q;
 
+  always_comb begin
+    maint_held_d = maint_held_q;
+    if (take_flush) begin
+      maint_held_d = 1'b0;
+    end else if (maint_valid_i && maint_ready_q) begin
+      maint_held_d = 1'b1;
+    end
+  end
+
+  // The ready is formed from its next value, so the port leaves a flop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      maint_held_q <= 1'b0;
-    end else if (take_flush) begin
-      maint_held_q <= 1'b0;
-    end else if (maint_valid_i && maint_ready_o) begin
-      maint_held_q <= 1'b1;
+      maint_held_q  <= 1'b0;
+      maint_ready_q <= 1'b0;
+    end else begin
+      maint_held_q  <= maint_held_d;
+      maint_ready_q <= init_done_next_i && !maint_held_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (maint_valid_i && maint_ready_o) begin
+    if (maint_valid_i && maint_ready_q) begin
       maint_q <= maint_i;
     end
   end
@@ -490,6 +503,7 @@ module smn_slice_arb
   `SMN_ASSERT_KNOWN(MaintValidKnown, maint_valid_i)
   `SMN_ASSERT_VALID_KNOWN(MaintKnown, maint_valid_i, maint_i)
   `SMN_ASSERT_VALID_KNOWN(HeldMaintKnown, maint_held_q, maint_q)
+  `SMN_ASSERT(MaintReadyFormed, maint_ready_q == (init_done_i && !maint_held_q))
   `SMN_ASSERT_KNOWN(ScrubValidKnown, scrub_valid_i)
   `SMN_ASSERT_VALID_KNOWN(ScrubKnown, scrub_valid_i, scrub_i)
   `SMN_ASSERT(ScrubStepOnly, scrub_valid_i |-> scrub_i.kind == MaintScrub)

@@ -17,6 +17,7 @@ module smn_tag_banks
     input  logic clk_i,
     input  logic rst_ni,
     output logic init_done_o,
+    output logic init_done_next_o,
 
     input logic read_i,
     input set_t read_set_i,
@@ -46,8 +47,9 @@ module smn_tag_banks
   logic      init_done_q;
   row_addr_t init_row_q;
 
-  // The flag that leaves the banks is a kept copy, so that the ready ports of
-  // the slice are not loaded by the fan-out of the banks' own flag
+  // The flag that leaves the banks is a kept copy, so that the slice's units
+  // do not load the banks' own flag. The ports of the slice take the next
+  // value into flops of their own.
   (* keep = "true" *)logic      init_done_copy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -65,6 +67,7 @@ module smn_tag_banks
   end
 
   assign init_done_o = init_done_copy_q;
+  assign init_done_next_o = init_done_q || init_row_q == row_addr_t'(BANK_ROWS - 1);
 
   // Banks
   for (genvar b = 0; b < TagBanks; b++) begin : g_bank
@@ -111,5 +114,7 @@ module smn_tag_banks
   `SMN_ASSERT(NoPassBeforeInit, read_i |-> init_done_q)
   `SMN_ASSERT(InitDoneHolds, init_done_q |=> init_done_q)
   `SMN_ASSERT(InitDoneCopy, init_done_copy_q == init_done_q)
+  `SMN_ASSERT(InitDoneNextRises, init_done_next_o |=> init_done_q)
+  `SMN_ASSERT(InitDoneNextLow, !init_done_next_o |=> !init_done_q)
 
 endmodule

@@ -25,6 +25,7 @@ module smn_tag_pipe
     input  slice_cfg_t    cfg_i,
     input  slice_inject_t inject_i,
     output logic          init_done_o,
+    output logic          init_done_next_o,
 
     // Stage A to T1
     input logic  pass_valid_i,
@@ -171,15 +172,16 @@ module smn_tag_pipe
       .ROW_W    (RowW),
       .BANK_ROWS(BankRows)
   ) u_banks (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .init_done_o (init_done_o),
-      .read_i      (pass_valid_i),
-      .read_set_i  (pass_i.set),
-      .write_i     (t5_valid_q),
-      .write_set_i (t5_result_q.set),
-      .write_row_i (RowW'(write_row)),
-      .bank_rdata_o(bank_rdata)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_o     (init_done_o),
+      .init_done_next_o(init_done_next_o),
+      .read_i          (pass_valid_i),
+      .read_set_i      (pass_i.set),
+      .write_i         (t5_valid_q),
+      .write_set_i     (t5_result_q.set),
+      .write_row_i     (RowW'(write_row)),
+      .bank_rdata_o    (bank_rdata)
   );
 
   // ---------------------------------------------------------------------

@@ -25,6 +25,7 @@ module tb_slice_arb #(
   logic                                           clk;
   logic                                           rst_n;
   logic                                           init_done;
+  logic                                           init_done_next;
   slice_cfg_t                                     cfg;
   logic                                           req_valid;
   slice_req_t                                     req;
@@ -54,6 +55,15 @@ module tb_slice_arb #(
     forever #5 clk = ~clk;
   end
 
+  // The tag banks' flag, which the arbiter also sees a cycle ahead
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done <= 1'b0;
+    end else begin
+      init_done <= init_done_next;
+    end
+  end
+
   smn_slice_arb #(
       .NUM_SLICES(NUM_SLICES),
       .SETS      (SETS),
@@ -62,6 +72,7 @@ module tb_slice_arb #(
       .clk_i                   (clk),
       .rst_ni                  (rst_n),
       .init_done_i             (init_done),
+      .init_done_next_i        (init_done_next),
       .cfg_i                   (cfg),
       .req_valid_i             (req_valid),
       .req_i                   (req),
@@ -667,24 +678,25 @@ module tb_slice_arb #(
     repeat (n) cycle();
   endtask
 
-  task automatic reset_all();
+  task automatic reset_all(bit init = 1'b1);
     rst_n = 0;
-    init_done = 0;
+    init_done_next = 0;
     clear_tb();
     for (int u = 0; u < TRACKERS; u++) free[u] = 1;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1;
-    run(3);
-    init_done = 1;
+    run(2);
+    init_done_next = init;
+    run(1);
   endtask
 
-  task automatic begin_test();
+  task automatic begin_test(bit init = 1'b1);
     test_errors = 0;
     random_mode = 0;
     cfg = '0;
     cfg.agent_tracker_limit = 6'd16;
-    reset_all();
+    reset_all(init);
   endtask
 
   task automatic end_test(string name);
@@ -749,12 +761,13 @@ module tb_slice_arb #(
 
   task automatic test_init_and_bypass();
     slice_req_t r;
-    begin_test();
-    init_done = 0;
-    run(4);
+    begin_test(1'b0);
+    run(3);
     if (req_ready) fail("ready before init");
-    init_done = 1;
+    init_done_next = 1;
+    cycle();
     // The ready is registered, so it rises in the cycle after init
+    if (!init_done || req_ready) fail("ready with the init flag");
     cycle();
     if (!req_ready) fail("no ready in the cycle after init");
     r = make_req(3, addr_in_set(9, 77), 4);

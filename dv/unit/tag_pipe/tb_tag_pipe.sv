@@ -71,6 +71,7 @@ module tb_tag_pipe
   slice_cfg_t     cfg;
   slice_inject_t  inject;
   logic           init_done;
+  logic           init_done_next;
   logic           pass_valid;
   pass_t          pass;
   logic           query_valid;
@@ -103,6 +104,7 @@ module tb_tag_pipe
       .cfg_i            (cfg),
       .inject_i         (inject),
       .init_done_o      (init_done),
+      .init_done_next_o (init_done_next),
       .pass_valid_i     (pass_valid),
       .pass_i           (pass),
       .query_valid_o    (query_valid),
@@ -1263,6 +1265,9 @@ module tb_tag_pipe
     first_pass_pending = 1;
     walked = 0;
     while (!init_done && walked <= BankRows + 1) begin
+      if (init_done_next != (walked == BankRows - 1)) begin
+        fail($sformatf("next init flag %b at row %0d", init_done_next, walked));
+      end
       for (int b = 0; b < 4; b++) begin
         if (!bank_request[b] || !bank_write[b] || bank_address[b] != (SetBits-2)'(walked)
             || bank_wdata[b] != '0) begin
