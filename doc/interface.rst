@@ -2387,7 +2387,7 @@ kinds and ``TagCodeW`` (below) for the tag kinds. Kind 0 takes any ``BIT``.
 keep them and read them back, but do not use them.
 
 A write whose access phase completes in cycle *C* arms the slice from cycle
-``C + 2`` on, within ``ConfigDelay`` cycles like a configuration write, and
+``C + 3`` on, within ``ConfigDelay`` cycles like a configuration write, and
 the injection applies to the first matching write from then on. Kinds 1 and
 2 form the tag group and kinds 3 and 4 the data group. A tag injection and a
 data injection can be armed at the same time, and a second arm of the same

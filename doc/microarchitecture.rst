@@ -1015,9 +1015,10 @@ and then a saturating add. A software write replaces the count in the second
 stage, and the increment waiting there is lost.
 
 An error injection write sends a one-cycle arm with the kind, bit, word and
-beat to the named slice in the next cycle. The tag pipe and the data array
-controller each decode the bit into their own mask at the arm and hold it
-until the next row or line write they can apply it to. The tag pipe applies
+beat to the named slice in the next cycle. The slice takes the arm into an
+edge register first. The tag pipe and the data array controller then each
+decode the bit into their own mask and hold it until the next row or line
+write they can apply it to. The tag pipe applies
 the mask to the lowest-numbered valid way of the row at T5, after the check
 bits have been corrected for the RRPV changes.
 

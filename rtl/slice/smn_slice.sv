@@ -173,6 +173,18 @@ module smn_slice
     end
   end
 
+  // Injection edge register. The mask of an injection is decoded behind it,
+  // so an injection arms a cycle after the monitor sends it.
+  slice_inject_t inject_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_q <= '0;
+    end else begin
+      inject_q <= inject_i;
+    end
+  end
+
   // Inbound WDAT and SRSP are registered at the slice's edge before any
   // decode, because the router drives them late in the cycle across the
   // whole die. Both are always taken, so no skid buffer is needed.
@@ -345,7 +357,7 @@ module smn_slice
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .cfg_i            (cfg_i),
-      .inject_i         (inject_i),
+      .inject_i         (inject_q),
       .init_done_o      (tag_init_done),
       .init_done_next_o (tag_init_done_next),
       .pass_valid_i     (pass_valid),
@@ -526,7 +538,7 @@ module smn_slice
       .wb_claim_valid_o     (wb_claim_valid),
       .wb_claim_id_o        (wb_claim_id),
       .rdat_agent_room_o    (rdat_agent_room),
-      .inject_i             (inject_i),
+      .inject_i             (inject_q),
       .error_event_o        (unit_events[3])
   );
 
