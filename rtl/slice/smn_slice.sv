@@ -187,7 +187,9 @@ module smn_slice
 
   // Inbound WDAT and SRSP are registered at the slice's edge before any
   // decode, because the router drives them late in the cycle across the
-  // whole die. Both are always taken, so no skid buffer is needed.
+  // whole die. Both are always taken, so no skid buffer is needed. The wide
+  // WDAT register loads every cycle behind its registered valid, so that
+  // wdat_valid_i enables no wide register.
   logic               wdat_valid_q;
   slice_wdat_t        wdat_q;
   logic               srsp_valid_q;
@@ -204,9 +206,7 @@ module smn_slice
   end
 
   always_ff @(posedge clk_i) begin
-    if (wdat_valid_i) begin
-      wdat_q <= wdat_i;
-    end
+    wdat_q <= wdat_i;
     if (srsp_valid_i) begin
       srsp_q <= srsp_i;
     end

@@ -178,7 +178,9 @@ module smn_slice_arb
 
   // Requests are registered at the slice's edge before any decode, because
   // the router drives them late in the cycle from across the die. The
-  // buffer's ready keeps room for the request held here.
+  // buffer's ready keeps room for the request held here. The register loads
+  // every cycle and edge_valid_q qualifies it, so the port's valid enables
+  // no wide register.
   logic       arrival;
   logic       edge_valid_q;
   slice_req_t edge_req_q;
@@ -194,9 +196,7 @@ module smn_slice_arb
   end
 
   always_ff @(posedge clk_i) begin
-    if (arrival) begin
-      edge_req_q <= req_i;
-    end
+    edge_req_q <= req_i;
   end
 
   logic                     accept;
@@ -288,8 +288,10 @@ module smn_slice_arb
     end
   end
 
+  // The step register loads on the ready alone and holds a step only while
+  // maint_held_q is set, which keeps the port's valid off its wide enable
   always_ff @(posedge clk_i) begin
-    if (maint_valid_i && maint_ready_q) begin
+    if (maint_ready_q) begin
       maint_q <= maint_i;
     end
   end
