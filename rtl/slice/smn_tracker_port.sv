@@ -18,7 +18,8 @@ module smn_tracker_port #(
     // the tracker's request and payload, and is dropped when the request
     // goes away first.
     parameter bit ISSUE_AT_TAKE = 1'b0,
-    // Register the pick among the slots once more
+    // Register the pick among the slots once more. data_o is then zero
+    // while valid_o is low.
     parameter bit REGISTERED = 1'b0
 ) (
     input  logic         clk_i,
@@ -250,9 +251,13 @@ module smn_tracker_port #(
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (advance && |slot_request) begin
-        out_data_q <= picked_slot;
+    // Zero when empty, so that a field of the message can leave the slice
+    // straight from this flop as a valid of its own
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_data_q <= '0;
+      end else if (advance) begin
+        out_data_q <= (|slot_request) ? picked_slot : '0;
       end
     end
 

@@ -241,7 +241,9 @@ module smn_tracker_ports
         };
   end
 
-  // The retirement leaves the slice as maint_done_o, so it leaves from a flop
+  // The retirement leaves the slice as maint_done_o, so it leaves from a flop.
+  // The port's message is zero while it has none, so the maint bit serves as
+  // the valid of maint_done_o with no gate after the flop.
   smn_tracker_port #(
       .T         (retire_t),
       .N         (TRACKERS),
@@ -264,7 +266,7 @@ module smn_tracker_ports
   assign retire_valid_o = retire_any && !retire_out.maint;
   assign retire_agent_o = retire_out.agent;
   assign retire_tracker_o = retire_out.tracker;
-  assign maint_done_o = '{valid: retire_any && retire_out.maint, err: retire_out.error};
+  assign maint_done_o = '{valid: retire_out.maint, err: retire_out.error};
 
   smn_tracker_port #(
       .T(wb_request_t),
@@ -288,5 +290,6 @@ module smn_tracker_ports
   `SMN_ASSERT(ReleaseAfterCommit, (release_issued_o & commit_pending) == '0)
   `SMN_ASSERT(RetireAfterRelease, retire_any |-> !release_pending_o[retire_out.tracker])
   `SMN_ASSERT(RetireAfterRecord, retire_any |-> !record_queued_i[retire_out.tracker])
+  `SMN_ASSERT(RetireEmptyIsZero, !retire_any |-> retire_out == '0)
 
 endmodule
