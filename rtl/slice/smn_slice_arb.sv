@@ -266,7 +266,11 @@ module smn_slice_arb
   logic                       maint_ready_q;
   maint_req_t                 maint_q;
 
-  assign maint_ready_o = maint_ready_q;
+  // The port has a copy of the ready of its own, away from the step
+  // register's wide enable
+  (* keep = "true" *)logic                       maint_ready_port_q;
+
+  assign maint_ready_o = maint_ready_port_q;
 
   always_comb begin
     maint_held_d = maint_held_q;
@@ -280,11 +284,13 @@ module smn_slice_arb
   // The ready is formed from its next value, so the port leaves a flop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      maint_held_q  <= 1'b0;
-      maint_ready_q <= 1'b0;
+      maint_held_q       <= 1'b0;
+      maint_ready_q      <= 1'b0;
+      maint_ready_port_q <= 1'b0;
     end else begin
-      maint_held_q  <= maint_held_d;
-      maint_ready_q <= init_done_next_i && !maint_held_d;
+      maint_held_q       <= maint_held_d;
+      maint_ready_q      <= init_done_next_i && !maint_held_d;
+      maint_ready_port_q <= init_done_next_i && !maint_held_d;
     end
   end
 
@@ -506,6 +512,7 @@ module smn_slice_arb
   `SMN_ASSERT_VALID_KNOWN(MaintKnown, maint_valid_i, maint_i)
   `SMN_ASSERT_VALID_KNOWN(HeldMaintKnown, maint_held_q, maint_q)
   `SMN_ASSERT(MaintReadyFormed, maint_ready_q == (init_done_i && !maint_held_q))
+  `SMN_ASSERT(MaintReadyCopy, maint_ready_port_q == maint_ready_q)
   `SMN_ASSERT_KNOWN(ScrubValidKnown, scrub_valid_i)
   `SMN_ASSERT_VALID_KNOWN(ScrubKnown, scrub_valid_i, scrub_i)
   `SMN_ASSERT(ScrubStepOnly, scrub_valid_i |-> scrub_i.kind == MaintScrub)
