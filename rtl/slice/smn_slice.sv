@@ -187,9 +187,9 @@ module smn_slice
 
   // Inbound WDAT and SRSP are registered at the slice's edge before any
   // decode, because the router drives them late in the cycle across the
-  // whole die. Both are always taken, so no skid buffer is needed. The wide
-  // WDAT register loads every cycle behind its registered valid, so that
-  // wdat_valid_i enables no wide register.
+  // whole die. Both are always taken, so no skid buffer is needed. The
+  // message registers load every cycle and the registered valids qualify
+  // them, so the ports' valids enable no register.
   logic               wdat_valid_q;
   slice_wdat_t        wdat_q;
   logic               srsp_valid_q;
@@ -207,9 +207,7 @@ module smn_slice
 
   always_ff @(posedge clk_i) begin
     wdat_q <= wdat_i;
-    if (srsp_valid_i) begin
-      srsp_q <= srsp_i;
-    end
+    srsp_q <= srsp_i;
   end
 
   // RSP and RDAT handshakes come from the agent ports across the router, so
