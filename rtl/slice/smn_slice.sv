@@ -84,6 +84,7 @@ module smn_slice
   logic pass_valid;
   pass_t pass;
   logic tag_init_done;
+  logic tag_init_done_next;
   logic alloc_valid;
   tracker_alloc_t alloc;
   logic [TRACKERS-1:0] tracker_free;
@@ -172,9 +173,23 @@ module smn_slice
     end
   end
 
+  // Injection edge register. The mask of an injection is decoded behind it,
+  // so an injection arms a cycle after the monitor sends it.
+  slice_inject_t inject_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_q <= '0;
+    end else begin
+      inject_q <= inject_i;
+    end
+  end
+
   // Inbound WDAT and SRSP are registered at the slice's edge before any
   // decode, because the router drives them late in the cycle across the
-  // whole die. Both are always taken, so no skid buffer is needed.
+  // whole die. Both are always taken, so no skid buffer is needed. The
+  // message registers load every cycle and the registered valids qualify
+  // them, so the ports' valids enable no register.
   logic               wdat_valid_q;
   slice_wdat_t        wdat_q;
   logic               srsp_valid_q;
@@ -191,12 +206,8 @@ module smn_slice
   end
 
   always_ff @(posedge clk_i) begin
-    if (wdat_valid_i) begin
-      wdat_q <= wdat_i;
-    end
-    if (srsp_valid_i) begin
-      srsp_q <= srsp_i;
-    end
+    wdat_q <= wdat_i;
+    srsp_q <= srsp_i;
   end
 
   // RSP and RDAT handshakes come from the agent ports across the router, so
@@ -287,6 +298,7 @@ module smn_slice
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
       .init_done_i             (tag_init_done),
+      .init_done_next_i        (tag_init_done_next),
       .cfg_i                   (cfg_q),
       .req_valid_i             (req_valid_i),
       .req_i                   (req_i),
@@ -343,8 +355,9 @@ module smn_slice
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .cfg_i            (cfg_i),
-      .inject_i         (inject_i),
+      .inject_i         (inject_q),
       .init_done_o      (tag_init_done),
+      .init_done_next_o (tag_init_done_next),
       .pass_valid_i     (pass_valid),
       .pass_i           (pass),
       .query_valid_o    (query_valid),
@@ -523,7 +536,7 @@ module smn_slice
       .wb_claim_valid_o     (wb_claim_valid),
       .wb_claim_id_o        (wb_claim_id),
       .rdat_agent_room_o    (rdat_agent_room),
-      .inject_i             (inject_i),
+      .inject_i             (inject_q),
       .error_event_o        (unit_events[3])
   );
 
@@ -595,10 +608,22 @@ module smn_slice
     end
   end
 
-  assign init_done_o = tag_init_done;
+  // The port has a flop of its own, because the flag fans out to every unit
+  (* keep = "true" *) logic init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= tag_init_done_next;
+    end
+  end
+
+  assign init_done_o = init_done_q;
 
   `SMN_ASSERT_INIT(SupportedSlices, NUM_SLICES == 4 || NUM_SLICES == 16)
   `SMN_ASSERT(PassOnlyAfterInit, pass_valid |-> tag_init_done)
+  `SMN_ASSERT(InitDoneCopy, init_done_q == tag_init_done)
   `SMN_ASSERT(SnoopDataTaken, linebuf_write_valid[0] |-> linebuf_write_ready[0])
   `SMN_COVER(ErrorEventsLost, events_lost)
 
