@@ -938,7 +938,9 @@ Credits
 
 Credits cover the round trip: 16 REQ credits per port sustain 0.9 requests a
 cycle (R12). The router returns no credits until every slice has finished its
-reset walk.
+reset walk. The AND of the slices' flags is formed at the top and registered
+in the router before it reaches the credit counters, which delays the first
+credits by one cycle and nothing after them.
 
 
 Monitor

@@ -72,6 +72,19 @@ module smn_router
     output route_error_t route_error_o
 );
 
+  // The AND of every slice's flag is formed at the top and crosses the LLC,
+  // so we register it before it reaches the credit counters of every port.
+  // Credits then start one cycle after the last slice is done.
+  logic init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= init_done_i;
+    end
+  end
+
   // REQ
   smn_router_req #(
       .NUM_SLICES(NUM_SLICES),
@@ -79,7 +92,7 @@ module smn_router
   ) u_req (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .init_done_i      (init_done_i),
+      .init_done_i      (init_done_q),
       .req_valid_i      (req_valid_i),
       .req_i            (req_i),
       .req_credit_o     (req_credit_o),
@@ -108,7 +121,7 @@ module smn_router
   ) u_wdat (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .init_done_i  (init_done_i),
+      .init_done_i  (init_done_q),
       .valid_i      (wdat_valid_i),
       .data_i       (wdat_i),
       .slice_i      (wdat_slice),
@@ -145,7 +158,7 @@ module smn_router
   ) u_srsp (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .init_done_i  (init_done_i),
+      .init_done_i  (init_done_q),
       .valid_i      (srsp_valid_i),
       .data_i       (srsp_i),
       .slice_i      (srsp_slice),
@@ -299,6 +312,7 @@ module smn_router
               == route_error_o.others + RouteDropW'(route_error_o.valid))
   `SMN_ASSERT(ReportedSliceMissing, route_error_o.valid |-> 32'(route_error_o.slice) >= NUM_SLICES)
   `SMN_ASSERT(NoTrafficBeforeInit,
-              !init_done_i |-> (req_valid_i == '0) && (wdat_valid_i == '0) && (srsp_valid_i == '0))
+              !init_done_q |-> (req_valid_i == '0) && (wdat_valid_i == '0) && (srsp_valid_i == '0))
+  `SMN_ASSERT(InitDoneStays, init_done_q |=> init_done_q)
 
 endmodule
