@@ -2114,10 +2114,10 @@ When events from several slices land in one update, they are taken in
 increasing slice order, and the crossing belongs to the event that brings the
 count to ``T``.
 
-The counts run two cycles behind the slices. An event whose victim choice
-commits in cycle *E* is taken by the update of cycle *E + 2*, and that cycle
+The counts run three cycles behind the slices. An event whose victim choice
+commits in cycle *E* is taken by the update of cycle *E + 3*, and that cycle
 decides its window. A register write, a swap or a window close in cycle *C*
-therefore meets the events committed in cycle *C - 2*. A crossing sets its
+therefore meets the events committed in cycle *C - 3*. A crossing sets its
 alarm and interrupt bits at the end of the cycle after its update, with
 RegIoIrqCore as it is then. A bit that is set in the cycle of a write that
 clears it stays set. Seen from the ports, the update that takes an event

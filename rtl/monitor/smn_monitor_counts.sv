@@ -1,9 +1,10 @@
 // Victim event counts: per-class windowed counts with thresholds, per-agent
 // counts, the swap register and the core interrupt status
 //
-// Every slice registers its events at its output. The monitor reduces them
+// Every slice registers its events at its output, and the monitor registers
+// them again on entry because they come from across the LLC. It reduces them
 // in one stage to an increment per count and a rank per event in slice
-// order, and adds the increments in the next, so an event is counted two
+// order, and adds the increments in the next, so an event is counted three
 // cycles after its victim choice commits and the window, the software writes
 // and the swap all act on that add. A crossing is found beside the add from
 // the gap between the threshold and the old count, and it belongs to the
@@ -83,6 +84,20 @@ module smn_monitor_counts
   assign window_write = write_i && write_reg_i == CountRegWindowLength;
 
   // ---------------------------------------------------------------------
+  // Stage 1: events as they arrive
+  // ---------------------------------------------------------------------
+
+  victim_event_t [NUM_SLICES-1:0] event_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_q <= '0;
+    end else begin
+      event_q <= victim_event_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Stage 2: events of each count and their number
   // ---------------------------------------------------------------------
 
@@ -96,10 +111,10 @@ module smn_monitor_counts
   always_comb begin
     for (int unsigned c = 0; c < NumClasses; c++) begin
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        hit_d[c][s] = victim_event_i[s].valid && victim_event_i[s].cls == class_id_t'(c)
-            && victim_event_i[s].tier == TierRandom;
-        hit_d[NumClasses+c][s] = victim_event_i[s].valid && victim_event_i[s].cls == class_id_t'(c)
-            && victim_event_i[s].cross_core;
+        hit_d[c][s] = event_q[s].valid && event_q[s].cls == class_id_t'(c)
+            && event_q[s].tier == TierRandom;
+        hit_d[NumClasses+c][s] = event_q[s].valid && event_q[s].cls == class_id_t'(c)
+            && event_q[s].cross_core;
       end
     end
     for (int unsigned i = 0; i < Counts; i++) class_inc_d[i] = popcount(hit_d[i]);
@@ -108,10 +123,10 @@ module smn_monitor_counts
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
       logic [NUM_SLICES-1:0] same_random, same_cross;
       for (int unsigned t = 0; t < NUM_SLICES; t++) begin
-        same_random[t] = t <= s && victim_event_i[t].valid && victim_event_i[t].tier == TierRandom
-            && victim_event_i[t].cls == victim_event_i[s].cls;
-        same_cross[t] = t <= s && victim_event_i[t].valid && victim_event_i[t].cross_core
-            && victim_event_i[t].cls == victim_event_i[s].cls;
+        same_random[t] = t <= s && event_q[t].valid && event_q[t].tier == TierRandom
+            && event_q[t].cls == event_q[s].cls;
+        same_cross[t] = t <= s && event_q[t].valid && event_q[t].cross_core
+            && event_q[t].cls == event_q[s].cls;
       end
       rank_d[0][s] = popcount(same_random);
       rank_d[1][s] = popcount(same_cross);
@@ -120,7 +135,7 @@ module smn_monitor_counts
     for (int unsigned a = 0; a < NumAgents; a++) begin
       logic [NUM_SLICES-1:0] caused;
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        caused[s] = victim_event_i[s].valid && victim_event_i[s].cross_core && victim_event_i[s].agent == agent_id_t'(a);
+        caused[s] = event_q[s].valid && event_q[s].cross_core && event_q[s].agent == agent_id_t'(a);
       end
       caused_inc_d[a] = popcount(caused);
     end
@@ -129,8 +144,8 @@ module smn_monitor_counts
     for (int unsigned k = 0; k < NumCores; k++) begin
       logic [NUM_SLICES-1:0] received;
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        received[s] = victim_event_i[s].valid && victim_event_i[s].victim_core_valid[k]
-            && victim_event_i[s].agent != agent_id_t'(k);
+        received[s] = event_q[s].valid && event_q[s].victim_core_valid[k]
+            && event_q[s].agent != agent_id_t'(k);
       end
       received_inc_d[k] = popcount(received);
     end
@@ -150,7 +165,7 @@ module smn_monitor_counts
       class_inc_q <= class_inc_d;
       caused_inc_q <= caused_inc_d;
       received_inc_q <= received_inc_d;
-      for (int unsigned s = 0; s < NUM_SLICES; s++) agent_q[s] <= victim_event_i[s].agent;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) agent_q[s] <= event_q[s].agent;
     end
   end
 

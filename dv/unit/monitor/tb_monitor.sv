@@ -32,8 +32,8 @@ module tb_monitor;
   localparam int unsigned CfgLag = SpecConfigDelay - SliceSampleStages;
 
   // Victim events reach the monitor from a flop at each slice's output, one
-  // cycle after the victim choice commits, and are counted one cycle later
-  localparam int unsigned CountLag = 1;
+  // cycle after the victim choice commits, and are counted two cycles later
+  localparam int unsigned CountLag = 2;
 
   // The error log and the corrected counts have no stated latency, so reads
   // of them wait this long after the last event
