@@ -964,14 +964,16 @@ Victim event counts
 -------------------
 
 Every slice registers its victim event before it leaves the slice, and all
-16 can land in one cycle on one count. The monitor combines them in a
-pipeline, so an event that commits in T5 in cycle E is in the count update
-of cycle E + 2.
+16 can land in one cycle on one count. The monitor registers the events
+again on entry, so that the route from the farthest slice ends at a flop,
+and combines them in a pipeline. An event that commits in T5 in cycle E is
+in the count update of cycle E + 3.
 
 ===== =============================================================
 Stage Work
 ===== =============================================================
-1     Slice output register
+0     Slice output register
+1     Monitor input register
 2     Per count, the events that hit it and their number; per event,
       its rank among the events of its own count in slice order; per
       agent, the caused and received increments

@@ -5,7 +5,8 @@
 // in increasing line address, each step held on its slice's maintenance port
 // until that port takes it. BUSY stays set until every step taken has been
 // reported done by its slice, then DONE is set, and ERROR collects the error
-// flags of the done reports.
+// flags of the done reports. The done reports come from across the LLC, so
+// they are registered on entry and counted a cycle later.
 
 `include "smn_assert.svh"
 
@@ -60,6 +61,9 @@ module smn_monitor_flush
 
   assign start = write_i && write_reg_i == FlushRegCtrl && write_data_i[0];
 
+  logic [1:0] start_kind;
+  assign start_kind = write_data_i[2:1];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       kind_q <= '0;
@@ -93,26 +97,50 @@ module smn_monitor_flush
   logic step_valid_q, step_last_q;
   maint_req_t step_q;
   logic [SliceIdxW-1:0] step_slice_q;
+  logic [NUM_SLICES-1:0] slice_valid_q;
   line_addr_t next_line_q, walk_end_q;
   logic [OutstandingW-1:0] outstanding_q;
+  maint_done_t [NUM_SLICES-1:0] maint_done_q;
   logic taken, finish;
   logic [DoneW-1:0] done_count;
   logic done_error;
 
-  assign taken  = step_valid_q && maint_ready_i[step_slice_q];
+  assign taken  = |(slice_valid_q & maint_ready_i);
   assign finish = busy_q && !step_valid_q && outstanding_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_done_q <= '0;
+    end else begin
+      maint_done_q <= maint_done_i;
+    end
+  end
 
   always_comb begin
     done_count = '0;
     done_error = 1'b0;
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      done_count += DoneW'(maint_done_i[s].valid);
-      done_error |= maint_done_i[s].valid && maint_done_i[s].err;
+      done_count += DoneW'(maint_done_q[s].valid);
+      done_error |= maint_done_q[s].valid && maint_done_q[s].err;
     end
   end
 
-  logic [1:0] start_kind;
-  assign start_kind = write_data_i[2:1];
+  // Each slice's valid has a flop of its own, so no slice decode sits in
+  // front of the ports
+  function automatic logic [NUM_SLICES-1:0] slice_onehot(logic [SliceIdxW-1:0] slice);
+    return NUM_SLICES'(1) << slice;
+  endfunction
+
+  logic [SliceIdxW-1:0] start_slice, next_slice;
+
+  always_comb begin
+    if (start_kind == 2'(MaintFlushWay)) begin
+      start_slice = way_slice_q[SliceIdxW-1:0];
+    end else begin
+      start_slice = SliceIdxW'(slice_of(start_line_q, SliceBits));
+    end
+    next_slice = SliceIdxW'(slice_of(next_line_q, SliceBits));
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -123,6 +151,7 @@ module smn_monitor_flush
       step_last_q <= 1'b0;
       step_q <= '0;
       step_slice_q <= '0;
+      slice_valid_q <= '0;
       next_line_q <= '0;
       walk_end_q <= '0;
       outstanding_q <= '0;
@@ -145,10 +174,11 @@ module smn_monitor_flush
         done_q <= 1'b0;
         error_q <= 1'b0;
         step_valid_q <= 1'b1;
+        step_slice_q <= start_slice;
+        slice_valid_q <= slice_onehot(start_slice);
         walk_end_q <= end_line_q;
         if (start_kind == 2'(MaintFlushWay)) begin
           step_q <= '{kind: MaintFlushWay, set: set_q, way: way_q, line_addr: '0};
-          step_slice_q <= way_slice_q[SliceIdxW-1:0];
           step_last_q <= 1'b1;
         end else begin
           step_q <= '{
@@ -157,16 +187,17 @@ module smn_monitor_flush
               way: '0,
               line_addr: start_line_q
           };
-          step_slice_q <= SliceIdxW'(slice_of(start_line_q, SliceBits));
           step_last_q <= (start_line_q == end_line_q);
           next_line_q <= start_line_q + 1'b1;
         end
       end else if (taken) begin
         if (step_last_q) begin
-          step_valid_q <= 1'b0;
+          step_valid_q  <= 1'b0;
+          slice_valid_q <= '0;
         end else begin
           step_q.line_addr <= next_line_q;
-          step_slice_q <= SliceIdxW'(slice_of(next_line_q, SliceBits));
+          step_slice_q <= next_slice;
+          slice_valid_q <= slice_onehot(next_slice);
           step_last_q <= (next_line_q == walk_end_q);
           next_line_q <= next_line_q + 1'b1;
         end
@@ -174,9 +205,9 @@ module smn_monitor_flush
     end
   end
 
+  assign maint_valid_o = slice_valid_q;
+
   always_comb begin
-    maint_valid_o = '0;
-    maint_valid_o[step_slice_q] = step_valid_q;
     for (int unsigned s = 0; s < NUM_SLICES; s++) maint_o[s] = step_q;
   end
 
@@ -197,7 +228,8 @@ module smn_monitor_flush
   `SMN_ASSERT(StepSliceBuilt, step_valid_q |-> 32'(step_slice_q) < NUM_SLICES)
   `SMN_ASSERT(StepSetBuilt, step_valid_q |-> 32'(step_q.set) < SETS)
   `SMN_ASSERT(StepsOnlyWhenBusy, step_valid_q |-> busy_q)
-  `SMN_ASSERT(DoneOnlyWhenTaken, outstanding_q + OutstandingW'(taken) >= OutstandingW'(done_count))
+  `SMN_ASSERT(ValidOfStepSlice, slice_valid_q == (step_valid_q ? slice_onehot(step_slice_q) : '0))
+  `SMN_ASSERT(DoneOnlyWhenTaken, outstanding_q >= OutstandingW'(done_count))
   `SMN_ASSERT(OutstandingFits, outstanding_q != '1)
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_check
     `SMN_ASSERT_KNOWN(ReadyKnown, maint_ready_i[s])

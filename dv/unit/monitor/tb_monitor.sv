@@ -563,6 +563,8 @@ module tb_monitor;
   localparam int unsigned FinishSlack = 3;
   int unsigned steps_taken = 0;
   int unsigned pending_done[NUM_SLICES][$];
+  // The monitor registers the done reports on entry, so the model takes them a period late
+  maint_done_t [NUM_SLICES-1:0] done_entered = '0;
   int unsigned maint_ready_percent = 100;
   int unsigned done_error_percent = 0;
   int unsigned done_delay_max = 12;
@@ -621,6 +623,7 @@ module tb_monitor;
     flush_seen[1] = flush;
     step_pending = 0;
     outstanding_steps = 0;
+    done_entered = '0;
     for (int unsigned s = 0; s < NUM_SLICES; s++) pending_done[s].delete();
     for (int unsigned s = 0; s < NUM_SLICES; s++) pending_inject[s].delete();
   endfunction
@@ -722,12 +725,13 @@ module tb_monitor;
 
     // Completions
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      if (maint_done[s].valid) begin
+      if (done_entered[s].valid) begin
         if (outstanding_steps == 0) fail("completion with no step outstanding");
         else outstanding_steps--;
-        if (maint_done[s].err) flush.error = 1'b1;
+        if (done_entered[s].err) flush.error = 1'b1;
       end
     end
+    done_entered = maint_done;
     if (flush.busy && !step_pending && outstanding_steps == 0) begin
       flush.busy = 1'b0;
       flush.done = 1'b1;
