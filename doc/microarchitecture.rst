@@ -1033,7 +1033,8 @@ during a flush do not change it. A range is walked one line a cycle in
 increasing line address. The step for the current line is held on its
 slice's maintenance port until the slice takes it, and the next line's slice
 is computed from the address hash while the current step waits. Each slice's
-``maint_valid_o`` comes from a flop of its own, loaded with the step. The
+``maint_valid_o`` and ``maint_o`` come from flops of its own, loaded with the
+step, because one flop cannot drive the route to all 16 slices in time. The
 engine registers the slices' done reports on entry and counts steps taken
 less steps reported done, and BUSY clears the cycle after the walk has ended
 and that number is zero.

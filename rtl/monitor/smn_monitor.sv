@@ -578,23 +578,29 @@ module smn_monitor
     end
   end
 
-  // Error injection: one pulse to the named slice per accepted write
+  // Error injection: one pulse to the named slice per accepted write. Each
+  // slice's port has flops of its own, kept apart in synthesis, because one
+  // flop cannot drive the route to all 16 slices in time.
   logic inject_write;
   assign inject_write = write && (target_q == TargetInject);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inject_o <= '0;
-    end else begin
-      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        inject_o[s].kind <= inject_kind_e'(written_inject.kind);
-        inject_o[s].bit_index <= written_inject.bit_index;
-        inject_o[s].word <= written_inject.word;
-        inject_o[s].beat <= written_inject.beat;
-        inject_o[s].arm <= inject_write && (written_inject.slice == slice_id_t'(s))
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_inject
+    (* keep *) slice_inject_t port_inject_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        port_inject_q <= '0;
+      end else begin
+        port_inject_q.kind <= inject_kind_e'(written_inject.kind);
+        port_inject_q.bit_index <= written_inject.bit_index;
+        port_inject_q.word <= written_inject.word;
+        port_inject_q.beat <= written_inject.beat;
+        port_inject_q.arm <= inject_write && (written_inject.slice == slice_id_t'(s))
             && (inject_kind_e'(written_inject.kind) != InjectNone);
       end
     end
+
+    assign inject_o[s] = port_inject_q;
   end
 
   // Flush engine

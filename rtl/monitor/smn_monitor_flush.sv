@@ -142,6 +142,31 @@ module smn_monitor_flush
     next_slice = SliceIdxW'(slice_of(next_line_q, SliceBits));
   end
 
+  // Next step
+  logic step_load;
+  maint_req_t step_next;
+
+  always_comb begin
+    step_load = 1'b0;
+    step_next = step_q;
+    if (start) begin
+      step_load = 1'b1;
+      if (start_kind == 2'(MaintFlushWay)) begin
+        step_next = '{kind: MaintFlushWay, set: set_q, way: way_q, line_addr: '0};
+      end else begin
+        step_next = '{
+            kind: maint_kind_e'(start_kind),
+            set: '0,
+            way: '0,
+            line_addr: start_line_q
+        };
+      end
+    end else if (taken && !step_last_q) begin
+      step_load = 1'b1;
+      step_next.line_addr = next_line_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
@@ -157,6 +182,7 @@ module smn_monitor_flush
       outstanding_q <= '0;
     end else begin
       outstanding_q <= outstanding_q + OutstandingW'(taken) - OutstandingW'(done_count);
+      if (step_load) step_q <= step_next;
 
       // Clears of DONE and ERROR lose to a set in the same cycle
       if (write_i && write_reg_i == FlushRegStatus) begin
@@ -178,15 +204,8 @@ module smn_monitor_flush
         slice_valid_q <= slice_onehot(start_slice);
         walk_end_q <= end_line_q;
         if (start_kind == 2'(MaintFlushWay)) begin
-          step_q <= '{kind: MaintFlushWay, set: set_q, way: way_q, line_addr: '0};
           step_last_q <= 1'b1;
         end else begin
-          step_q <= '{
-              kind: maint_kind_e'(start_kind),
-              set: '0,
-              way: '0,
-              line_addr: start_line_q
-          };
           step_last_q <= (start_line_q == end_line_q);
           next_line_q <= start_line_q + 1'b1;
         end
@@ -195,11 +214,10 @@ module smn_monitor_flush
           step_valid_q  <= 1'b0;
           slice_valid_q <= '0;
         end else begin
-          step_q.line_addr <= next_line_q;
-          step_slice_q <= next_slice;
+          step_slice_q  <= next_slice;
           slice_valid_q <= slice_onehot(next_slice);
-          step_last_q <= (next_line_q == walk_end_q);
-          next_line_q <= next_line_q + 1'b1;
+          step_last_q   <= (next_line_q == walk_end_q);
+          next_line_q   <= next_line_q + 1'b1;
         end
       end
     end
@@ -207,8 +225,23 @@ module smn_monitor_flush
 
   assign maint_valid_o = slice_valid_q;
 
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SLICES; s++) maint_o[s] = step_q;
+  // Every slice's step port has a flop copy of its own, because one flop
+  // cannot drive the route to all 16 slices in time. The keep attribute
+  // stops synthesis from joining the equal copies.
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_port
+    (* keep *) maint_req_t port_step_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        port_step_q <= '0;
+      end else if (step_load) begin
+        port_step_q <= step_next;
+      end
+    end
+
+    assign maint_o[s] = port_step_q;
+
+    `SMN_ASSERT(CopyOfStep, port_step_q == step_q)
   end
 
   assign kind_o = kind_q;
