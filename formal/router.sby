@@ -15,9 +15,9 @@ bmc: depth 10
 cover: mode cover
 cover: depth 10
 credits: mode bmc
-credits: depth 12
+credits: depth 13
 credits_cover: mode cover
-credits_cover: depth 12
+credits_cover: depth 13
 drops: mode bmc
 drops: depth 8
 drops_cover: mode cover
