@@ -144,23 +144,27 @@ module smn_monitor_flush
 
   // Next step
   logic step_load;
-  maint_req_t step_next;
+  maint_req_t start_step, step_next;
+
+  always_comb begin
+    if (start_kind == 2'(MaintFlushWay)) begin
+      start_step = '{kind: MaintFlushWay, set: set_q, way: way_q, line_addr: '0};
+    end else begin
+      start_step = '{
+          kind: maint_kind_e'(start_kind),
+          set: '0,
+          way: '0,
+          line_addr: start_line_q
+      };
+    end
+  end
 
   always_comb begin
     step_load = 1'b0;
     step_next = step_q;
     if (start) begin
       step_load = 1'b1;
-      if (start_kind == 2'(MaintFlushWay)) begin
-        step_next = '{kind: MaintFlushWay, set: set_q, way: way_q, line_addr: '0};
-      end else begin
-        step_next = '{
-            kind: maint_kind_e'(start_kind),
-            set: '0,
-            way: '0,
-            line_addr: start_line_q
-        };
-      end
+      step_next = start_step;
     end else if (taken && !step_last_q) begin
       step_load = 1'b1;
       step_next.line_addr = next_line_q;
@@ -227,21 +231,29 @@ module smn_monitor_flush
 
   // Every slice's step port has a flop copy of its own, because one flop
   // cannot drive the route to all 16 slices in time. The keep attribute
-  // stops synthesis from joining the equal copies.
+  // stops synthesis from joining the equal copies. A copy is loaded with the
+  // next line ahead of time while another slice holds the current step, so
+  // that only the slice's own ready enables it, and not the take of all 16.
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_port
     (* keep *) maint_req_t port_step_q;
+    logic next_here, load_next;
+
+    assign next_here = step_valid_q && !step_last_q && next_slice == SliceIdxW'(s);
+    assign load_next = next_here && (step_slice_q != SliceIdxW'(s) || maint_ready_i[s]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         port_step_q <= '0;
-      end else if (step_load) begin
-        port_step_q <= step_next;
+      end else if (start) begin
+        port_step_q <= start_step;
+      end else if (load_next) begin
+        port_step_q.line_addr <= next_line_q;
       end
     end
 
     assign maint_o[s] = port_step_q;
 
-    `SMN_ASSERT(CopyOfStep, port_step_q == step_q)
+    `SMN_ASSERT(CopyOfStep, slice_valid_q[s] |-> port_step_q == step_q)
   end
 
   assign kind_o = kind_q;
