@@ -938,7 +938,9 @@ Credits
 
 Credits cover the round trip: 16 REQ credits per port sustain 0.9 requests a
 cycle (R12). The router returns no credits until every slice has finished its
-reset walk.
+reset walk. The AND of the slices' flags is formed at the top and registered
+in the router before it reaches the credit counters, which delays the first
+credits by one cycle and nothing after them.
 
 
 Monitor
@@ -962,14 +964,16 @@ Victim event counts
 -------------------
 
 Every slice registers its victim event before it leaves the slice, and all
-16 can land in one cycle on one count. The monitor combines them in a
-pipeline, so an event that commits in T5 in cycle E is in the count update
-of cycle E + 2.
+16 can land in one cycle on one count. The monitor registers the events
+again on entry, so that the route from the farthest slice ends at a flop,
+and combines them in a pipeline. An event that commits in T5 in cycle E is
+in the count update of cycle E + 3.
 
 ===== =============================================================
 Stage Work
 ===== =============================================================
-1     Slice output register
+0     Slice output register
+1     Monitor input register
 2     Per count, the events that hit it and their number; per event,
       its rank among the events of its own count in slice order; per
       agent, the caused and received increments
@@ -1029,9 +1033,12 @@ A start copies RegFlushWay or the range into the engine, so register writes
 during a flush do not change it. A range is walked one line a cycle in
 increasing line address. The step for the current line is held on its
 slice's maintenance port until the slice takes it, and the next line's slice
-is computed from the address hash while the current step waits. The engine
-counts steps taken less steps reported done, and BUSY clears the cycle after
-the walk has ended and that number is zero.
+is computed from the address hash while the current step waits. Each slice's
+``maint_valid_o`` and ``maint_o`` come from flops of its own, loaded with the
+step, because one flop cannot drive the route to all 16 slices in time. The
+engine registers the slices' done reports on entry and counts steps taken
+less steps reported done, and BUSY clears the cycle after the walk has ended
+and that number is zero.
 
 Scrub walk
 ----------

@@ -5,7 +5,8 @@
 // in increasing line address, each step held on its slice's maintenance port
 // until that port takes it. BUSY stays set until every step taken has been
 // reported done by its slice, then DONE is set, and ERROR collects the error
-// flags of the done reports.
+// flags of the done reports. The done reports come from across the LLC, so
+// they are registered on entry and counted a cycle later.
 
 `include "smn_assert.svh"
 
@@ -60,6 +61,9 @@ module smn_monitor_flush
 
   assign start = write_i && write_reg_i == FlushRegCtrl && write_data_i[0];
 
+  logic [1:0] start_kind;
+  assign start_kind = write_data_i[2:1];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       kind_q <= '0;
@@ -93,26 +97,79 @@ module smn_monitor_flush
   logic step_valid_q, step_last_q;
   maint_req_t step_q;
   logic [SliceIdxW-1:0] step_slice_q;
+  logic [NUM_SLICES-1:0] slice_valid_q;
   line_addr_t next_line_q, walk_end_q;
   logic [OutstandingW-1:0] outstanding_q;
+  maint_done_t [NUM_SLICES-1:0] maint_done_q;
   logic taken, finish;
   logic [DoneW-1:0] done_count;
   logic done_error;
 
-  assign taken  = step_valid_q && maint_ready_i[step_slice_q];
+  assign taken  = |(slice_valid_q & maint_ready_i);
   assign finish = busy_q && !step_valid_q && outstanding_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_done_q <= '0;
+    end else begin
+      maint_done_q <= maint_done_i;
+    end
+  end
 
   always_comb begin
     done_count = '0;
     done_error = 1'b0;
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      done_count += DoneW'(maint_done_i[s].valid);
-      done_error |= maint_done_i[s].valid && maint_done_i[s].err;
+      done_count += DoneW'(maint_done_q[s].valid);
+      done_error |= maint_done_q[s].valid && maint_done_q[s].err;
     end
   end
 
-  logic [1:0] start_kind;
-  assign start_kind = write_data_i[2:1];
+  // Each slice's valid has a flop of its own, so no slice decode sits in
+  // front of the ports
+  function automatic logic [NUM_SLICES-1:0] slice_onehot(logic [SliceIdxW-1:0] slice);
+    return NUM_SLICES'(1) << slice;
+  endfunction
+
+  logic [SliceIdxW-1:0] start_slice, next_slice;
+
+  always_comb begin
+    if (start_kind == 2'(MaintFlushWay)) begin
+      start_slice = way_slice_q[SliceIdxW-1:0];
+    end else begin
+      start_slice = SliceIdxW'(slice_of(start_line_q, SliceBits));
+    end
+    next_slice = SliceIdxW'(slice_of(next_line_q, SliceBits));
+  end
+
+  // Next step
+  logic step_load;
+  maint_req_t start_step, step_next;
+
+  always_comb begin
+    if (start_kind == 2'(MaintFlushWay)) begin
+      start_step = '{kind: MaintFlushWay, set: set_q, way: way_q, line_addr: '0};
+    end else begin
+      start_step = '{
+          kind: maint_kind_e'(start_kind),
+          set: '0,
+          way: '0,
+          line_addr: start_line_q
+      };
+    end
+  end
+
+  always_comb begin
+    step_load = 1'b0;
+    step_next = step_q;
+    if (start) begin
+      step_load = 1'b1;
+      step_next = start_step;
+    end else if (taken && !step_last_q) begin
+      step_load = 1'b1;
+      step_next.line_addr = next_line_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -123,11 +180,13 @@ module smn_monitor_flush
       step_last_q <= 1'b0;
       step_q <= '0;
       step_slice_q <= '0;
+      slice_valid_q <= '0;
       next_line_q <= '0;
       walk_end_q <= '0;
       outstanding_q <= '0;
     end else begin
       outstanding_q <= outstanding_q + OutstandingW'(taken) - OutstandingW'(done_count);
+      if (step_load) step_q <= step_next;
 
       // Clears of DONE and ERROR lose to a set in the same cycle
       if (write_i && write_reg_i == FlushRegStatus) begin
@@ -145,39 +204,56 @@ module smn_monitor_flush
         done_q <= 1'b0;
         error_q <= 1'b0;
         step_valid_q <= 1'b1;
+        step_slice_q <= start_slice;
+        slice_valid_q <= slice_onehot(start_slice);
         walk_end_q <= end_line_q;
         if (start_kind == 2'(MaintFlushWay)) begin
-          step_q <= '{kind: MaintFlushWay, set: set_q, way: way_q, line_addr: '0};
-          step_slice_q <= way_slice_q[SliceIdxW-1:0];
           step_last_q <= 1'b1;
         end else begin
-          step_q <= '{
-              kind: maint_kind_e'(start_kind),
-              set: '0,
-              way: '0,
-              line_addr: start_line_q
-          };
-          step_slice_q <= SliceIdxW'(slice_of(start_line_q, SliceBits));
           step_last_q <= (start_line_q == end_line_q);
           next_line_q <= start_line_q + 1'b1;
         end
       end else if (taken) begin
         if (step_last_q) begin
-          step_valid_q <= 1'b0;
+          step_valid_q  <= 1'b0;
+          slice_valid_q <= '0;
         end else begin
-          step_q.line_addr <= next_line_q;
-          step_slice_q <= SliceIdxW'(slice_of(next_line_q, SliceBits));
-          step_last_q <= (next_line_q == walk_end_q);
-          next_line_q <= next_line_q + 1'b1;
+          step_slice_q  <= next_slice;
+          slice_valid_q <= slice_onehot(next_slice);
+          step_last_q   <= (next_line_q == walk_end_q);
+          next_line_q   <= next_line_q + 1'b1;
         end
       end
     end
   end
 
-  always_comb begin
-    maint_valid_o = '0;
-    maint_valid_o[step_slice_q] = step_valid_q;
-    for (int unsigned s = 0; s < NUM_SLICES; s++) maint_o[s] = step_q;
+  assign maint_valid_o = slice_valid_q;
+
+  // Every slice's step port has a flop copy of its own, because one flop
+  // cannot drive the route to all 16 slices in time. The keep attribute
+  // stops synthesis from joining the equal copies. A copy is loaded with the
+  // next line ahead of time while another slice holds the current step, so
+  // that only the slice's own ready enables it, and not the take of all 16.
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_port
+    (* keep *) maint_req_t port_step_q;
+    logic next_here, load_next;
+
+    assign next_here = step_valid_q && !step_last_q && next_slice == SliceIdxW'(s);
+    assign load_next = next_here && (step_slice_q != SliceIdxW'(s) || maint_ready_i[s]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        port_step_q <= '0;
+      end else if (start) begin
+        port_step_q <= start_step;
+      end else if (load_next) begin
+        port_step_q.line_addr <= next_line_q;
+      end
+    end
+
+    assign maint_o[s] = port_step_q;
+
+    `SMN_ASSERT(CopyOfStep, slice_valid_q[s] |-> port_step_q == step_q)
   end
 
   assign kind_o = kind_q;
@@ -197,7 +273,8 @@ module smn_monitor_flush
   `SMN_ASSERT(StepSliceBuilt, step_valid_q |-> 32'(step_slice_q) < NUM_SLICES)
   `SMN_ASSERT(StepSetBuilt, step_valid_q |-> 32'(step_q.set) < SETS)
   `SMN_ASSERT(StepsOnlyWhenBusy, step_valid_q |-> busy_q)
-  `SMN_ASSERT(DoneOnlyWhenTaken, outstanding_q + OutstandingW'(taken) >= OutstandingW'(done_count))
+  `SMN_ASSERT(ValidOfStepSlice, slice_valid_q == (step_valid_q ? slice_onehot(step_slice_q) : '0))
+  `SMN_ASSERT(DoneOnlyWhenTaken, outstanding_q >= OutstandingW'(done_count))
   `SMN_ASSERT(OutstandingFits, outstanding_q != '1)
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_check
     `SMN_ASSERT_KNOWN(ReadyKnown, maint_ready_i[s])
