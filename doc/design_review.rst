@@ -258,9 +258,9 @@ named below.
      - ``test_stash_review.test_stash_comp_held_by_io_ready`` and
        ``test_stash_eight_offers_with_io_rsp_held``
    * - T2
-     - Core 3 holds X in S and is the stash target of a WriteStash of X. Its
-       SnpInvalidate under handle k times out while core 3 holds SNP ready
-       low, and SnpStash is then sent under the same handle k. The late
+     - Core 3 holds X in S and is the stash target of a WriteStash of X. It
+       takes its SnpInvalidate under handle k and keeps the answer past the
+       timeout, and SnpStash is then sent under the same handle k. The late
        SrspSnoop under k is taken as the stash answer, the real accept is
        dropped, and core 3 waits for stash data that never comes.
      - Hang
@@ -725,3 +725,92 @@ whole-LLC run still misses (L12).
        split between the two blocks.
      - ``make synth`` on 971010e (Synthesis, Room for layout, in
        ``syn/README.rst``).
+
+Faults found at the ports after the slice's layout
+--------------------------------------------------
+
+A check of the laid-out block from its ports and constraints found four
+faults of behaviour and one of the constraints. Every row has a top-level
+test that failed on the RTL before its fix, except P4, whose test passes on
+both (Verification, Tests of design fixes, in ``dv/README.rst``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 11 27 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - RegTimeout 64. Core 4 holds X in M and keeps ``snp_ready_i`` low.
+       Core 6 sends ReadUnique X, and the SnpInvalidate to core 4 waits in
+       the router. The snoop wait counted from the cycle the slice queued
+       the snoop, so it timed out, cleared core 4's bit and granted core 6
+       E with the stale data. The write-data wait after a DBIDResp held in
+       the router and the CompAck wait after data held in the router failed
+       the same way (lost write, snoop before the core's own data).
+     - Data corruption
+     - Every wait on an agent starts when the agent takes the message that
+       asks for the answer: the snoop, the DBIDResp, the Comp of a
+       CleanUnique or the last RDAT beat. The top reports those handshakes
+       to the slice (``rsp_taken_i``, ``rdat_taken_i`` beside
+       ``snp_taken_i``), which registers them at its edge. SnpStash keeps
+       its own rules (Interface, Slice configuration).
+     - ``test_waits`` (six tests),
+       ``test_probe_controls.test_victim_snoop_timeout_logged``,
+       ``test_stash_review.test_snoops_held_in_the_slice_wait_for_the_take``,
+       ``dv/unit/tracker`` and ``dv/unit/stash``, ``formal/snoop_engine.sby``
+       and ``formal/tracker_entry.sby``.
+   * - P2
+     - DRRIP, follower set 5 of slice 0. A CleanShared hit on way 3, the
+       way of highest RRPV, set its RRPV to 0, so the next miss evicted way
+       9 rather than way 3.
+     - Wrong victim
+     - A CleanShared or CleanInvalid hit keeps its way's RRPV. The other
+       cases of the RRPV rule (flush and scrub steps, completion passes and
+       answers with an error at lookup) were checked in the tag pipe and
+       already kept it.
+     - ``test_victim.test_clean_shared_hit_keeps_rrpv`` and
+       ``test_clean_invalid_hit_keeps_rrpv``, ``dv/unit/tag_pipe``.
+   * - P3
+     - Reduced build. Core 9 sends an SRSP or a WDAT beat whose slice field
+       is 4. The router dropped it with no error logged and no count.
+     - Lost error
+     - The router reports every such drop to the monitor in one registered
+       event a cycle (``route_error_o``), with the first drop's agent and
+       slice field and the number of others. The monitor logs it as a
+       protocol error and counts the rest in RegErrDropCount.
+     - ``test_errors.test_answer_for_missing_slice_logged`` and
+       ``test_answers_for_missing_slices_in_one_cycle``,
+       ``dv/unit/router`` (``missing_4``, ``missing_4x4``),
+       ``dv/unit/monitor`` (``router_drops``), ``formal/router.sby``
+       (``drops``) and ``formal/error_log.sby``.
+   * - P4
+     - Full size, uniform random hits from 16 cores with evicting private
+       caches were measured at 0.445 to 0.453 line reads per cycle per
+       slice against 0.45.
+     - Performance
+     - No RTL change. The suite now measures the target at full size with
+       the same traffic, and every run gave 0.453 to 0.457, so the margin
+       is under 2 %. The lower figures were not reproduced.
+     - ``test_full_size.test_full_size_hit_throughput`` (seeds 33 to 37).
+   * - P5
+     - The port budgets between router, slices and monitor added up to
+       exactly one period, with no time for the route between blocks and no
+       load on the outputs, so the block layouts did not show that the
+       assembled LLC runs at 575 MHz.
+     - Timing, open
+     - Every port between blocks keeps 800 ps for the route, with a load
+       on outputs and a slew on inputs (Synthesis, Ports between blocks).
+       Ports that missed were registered where no cycle is lost: the
+       slice's injection, request, WDAT, SRSP and maintenance inputs and
+       its ready, init and maintenance outputs, the router's
+       ``init_done_i``, and the monitor's victim events, maintenance done
+       and step ports. Still missing: the RSP and SNP grants into the
+       slice, and the router's RDAT, RSP and SNP pending, valid and message
+       inputs and its REQ ready, which cost a cycle of latency or
+       throughput to register.
+     - ``make synth`` and ``make pnr`` (Synthesis, Results, and Layout,
+       Results).
