@@ -30,8 +30,8 @@ all: lint elab test
 # unit testbenches and the model's unit tests, the proofs and the mutants.
 #
 # The full-build Verilator lint (about 5 GB) and the three full-size tests (up to
-# 11 GB each, one after the other) join the second stage on up to 3 cores, where
-# at most three jobs run at once and the peak stays under 20 GB. On more cores
+# 14 GB each, one after the other) join the second stage on up to 3 cores, where
+# at most three jobs run at once and the peak stays near 21 GB. On more cores
 # they wait for a third stage of their own, because beside the simulations of a
 # wider stage they ran the machine out of memory. A failed stage still lets the
 # next one run.
