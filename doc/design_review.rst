@@ -792,9 +792,15 @@ both (Verification, Tests of design fixes, in ``dv/README.rst``).
        caches were measured at 0.445 to 0.453 line reads per cycle per
        slice against 0.45.
      - Performance
-     - No RTL change. The suite now measures the target at full size with
-       the same traffic, and every run gave 0.453 to 0.457, so the margin
-       is under 2 %. The lower figures were not reproduced.
+     - Open. The suite now measures the target at full size with the same
+       traffic, and its runs gave 0.453 to 0.457. The cause was found by
+       measurement: requests waiting at a port for the few slices with long
+       queues hold all 16 of that port's REQ credits in about 11 % of
+       cycles, and the four-entry FIFO before each slice takes one grant a
+       cycle. With 32 credits and eight-entry slice FIFOs, tried outside
+       this tree, every run gave 0.459 to 0.463 with the read hit at 16
+       cycles. That change alters the interface's credit count and the
+       router's timing, and has not been synthesized or laid out.
      - ``test_full_size.test_full_size_hit_throughput`` (seeds 33 to 37).
    * - P5
      - The port budgets between router, slices and monitor added up to
