@@ -1,14 +1,14 @@
 """The full-size top level: 16 slices of 2,048 sets."""
 
 import time
+from collections import deque
 
 import cocotb
 
 from tb.env import setup
 from tb.messages import Op, Priv
 from tb.traffic import ConcurrentCore, final_sweep, run_concurrent, sequential_mix
-from test_performance import (HIT_LATENCY_LIMIT, measure_hit_latency, measure_hit_throughput,
-                              place_lines)
+from test_performance import HIT_LATENCY_LIMIT, HIT_LINES_PER_CYCLE, measure_hit_latency
 
 TOPLEVEL_PARAMETERS = dict(NUM_SLICES=16, SETS=2048, TRACKERS=48)
 # Each test took 754 to 819 s of wall time on 2 shared cores, so the runner's limit
@@ -42,14 +42,46 @@ async def test_full_size_concurrent_mix(dut):
     assert env.cores[0].state(lines[0]) in (Priv.I, Priv.S, Priv.E, Priv.M)
 
 
-class ReadSharedOrEvict:
-    """A core that every cycle evicts a line while it holds more than its capacity,
-    and otherwise reads a line it does not hold."""
+# hit throughput case
+PLACED_SETS = 1024
+SET_STRIDE = 5
+PORT_WAIT = 4
+IN_FLIGHT = 200
+HELD_LINES = 8
+WARM_UP = 300
+WINDOW = 2500
+WINDOWS = 2
 
-    def __init__(self, core, lines, depth):
+
+def port_open(agent):
+    return len(agent.req_queue) < PORT_WAIT and agent.outstanding() < IN_FLIGHT
+
+
+async def place_with_read_once(env, lines, latency):
+    """Every agent reads its share of the lines once, so they are cached with no holder."""
+    env.set_read_latency(latency)
+    env.memory.write_latency = latency
+    queues = [deque(lines[agent.index::len(env.agents)]) for agent in env.agents]
+
+    def place():
+        for agent, queue in zip(env.agents, queues):
+            if queue and port_open(agent):
+                agent.issue(Op.READ_ONCE, queue.popleft())
+
+    env.hooks.append(place)
+    while any(queues):
+        await env.cycles(50)
+    env.hooks.remove(place)
+    await env.quiesce()
+
+
+class ReadSharedOrEvict:
+    """Each cycle one EvictClean while the core holds more than HELD_LINES lines, and
+    otherwise one ReadShared of a line it neither holds nor has outstanding."""
+
+    def __init__(self, core, lines):
         self.core = core
         self.lines = lines
-        self.depth = depth
 
     def _free(self, line):
         core = self.core
@@ -58,13 +90,13 @@ class ReadSharedOrEvict:
 
     def tick(self):
         core = self.core
-        if core.outstanding() >= self.depth:
+        if not port_open(core):
             return
-        if len(core.lines) > core.capacity:
+        if len(core.lines) > HELD_LINES:
             victim = core.victim_line()
             if victim is not None:
                 core.evict(victim)
-                return
+            return
         line = core.rng.choice(self.lines)
         while not self._free(line):
             line = core.rng.choice(self.lines)
@@ -73,16 +105,49 @@ class ReadSharedOrEvict:
 
 @cocotb.test()
 async def test_full_size_hit_throughput(dut):
-    env = await setup(dut, seed=33, private_capacity=8, max_cycles=100_000)
+    env = await setup(dut, seed=33, private_capacity=HELD_LINES, snoop_delay=(0, 0),
+                      max_cycles=60_000)
     started = time.monotonic()
-    # consecutive lines are in consecutive slices, so each core's fills walk all 16 slices
-    lines = [env.lines_in_set((set_index + step) % 16, set_index, 1)[0]
-             for set_index in range(1024) for step in range(16)]
-    await place_lines(env, lines, depth=64, latency=20)
+    lines = [env.lines_in_set(slice_index, SET_STRIDE * index % env.sets, 1)[0]
+             for index in range(PLACED_SETS) for slice_index in range(env.num_slices)]
+    await place_with_read_once(env, lines, latency=10)
     env.log.info("%d lines placed at cycle %d, %.0f s", len(lines), env.cycle,
                  time.monotonic() - started)
 
-    # 200 in flight is more than the REQ credits let out, so the credits set the pace
-    streams = [ReadSharedOrEvict(core, lines, depth=200) for core in env.cores]
-    await measure_hit_throughput(env, [stream.tick for stream in streams],
-                                 "full-size hit throughput", warm_up=300, measured=2500)
+    env.set_read_latency(150)
+    env.memory.write_latency = 150
+    misses_before = env.scoreboard.counts["memory_reads"]
+    finished = []
+
+    def record(txn, chained):
+        if txn.op == Op.READ_SHARED and txn.response == "data":
+            finished.append(txn.done_cycle)
+        chained(txn)
+
+    for core in env.cores:
+        core.on_complete = lambda txn, chained=core.on_complete: record(txn, chained)
+    streams = [ReadSharedOrEvict(core, lines) for core in env.cores]
+    ticks = [stream.tick for stream in streams]
+    env.hooks.extend(ticks)
+    first = env.cycle + WARM_UP
+    edges = [first + WINDOW * number for number in range(WINDOWS + 1)]
+    for edge in edges[1:]:
+        await env.until(edge + 1)
+        env.log.info("window to cycle %d done, %.0f s", edge, time.monotonic() - started)
+    for tick in ticks:
+        env.hooks.remove(tick)
+    await env.quiesce()
+
+    # a read counts in the window that holds the cycle of its last beat
+    rates = []
+    for number, (low, high) in enumerate(zip(edges, edges[1:]), 1):
+        reads = sum(low < cycle <= high for cycle in finished)
+        rates.append(reads / WINDOW / env.num_slices)
+        env.report(f"full-size hit throughput, window {number}", f"{rates[-1]:.4f}",
+                   f"lines/cycle/slice, {reads} reads in cycles {low + 1} to {high}")
+    misses = env.scoreboard.counts["memory_reads"] - misses_before
+    assert misses == 0, f"{misses} reads missed in a footprint that fits"
+    low_windows = [f"{number}: {rate:.4f}" for number, rate in enumerate(rates, 1)
+                   if rate < HIT_LINES_PER_CYCLE]
+    assert not low_windows, (f"windows below {HIT_LINES_PER_CYCLE} lines/cycle/slice: "
+                             + ", ".join(low_windows))
