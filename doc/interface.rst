@@ -1539,7 +1539,27 @@ RRPV updates
   EvictClean, whether or not the request changes the entry.
 - A fill takes the insertion RRPV of the set's policy.
 - CleanShared and CleanInvalid, flush and scrub steps, completion passes and
-  requests answered with an error leave every RRPV as it was.
+  requests answered with an error found at lookup (ErrTag, or ErrProtocol
+  for an illegal request) leave every RRPV as it was.
+
+An error found at lookup also allocates nothing, but a request whose error
+is found later keeps every update of its lookup. A hit keeps its way's RRPV
+of 0. A miss keeps its victim choice, its aging and its steps of PSEL, the
+BRRIP counter and the LFSR, even when its completion pass then leaves the
+way invalid (after a failed memory read, or a WriteStash whose data never
+came).
+These errors are found after the lookup:
+
+- An Atomic whose operand times out (ErrProtocol on its RDAT beat).
+- A WriteStash whose write data times out (ErrProtocol on its Comp).
+- A hit whose copy in the array is uncorrectable (ErrData on each such
+  beat, or on the one beat of an Atomic).
+- A miss whose memory read fails (ErrData on both beats).
+
+For example, take a DRRIP set with ways 3 and 9 at RRPV 3 and every other
+way at 0. A ReadOnce hit on way 3 that gets ErrData, because the line was
+stored with an uncorrectable beat, still sets way 3 to 0, and the next miss
+in the set evicts way 9.
 
 Insertion policy and set dueling
 --------------------------------
