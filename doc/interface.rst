@@ -337,7 +337,7 @@ leaves the port's input buffer.
 ================ ======= ======================================
 Channel          Credits Buffer
 ================ ======= ======================================
-REQ              16      Request buffer per port
+REQ              32      Request buffer per port
 WDAT             8       FIFO per port, shared by write data and snoop data
 SRSP             8       FIFO per core
 ================ ======= ======================================

@@ -790,7 +790,7 @@ messages to and from the slices carry them in the package's 5-bit field.
 REQ
 ---
 
-Each port has a 16-entry request buffer. Its entries are linked into one
+Each port has a 32-entry request buffer. Its entries are linked into one
 list per slice, so the oldest request for every slice is known from the list
 heads without a search, and one busy slice does not block the port. The
 crossbar has two planes. Every cycle a port offers up to two slices, one on
@@ -936,11 +936,13 @@ message in the expected cycle and returns the FIFO place.
 Credits
 -------
 
-Credits cover the round trip: 16 REQ credits per port sustain 0.9 requests a
-cycle (R12). The router returns no credits until every slice has finished its
-reset walk. The AND of the slices' flags is formed at the top and registered
-in the router before it reaches the credit counters, which delays the first
-credits by one cycle and nothing after them.
+Credits cover the round trip: 16 REQ credits per port would sustain 0.9
+requests a cycle (R12). The port has 32, so that requests waiting for a few
+busy slices leave enough for the others (P4). The router returns no credits
+until every slice has finished its reset walk. The AND of the slices' flags
+is formed at the top and registered in the router before it reaches the
+credit counters, which delays the first credits by one cycle and nothing
+after them.
 
 
 Monitor

@@ -35,7 +35,7 @@ package smn_pkg;
   localparam int unsigned WbIdW = 6;
 
   // Inbound credits per port
-  localparam int unsigned ReqCredits = 16;
+  localparam int unsigned ReqCredits = 32;
   localparam int unsigned WdatCredits = 8;
   localparam int unsigned SrspCredits = 8;
 

@@ -19,6 +19,9 @@ module tb_router;
   localparam int unsigned SnoopSlots = 16;
   localparam int unsigned RspSlots = 16;
 
+  // REQ credits of a port
+  localparam int unsigned ReqDepth = 32;
+
   // Slice request side: input buffer and allowance width as the slice has them
   localparam int unsigned SliceEntries = 8;
   localparam int unsigned AllowanceW = 3;
@@ -288,7 +291,7 @@ module tb_router;
         end
         held_req[a] += req_credit[a];
         held_wdat[a] += wdat_credit[a];
-        if (held_req[a] > int'(ReqCredits)) begin
+        if (held_req[a] > int'(ReqDepth)) begin
           fail($sformatf("agent %0d holds %0d REQ credits", a, held_req[a]));
         end
         if (held_wdat[a] > int'(WdatCredits)) begin
@@ -897,9 +900,9 @@ module tb_router;
 
   // Credits come back to the full depth once the ports are empty
   task automatic check_credits_returned();
-    wait_cycles(2 * ReqCredits + 4);
+    wait_cycles(2 * ReqDepth + 4);
     for (int a = 0; a < NUM_AGENTS; a++) begin
-      if (held_req[a] != int'(ReqCredits) || held_wdat[a] != int'(WdatCredits)) begin
+      if (held_req[a] != int'(ReqDepth) || held_wdat[a] != int'(WdatCredits)) begin
         fail($sformatf(
              "agent %0d holds %0d REQ and %0d WDAT credits when idle", a, held_req[a], held_wdat[a]
              ));
@@ -1132,7 +1135,7 @@ module tb_router;
     tracker_limit = 16;
     issue_rate = 100;
     start(10);
-    wait_cycles(2 * ReqCredits);
+    wait_cycles(2 * ReqDepth);
 
     // REQ: from the cycle the port sees valid to the cycle the slice does
     @(negedge clk);
