@@ -814,6 +814,13 @@ allowance has room for both. The granted slice always gets the head of the
 list as it stands, so requests from one port to one slice leave in order,
 which gives the per-line order the slices rely on.
 
+While the slices decide, each port reads the head entry of every live offer
+into a register of its plane, whether the offer is granted or not, and the
+crossbar takes the granted request from that register in the next cycle. The
+late grant therefore reaches neither the read of the 32 entries nor a wide
+register. A granted entry is freed at the grant, and an arrival can rewrite
+it from the next cycle on, when its copy is already in the register.
+
 The router counts, per slice and agent, the requests it has granted that the
 slice's allowance does not count yet. A request leaves this count two cycles
 after the slice takes it at the port, because the slice registers the request

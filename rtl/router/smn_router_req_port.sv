@@ -5,8 +5,9 @@
 // search. Each cycle the port offers up to two slices whose lists are not
 // empty and whose allowance for this agent has room, one on each plane of
 // the crossbar. A slice that takes an offer gets the head of the list as it
-// stands in that cycle, and the entry is read out one cycle later, so
-// requests from this port to one slice leave in order.
+// stands in that cycle, so requests from this port to one slice leave in
+// order. The offered head is read into a register of its plane while the
+// slices decide, and the crossbar takes the granted request from there.
 
 `include "smn_assert.svh"
 
@@ -56,7 +57,7 @@ module smn_router_req_port
   logic [Planes-1:0] offer_valid_q;
   logic [Planes-1:0][NUM_SLICES-1:0] offer_onehot_q;
   logic [Planes-1:0][EntryW-1:0] offer_head;
-  logic [Planes-1:0][EntryW-1:0] transfer_entry_q;
+  req_t [Planes-1:0] transfer_q;
 
   // Arrival
   logic arrive;
@@ -271,23 +272,20 @@ module smn_router_req_port
     end
   end
 
-  // Traversal: the entry is freed at the grant but only rewritten by a later
-  // arrival at the end of a cycle, so reading it in the next cycle is safe
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      transfer_entry_q <= '0;
-    end else begin
-      for (int unsigned p = 0; p < Planes; p++) begin
-        if (grant[p]) begin
-          transfer_entry_q[p] <= offer_head[p];
-        end
-      end
+  // Traversal. Each plane loads the head entry of its offer every cycle,
+  // granted or not, so the late grant never reaches these registers and the
+  // crossbar reads the granted request from flops in the next cycle. They
+  // take no enable, because the offer valid flop already drives the slice
+  // allocators and is on the grant path. A granted entry is freed at the
+  // grant and can be rewritten by an arrival from the next cycle on, when
+  // its copy is already held here.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < Planes; p++) begin
+      transfer_q[p] <= entry_q[offer_head[p]];
     end
   end
 
-  for (genvar p = 0; p < Planes; p++) begin : g_transfer
-    assign transfer_o[p] = entry_q[transfer_entry_q[p]];
-  end
+  assign transfer_o = transfer_q;
 
   // Credits. The grants come late out of the slices' allocators, so the
   // entries they free join the owed credits a cycle later, and until then
@@ -344,6 +342,8 @@ module smn_router_req_port
   `SMN_ASSERT(OfferOneHot, $onehot0(offer_onehot_q[0]) && $onehot0(offer_onehot_q[1]))
   `SMN_ASSERT(TakenWasUsed, ((taken_onehot[0] | taken_onehot[1]) & ~used_q) == '0)
   `SMN_ASSERT(TakenDistinct, (taken_onehot[0] & taken_onehot[1]) == '0)
+  `SMN_ASSERT(OfferedEntryUsed0, offer_valid_q[0] |-> used_q[offer_head[0]])
+  `SMN_ASSERT(OfferedEntryUsed1, offer_valid_q[1] |-> used_q[offer_head[1]])
 
 `ifndef SYNTHESIS
   // Every used entry sits in exactly one list, so walking the lists must
