@@ -184,9 +184,11 @@ more than the agent's room under the response-line cap, as the data array
 reports it, less the agent's requests that the data array does not count
 yet: those in the buffer and those picked in the last two cycles, whatever
 their opcode, and for a WriteStash also for its stash target. It is
-registered and capped at 7, which is more than the router can have in flight
-toward one slice, so the cap never holds a request back. The router keeps the
-rest in the agent's own port buffer (see `Router`_).
+registered and capped at 7, which limits one agent's requests in flight from
+the router toward one slice. One agent streaming into an empty slice FIFO has
+four in flight, so the cap holds a request back only while other requests
+queue ahead of it. The router keeps the rest in the agent's own port buffer
+(see `Router`_).
 
 A request from the router is registered at the slice's edge before the
 arbiter looks at it, because the router drives it late in the cycle from
@@ -797,14 +799,14 @@ crossbar has two planes. Every cycle a port offers up to two slices, one on
 each plane, among those whose list is not empty, whose input FIFO has room
 and for which the agent's allowance has room. Each slice grants one port per
 plane, round robin among the ports offering on that plane, and takes the
-granted requests into a four-entry input FIFO that it drains into its input
+granted requests into an eight-entry input FIFO that it drains into its input
 buffer at one a cycle. One plane with a single-pass allocator cannot carry
 0.9 requests a cycle from every port under uniform traffic, which two planes
 can. A request takes four cycles from the port to the slice: buffer write,
 port offer, slice grant and crossbar traversal. The slice side of each slice
-FIFO is a head register with a three-entry two-lane FIFO behind it, so
-``slice_req_o`` comes straight from flops while the depth (four) and the
-latency stay as they were. Whether a slice FIFO has room is kept in a flop
+FIFO is a head register with a seven-entry two-lane FIFO behind it, so
+``slice_req_o`` comes straight from flops at no cost in depth or latency.
+Whether a slice FIFO has room is kept in a flop
 of its own, written from the next room count, because it starts the ports'
 offer logic, which needs the whole cycle.
 

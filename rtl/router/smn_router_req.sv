@@ -20,7 +20,7 @@ module smn_router_req
     parameter int unsigned NUM_AGENTS = NumAgents,
     localparam int unsigned AgentBits = $clog2(NUM_AGENTS),
     localparam int unsigned Planes = 2,
-    localparam int unsigned SliceFifoDepth = 4,
+    localparam int unsigned SliceFifoDepth = 8,
     localparam int unsigned SliceBits = $clog2(NUM_SLICES),
     localparam int unsigned AvailW = $clog2(SliceFifoDepth + 1)
 ) (
@@ -343,9 +343,14 @@ module smn_router_req
   `SMN_ASSERT(PortOneGrantPerPlane, $countones(port_grant) == ($countones(plane_grant)))
   `SMN_ASSERT_KNOWN(AllowanceKnown, slice_allowance_i)
 
-  // The slices cap the allowance above anything we can hold in flight
-  // toward one of them, so the cap never holds a request back
-  `SMN_ASSERT_INIT(AllowanceCapAboveFlight, SliceFifoDepth + 2 < (1 << AllowanceW) - 1)
+  // The slices cap the allowance at 7, which limits one agent's requests in
+  // flight toward one slice. The FIFO and its lanes can hold more than that,
+  // from several agents. An agent streaming into an empty FIFO has four in
+  // flight (lane, head and the two cycles after the pop), so the cap holds a
+  // request back only while other requests queue in the FIFO ahead of it.
+  localparam int unsigned StreamFlight = 4;
+
+  `SMN_ASSERT_INIT(AllowanceCapAboveStream, StreamFlight < (1 << AllowanceW) - 1)
   `SMN_COVER(CoverOfferWithoutRoom, |(offered & ~room_one_q))
 
 endmodule

@@ -34,6 +34,9 @@ tests=(
   "late_join_4x4      4  4 18 late_join     2000"
   "missing_4          4 17 19 missing       3000"
   "missing_4x4        4  4 20 missing       3000"
+  "slice_fifo_4       4 17 21 slice_fifo    1000"
+  "slice_fifo_16     16 17 22 slice_fifo    1000"
+  "slice_fifo_4x4     4  4 23 slice_fifo    1000"
 )
 
 run_one() {
@@ -60,7 +63,7 @@ failed=0
 for line in "${tests[@]}"; do
   read -r name slices agents seed test cycles <<< "$line"
   rc=$(cat "$work/$name.rc" 2> /dev/null || echo 1)
-  grep -E "saturation|latency,|Delivered|Stall at|Missing slices" "$work/$name.log" | sed "s/^/  $name: /"
+  grep -E "saturation|latency,|Delivered|Stall at|Missing slices|Slice FIFO" "$work/$name.log" | sed "s/^/  $name: /"
   if [ "$rc" = "0" ] && grep -q "^TEST $test PASS" "$work/$name.log"; then
     echo "PASS $name"
     passed=$((passed + 1))

@@ -19,8 +19,9 @@ module tb_router;
   localparam int unsigned SnoopSlots = 16;
   localparam int unsigned RspSlots = 16;
 
-  // REQ credits of a port
+  // REQ credits of a port and entries of the router's FIFO before each slice
   localparam int unsigned ReqDepth = 32;
+  localparam int unsigned SliceFifoEntries = 8;
 
   // Slice request side: input buffer and allowance width as the slice has them
   localparam int unsigned SliceEntries = 8;
@@ -72,6 +73,9 @@ module tb_router;
   int stalled_agent;
   int unsigned focus_slice;
   int unsigned focus_percent;
+
+  // A slice whose REQ ready stays low, or -1
+  int blocked_slice;
 
   task automatic fail(string message);
     errors++;
@@ -533,7 +537,7 @@ module tb_router;
         end
 
         slice_req_ready[s]  <= (slice_buffer[s].size() + slice_edge[s].size() < SliceEntries) &&
-            chance(
+            (s != blocked_slice) && chance(
             slice_ready_rate
         );
         slice_wdat_ready[s] <= chance(slice_ready_rate);
@@ -936,6 +940,7 @@ module tb_router;
     stalled_agent = -1;
     focus_slice = 0;
     focus_percent = 0;
+    blocked_slice = -1;
     quiet_slice = -1;
     quiet_agent = -1;
   endtask
@@ -1122,6 +1127,43 @@ module tb_router;
       fail($sformatf("burst of %0d beats, %0d reported", NUM_AGENTS + Cores,
                      missing_reported - reported_before));
     end
+    check_credits_returned();
+  endtask
+
+  // A slice that takes no request: four agents send it four requests each,
+  // and exactly as many leave the ports as its router FIFO holds, which the
+  // credits returned for them show. Every agent stays below its allowance.
+  task automatic test_slice_fifo();
+    int unsigned senders, returned;
+    set_random_traffic();
+    io_traffic = 0;
+    tracker_limit = 16;
+    blocked_slice = $urandom_range(NUM_SLICES - 1, 0);
+    senders = (NUM_AGENTS < 4) ? NUM_AGENTS : 4;
+    start(10);
+    wait_cycles(2 * ReqDepth);
+    for (int unsigned k = 0; k < 4; k++) begin
+      @(negedge clk);
+      for (int unsigned a = 0; a < senders; a++) begin
+        inject_value[a] = random_req(a);
+        inject_value[a].addr = steer(inject_value[a].addr, blocked_slice);
+        inject_req[a] = 1;
+      end
+      @(negedge clk);
+    end
+    wait_cycles(40);
+    returned = 0;
+    for (int unsigned a = 0; a < senders; a++) begin
+      returned += held_req[a] - (int'(ReqDepth) - 4);
+    end
+    $display("Slice FIFO: %0d of %0d requests left the ports for blocked slice %0d", returned,
+             4 * senders, blocked_slice);
+    if (returned != SliceFifoEntries) begin
+      fail($sformatf("%0d requests left the ports for a blocked slice, %0d expected", returned,
+                     SliceFifoEntries));
+    end
+    blocked_slice = -1;
+    drain(2000);
     check_credits_returned();
   endtask
 
@@ -1345,6 +1387,7 @@ module tb_router;
     serial = 0;
     traffic_on = 0;
     stalled_agent = -1;
+    blocked_slice = -1;
     tracker_limit = 16;
     issue_rate = 100;
     hold_min = 1;
@@ -1369,6 +1412,7 @@ module tb_router;
       "saturate_req": test_saturate_req();
       "saturate_rdat": test_saturate_rdat();
       "missing": test_missing();
+      "slice_fifo": test_slice_fifo();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
