@@ -792,23 +792,26 @@ messages to and from the slices carry them in the package's 5-bit field.
 REQ
 ---
 
-Each port has a 32-entry request buffer. Its entries are linked into one
-list per slice, so the oldest request for every slice is known from the list
-heads without a search, and one busy slice does not block the port. The
-crossbar has two planes. Every cycle a port offers up to two slices, one on
-each plane, among those whose list is not empty, whose input FIFO has room
-and for which the agent's allowance has room. Each slice grants one port per
-plane, round robin among the ports offering on that plane, and takes the
-granted requests into an eight-entry input FIFO that it drains into its input
-buffer at one a cycle. One plane with a single-pass allocator cannot carry
-0.9 requests a cycle from every port under uniform traffic, which two planes
-can. A request takes four cycles from the port to the slice: buffer write,
-port offer, slice grant and crossbar traversal. The slice side of each slice
-FIFO is a head register with a seven-entry two-lane FIFO behind it, so
-``slice_req_o`` comes straight from flops at no cost in depth or latency.
-Whether a slice FIFO has room is kept in a flop
-of its own, written from the next room count, because it starts the ports'
-offer logic, which needs the whole cycle.
+Each port has a 32-entry request buffer. Its entries are linked into one list
+per slice, so the oldest request for every slice is known from the list heads
+without a search, and one busy slice does not block the port. The crossbar has
+two planes. Every cycle a port offers up to two slices, one on each plane,
+among those whose list is not empty, whose input FIFO has room and for which
+the agent's allowance has room. Each slice grants one port per plane, round
+robin among the ports offering on that plane, and takes the granted requests
+into an eight-entry input FIFO that it drains into its input buffer at one a
+cycle. One plane with a single-pass allocator cannot carry 0.9 requests a
+cycle from every port under uniform traffic, which two planes can. A request
+takes four cycles from the port to the slice: buffer write, port offer, slice
+grant and crossbar traversal. The slice side of each slice FIFO is a head
+register with a seven-entry two-lane FIFO behind it, so ``slice_req_o`` comes
+straight from flops at no cost in depth or latency. Both lanes are always
+written into the FIFO, and a lane that finds it empty passes through into the
+head register in the same cycle. The slice's ready arrives late, so it moves
+only the head register, the read pointer and the count, never the wide writes.
+Whether a slice FIFO has room is kept in a flop of its own, written from the
+next room count, because it starts the ports' offer logic, which needs the
+whole cycle. The slices' allocators read a second copy of that flop.
 
 A port offers a slice again while an earlier offer to it is in flight only
 when a second request for that slice waits behind the first and the

@@ -1,4 +1,8 @@
 // Flop FIFO that takes up to two entries a cycle, lane 0 ahead of lane 1
+//
+// An empty FIFO can pop the entry pushed in the same cycle. The reader then
+// takes that entry from its own copy of the push, because data_o shows it
+// only from the next cycle on.
 
 `include "smn_assert.svh"
 
@@ -21,7 +25,7 @@ module smn_router_fifo2 #(
   T [DEPTH-1:0] storage_q;
   logic [PtrW-1:0] read_ptr_q, write_ptr_q;
   logic [PtrW-1:0] write_ptr_1, write_ptr_2;
-  logic [CountW-1:0] count_q;
+  logic [CountW-1:0] count_q, count_d;
   logic [1:0] push_count;
 
   function automatic logic [PtrW-1:0] next_ptr(logic [PtrW-1:0] ptr);
@@ -46,6 +50,12 @@ module smn_router_fifo2 #(
   assign empty_o = (count_q == '0);
   assign count_o = count_q;
 
+  // The pop can come late, so both counts are formed ahead of it
+  logic [CountW-1:0] count_pushed;
+
+  assign count_pushed = count_q + CountW'(push_count);
+  assign count_d = pop_i ? count_pushed - 1'b1 : count_pushed;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_ptr_q <= '0;
@@ -60,7 +70,7 @@ module smn_router_fifo2 #(
       if (pop_i) begin
         read_ptr_q <= next_ptr(read_ptr_q);
       end
-      count_q <= count_q + CountW'(push_count) - CountW'(pop_i);
+      count_q <= count_d;
     end
   end
 
@@ -75,6 +85,6 @@ module smn_router_fifo2 #(
   end
 
   `SMN_ASSERT(Overflow, 32'(count_q) + 32'(push_count) - 32'(pop_i) <= DEPTH)
-  `SMN_ASSERT(PopWhenEmpty, pop_i |-> !empty_o)
+  `SMN_ASSERT(PopWhenEmpty, pop_i |-> !empty_o || (push_i != '0))
 
 endmodule

@@ -54,7 +54,7 @@ module smn_router_req
   logic [NUM_AGENTS-1:0][Planes-1:0][NUM_SLICES-1:0] offer_slice;
   logic [NUM_AGENTS-1:0][Planes-1:0][NUM_SLICES-1:0] port_grant;
   req_t [NUM_AGENTS-1:0][Planes-1:0] port_transfer;
-  logic [NUM_SLICES-1:0] slice_open;
+  logic [NUM_SLICES-1:0] slice_open, grant_open;
   logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] room_one_q;
   logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] room_two_q;
 
@@ -91,7 +91,8 @@ module smn_router_req
   logic [NUM_SLICES-1:0][Planes-1:0][AgentBits-1:0] plane_winner_index;
   logic [NUM_SLICES-1:0][Planes-1:0] plane_any;
   logic [NUM_SLICES-1:0][Planes-1:0] plane_grant;
-  logic [NUM_SLICES-1:0][AvailW-1:0] avail_q, avail_d;
+  logic [NUM_SLICES-1:0][AvailW-1:0] avail_q, avail_d, avail_granted;
+  logic [NUM_SLICES-1:0] open_d;
   logic [NUM_SLICES-1:0] slice_pop;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_alloc
@@ -100,7 +101,7 @@ module smn_router_req
       // is already a grant and the port's credit count does not wait for it
       for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_request
         assign plane_request[s][p][a] = offer_live[a][p] && offer_slice[a][p][s]
-            && room_one_q[s][a] && ((p != 0) || slice_open[s]);
+            && room_one_q[s][a] && ((p != 0) || grant_open[s]);
       end
 
       smn_rr_arb #(
@@ -121,27 +122,37 @@ module smn_router_req
     assign plane_grant[s][1] = plane_any[s][1]
         && ((avail_q[s] >= AvailW'(2)) || ((avail_q[s] == AvailW'(1)) && !plane_any[s][0]));
 
-    assign avail_d[s] = avail_q[s] - AvailW'(plane_grant[s][0]) - AvailW'(plane_grant[s][1])
-        + AvailW'(slice_pop[s]);
+    // The pop comes last, from the slice's ready, so it only selects. The
+    // grants never take more than the room, so a pop always leaves the FIFO
+    // open.
+    assign avail_granted[s] = avail_q[s] - AvailW'(plane_grant[s][0])
+        - AvailW'(plane_grant[s][1]);
+    assign avail_d[s] = slice_pop[s] ? avail_granted[s] + 1'b1 : avail_granted[s];
+    assign open_d[s] = slice_pop[s] || (avail_granted[s] != '0);
 
     `SMN_ASSERT(SliceOpenTracks, slice_open[s] == (avail_q[s] != '0))
+    `SMN_ASSERT(GrantOpenCopy, grant_open[s] == slice_open[s])
   end
 
-  // The open bit is kept in its own flop rather than decoded from avail_q,
-  // because it starts the ports' offer logic, which needs the whole cycle
+  // The open bit is kept in flops of its own rather than decoded from
+  // avail_q, because it starts the ports' offer logic, which needs the whole
+  // cycle. The slices' plane 0 requests take a second copy, so the grant
+  // path does not carry the fanout to every port.
   logic [NUM_SLICES-1:0] slice_open_q;
+  (* keep = "true" *) logic [NUM_SLICES-1:0] grant_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slice_open_q <= '1;
+      grant_open_q <= '1;
     end else begin
-      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        slice_open_q[s] <= (avail_d[s] != '0);
-      end
+      slice_open_q <= open_d;
+      grant_open_q <= open_d;
     end
   end
 
   assign slice_open = slice_open_q;
+  assign grant_open = grant_open_q;
 
   always_comb begin
     for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
@@ -249,14 +260,12 @@ module smn_router_req
   // entries behind it wait in a FIFO one shorter.
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_out
     slice_req_t [Planes-1:0] lane_data;
-    slice_req_t [Planes-1:0] body_data;
     slice_req_t body_head, head_q;
     logic head_valid_q, head_load;
-    logic [Planes-1:0] body_push;
+    (* keep = "true" *) logic valid_port_q;
     logic body_pop, body_empty;
     logic [$clog2(SliceFifoDepth)-1:0] body_count;
     logic [AvailW-1:0] fifo_count;
-    logic lane_to_head;
 
     always_comb begin
       for (int unsigned p = 0; p < Planes; p++) begin
@@ -268,24 +277,13 @@ module smn_router_req
       end
     end
 
-    // An empty body lets the first arriving lane into the head; the lanes
-    // left over go into the body in order
+    // Every lane is pushed into the body, and the head takes the oldest
+    // entry of the body and the lanes. A lane that finds the body empty
+    // goes through it into the head in the same cycle. The slice's ready
+    // comes late, so it only moves the head, the read pointer and the count,
+    // never the wide writes into the body.
     assign head_load = !head_valid_q || slice_pop[s];
-    assign body_pop = head_load && !body_empty;
-    assign lane_to_head = head_load && body_empty && (|lane_valid_q[s]);
-
-    always_comb begin
-      body_push = lane_valid_q[s];
-      body_data = lane_data;
-      if (lane_to_head) begin
-        if (lane_valid_q[s][0]) begin
-          body_push = {1'b0, lane_valid_q[s][1]};
-          body_data[0] = lane_data[1];
-        end else begin
-          body_push = '0;
-        end
-      end
-    end
+    assign body_pop = head_load && (!body_empty || (|lane_valid_q[s]));
 
     smn_router_fifo2 #(
         .T    (slice_req_t),
@@ -293,19 +291,22 @@ module smn_router_req
     ) u_fifo (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .push_i (body_push),
-        .data_i (body_data),
+        .push_i (lane_valid_q[s]),
+        .data_i (lane_data),
         .pop_i  (body_pop),
         .data_o (body_head),
         .empty_o(body_empty),
         .count_o(body_count)
     );
 
+    // The port has a copy of the valid of its own, away from the pop logic
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         head_valid_q <= 1'b0;
+        valid_port_q <= 1'b0;
       end else if (head_load) begin
         head_valid_q <= !body_empty || (|lane_valid_q[s]);
+        valid_port_q <= !body_empty || (|lane_valid_q[s]);
       end
     end
 
@@ -317,9 +318,11 @@ module smn_router_req
     end
 
     assign fifo_count = AvailW'(body_count) + AvailW'(head_valid_q);
-    assign slice_valid_o[s] = head_valid_q;
+    assign slice_valid_o[s] = valid_port_q;
     assign slice_req_o[s] = head_q;
-    assign slice_pop[s] = slice_valid_o[s] && slice_ready_i[s];
+    assign slice_pop[s] = head_valid_q && slice_ready_i[s];
+
+    `SMN_ASSERT(ValidPortCopy, valid_port_q == head_valid_q)
 
     // What is counted in flight toward the slice is what it holds and
     // what is on its way, plus the requests it took in the last two cycles
