@@ -9,7 +9,7 @@ from cocotbext.axi.constants import AxiResp
 from tb import regs
 from tb.env import Env
 from tb.memory import write_burst
-from tb.messages import LINE_BYTES, Err, Op, Priv, SnpKind, beat_of
+from tb.messages import LINE_BYTES, REQ_CREDITS, Err, Op, Priv, SnpKind, beat_of
 from tb.model import ATOMIC_CAS, atomic_bytes
 from tb.traffic import ConcurrentCore, directory_probe, run_concurrent
 from test_errors import KIND_READ, KIND_WRITE
@@ -674,13 +674,15 @@ async def test_writeback_from_a_sharer(dut):
 
 @cocotb.test()
 async def test_response_line_cap(dut):
-    """Core 3 holds RDAT ready low and sends 12 ReadShared misses to slice 0. Eight lines fill
+    """Core 3 holds RDAT ready low and sends 43 ReadShared misses to slice 0. Eight lines fill
     its share of the response queue and three more wait in its output FIFO in the router, so 11
-    requests are admitted and read memory, and 1 keeps its REQ credit at the port. Core 6
-    keeps reading in the same slice meanwhile."""
+    requests are admitted and read memory. The other 32 fill its request buffer at the port and
+    hold every REQ credit. Core 6 keeps reading in the same slice meanwhile."""
     env, _ = await start(dut, seed=309, shuffled=False)
-    lines = [line for set_index in range(100, 106) for line in env.lines_in_set(0, set_index, 2)]
-    others = [line for set_index in range(110, 114) for line in env.lines_in_set(0, set_index, 2)]
+    admitted = RESPONSE_LINE_CAP + ROUTER_LINES
+    lines = [line for set_index in range(100, 122)
+             for line in env.lines_in_set(0, set_index, 2)][:admitted + REQ_CREDITS]
+    others = [line for set_index in range(130, 134) for line in env.lines_in_set(0, set_index, 2)]
     core = env.cores[3]
     until = [env.cycle + 10_000_000]
     hold_rdat(env, 3, until)
@@ -689,11 +691,11 @@ async def test_response_line_cap(dut):
     await env.cycles(300)
     fetched = env.memory.slices[0].read_count - reads
     credits = core.req_credits
-    assert fetched == RESPONSE_LINE_CAP + ROUTER_LINES, \
-        f"{fetched} of core 3's 12 misses reached memory, expected " \
-        f"{RESPONSE_LINE_CAP + ROUTER_LINES}"
-    assert credits == 16 - len(lines) + fetched, \
+    assert fetched == admitted, \
+        f"{fetched} of core 3's {len(lines)} misses reached memory, expected {admitted}"
+    assert credits == REQ_CREDITS - len(lines) + fetched, \
         f"core 3 holds {credits} REQ credits after {fetched} requests were admitted"
+    assert not core.req_queue, f"{len(core.req_queue)} of core 3's requests never left it"
 
     # another core's requests to the slice are still admitted
     passing = [env.cores[6].issue(Op.READ_SHARED, line) for line in others]

@@ -59,6 +59,18 @@ async def test_apb_in_first_cycle_after_reset(dut):
         agent.reset()
     env.model.reset()
     await env.cycles(4)
+
+    # cycles at which each port first holds a REQ credit and then all of them
+    first_seen, full_seen = {}, {}
+
+    def watch_credits():
+        for agent in env.agents:
+            if agent.req_credits:
+                first_seen.setdefault(agent.index, env.cycle)
+            if agent.req_credits == REQ_CREDITS:
+                full_seen.setdefault(agent.index, env.cycle)
+
+    env.hooks.append(watch_credits)
     dut.rst_n.value = 1
     env.in_reset = False
     value = await env.apb.read(regs.ID)
@@ -72,3 +84,9 @@ async def test_apb_in_first_cycle_after_reset(dut):
     status = await env.apb.read(regs.STATUS)
     assert status & 1, "initialization done bit clear after credits returned"
     assert all(agent.req_credits == REQ_CREDITS for agent in env.agents)
+    await env.cycles(2)
+    env.hooks.remove(watch_credits)
+    slow = [(index, full_seen.get(index, 0) - first) for index, first in first_seen.items()
+            if full_seen.get(index, 0) - first != REQ_CREDITS - 1]
+    assert len(first_seen) == len(env.agents) and not slow, \
+        f"REQ credits not returned one a cycle: (agent, cycles from first to last) {slow}"
