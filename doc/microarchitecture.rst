@@ -184,9 +184,11 @@ more than the agent's room under the response-line cap, as the data array
 reports it, less the agent's requests that the data array does not count
 yet: those in the buffer and those picked in the last two cycles, whatever
 their opcode, and for a WriteStash also for its stash target. It is
-registered and capped at 7, which is more than the router can have in flight
-toward one slice, so the cap never holds a request back. The router keeps the
-rest in the agent's own port buffer (see `Router`_).
+registered and capped at 7, which limits one agent's requests in flight from
+the router toward one slice. One agent streaming into an empty slice FIFO has
+four in flight, so the cap holds a request back only while other requests
+queue ahead of it. The router keeps the rest in the agent's own port buffer
+(see `Router`_).
 
 A request from the router is registered at the slice's edge before the
 arbiter looks at it, because the router drives it late in the cycle from
@@ -790,29 +792,39 @@ messages to and from the slices carry them in the package's 5-bit field.
 REQ
 ---
 
-Each port has a 16-entry request buffer. Its entries are linked into one
-list per slice, so the oldest request for every slice is known from the list
-heads without a search, and one busy slice does not block the port. The
-crossbar has two planes. Every cycle a port offers up to two slices, one on
-each plane, among those whose list is not empty, whose input FIFO has room
-and for which the agent's allowance has room. Each slice grants one port per
-plane, round robin among the ports offering on that plane, and takes the
-granted requests into a four-entry input FIFO that it drains into its input
-buffer at one a cycle. One plane with a single-pass allocator cannot carry
-0.9 requests a cycle from every port under uniform traffic, which two planes
-can. A request takes four cycles from the port to the slice: buffer write,
-port offer, slice grant and crossbar traversal. The slice side of each slice
-FIFO is a head register with a three-entry two-lane FIFO behind it, so
-``slice_req_o`` comes straight from flops while the depth (four) and the
-latency stay as they were. Whether a slice FIFO has room is kept in a flop
-of its own, written from the next room count, because it starts the ports'
-offer logic, which needs the whole cycle.
+Each port has a 32-entry request buffer. Its entries are linked into one list
+per slice, so the oldest request for every slice is known from the list heads
+without a search, and one busy slice does not block the port. The crossbar has
+two planes. Every cycle a port offers up to two slices, one on each plane,
+among those whose list is not empty, whose input FIFO has room and for which
+the agent's allowance has room. Each slice grants one port per plane, round
+robin among the ports offering on that plane, and takes the granted requests
+into an eight-entry input FIFO that it drains into its input buffer at one a
+cycle. One plane with a single-pass allocator cannot carry 0.9 requests a
+cycle from every port under uniform traffic, which two planes can. A request
+takes four cycles from the port to the slice: buffer write, port offer, slice
+grant and crossbar traversal. The slice side of each slice FIFO is a head
+register with a seven-entry two-lane FIFO behind it, so ``slice_req_o`` comes
+straight from flops at no cost in depth or latency. Both lanes are always
+written into the FIFO, and a lane that finds it empty passes through into the
+head register in the same cycle. The slice's ready arrives late, so it moves
+only the head register, the read pointer and the count, never the wide writes.
+Whether a slice FIFO has room is kept in a flop of its own, written from the
+next room count, because it starts the ports' offer logic, which needs the
+whole cycle. The slices' allocators read a second copy of that flop.
 
 A port offers a slice again while an earlier offer to it is in flight only
 when a second request for that slice waits behind the first and the
 allowance has room for both. The granted slice always gets the head of the
 list as it stands, so requests from one port to one slice leave in order,
 which gives the per-line order the slices rely on.
+
+While the slices decide, each port reads the head entry of every live offer
+into a register of its plane, whether the offer is granted or not, and the
+crossbar takes the granted request from that register in the next cycle. The
+late grant therefore reaches neither the read of the 32 entries nor a wide
+register. A granted entry is freed at the grant, and an arrival can rewrite
+it from the next cycle on, when its copy is already in the register.
 
 The router counts, per slice and agent, the requests it has granted that the
 slice's allowance does not count yet. A request leaves this count two cycles
@@ -936,11 +948,13 @@ message in the expected cycle and returns the FIFO place.
 Credits
 -------
 
-Credits cover the round trip: 16 REQ credits per port sustain 0.9 requests a
-cycle (R12). The router returns no credits until every slice has finished its
-reset walk. The AND of the slices' flags is formed at the top and registered
-in the router before it reaches the credit counters, which delays the first
-credits by one cycle and nothing after them.
+Credits cover the round trip: 16 REQ credits per port would sustain 0.9
+requests a cycle (R12). The port has 32, so that requests waiting for a few
+busy slices leave enough for the others (P4). The router returns no credits
+until every slice has finished its reset walk. The AND of the slices' flags
+is formed at the top and registered in the router before it reaches the
+credit counters, which delays the first credits by one cycle and nothing
+after them.
 
 
 Monitor
