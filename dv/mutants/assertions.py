@@ -228,7 +228,7 @@ def main():
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs))
 
     # Each test passes without its bug, so the assertion does not fire on the design
-    healthy = mutants.baselines(pool, rows, base, work, logs, args.timeout)
+    healthy, _ = mutants.baselines(pool, rows, base, work, logs, args.timeout)
 
     results = {}
     futures = {}
