@@ -1167,6 +1167,95 @@ module tb_router;
     check_credits_returned();
   endtask
 
+  // Requests from one agent to one slice, each offered once the agent has
+  // taken the one before
+  task automatic send_to_slice(int unsigned agent, int unsigned slice, int unsigned count);
+    int unsigned sent_before;
+    sent_before = sent_req[agent];
+    while (sent_req[agent] - sent_before < count) begin
+      @(negedge clk);
+      if (!inject_req[agent] && sent_req[agent] - sent_before < count) begin
+        inject_value[agent] = random_req(agent);
+        inject_value[agent].addr = steer(inject_value[agent].addr, slice);
+        inject_req[agent] = 1;
+      end
+    end
+  endtask
+
+  // One agent alone toward a slice that takes no request. Its allowance
+  // stops at 7, so 7 of its 10 requests leave the port while the FIFO holds
+  // 8, and a request of another agent still takes the last place.
+  task automatic test_slice_cap();
+    int unsigned sender, other, first_left, second_left;
+    set_random_traffic();
+    io_traffic = 0;
+    tracker_limit = 16;
+    blocked_slice = $urandom_range(NUM_SLICES - 1, 0);
+    sender = $urandom_range(Cores - 1, 0);
+    other = (sender + 1) % Cores;
+    start(10);
+    wait_cycles(2 * ReqDepth);
+
+    send_to_slice(sender, blocked_slice, 10);
+    wait_cycles(40);
+    first_left = held_req[sender] - (int'(ReqDepth) - 10);
+    send_to_slice(other, blocked_slice, 2);
+    wait_cycles(40);
+    second_left = held_req[other] - (int'(ReqDepth) - 2);
+    $display("Slice cap: %0d of 10 from agent %0d and %0d of 2 from agent %0d left for slice %0d",
+             first_left, sender, second_left, other, blocked_slice);
+    if (first_left != AllowanceMax) begin
+      fail($sformatf("%0d requests of one agent left for a blocked slice, %0d expected", first_left,
+                     AllowanceMax));
+    end
+    if (second_left != SliceFifoEntries - AllowanceMax) begin
+      fail($sformatf("%0d requests of a second agent left for a blocked slice, %0d expected",
+                     second_left, SliceFifoEntries - AllowanceMax));
+    end
+
+    blocked_slice = -1;
+    drain(2000);
+    check_credits_returned();
+  endtask
+
+  // One agent alone streams to one slice that is always ready. It keeps four
+  // requests in flight, under the allowance of 7, so the slice takes one
+  // request every cycle.
+  task automatic test_slice_stream();
+    localparam int unsigned Count = 200;
+    int unsigned target, taken_before, first_at, last_at;
+    set_random_traffic();
+    io_traffic = 0;
+    agent_ready_rate = 100;
+    slice_ready_rate = 100;
+    tracker_limit = 16;
+    hold_min = 1;
+    hold_max = 1;
+    issue_rate = 100;
+    target = $urandom_range(NUM_SLICES - 1, 0);
+    start(10);
+    wait_cycles(2 * ReqDepth);
+
+    taken_before = got_req[target];
+    fork
+      send_to_slice(LatencyAgent, target, Count);
+      begin
+        while (got_req[target] == taken_before) @(negedge clk);
+        first_at = cycle;
+        while (got_req[target] - taken_before < Count) @(negedge clk);
+        last_at = cycle;
+      end
+    join
+    $display("Slice stream: %0d requests of agent %0d reached slice %0d in %0d cycles", Count,
+             LatencyAgent, target, last_at - first_at + 1);
+    if (last_at - first_at + 1 != Count) begin
+      fail($sformatf("a stream of %0d requests took %0d cycles at the slice", Count,
+                     last_at - first_at + 1));
+    end
+    drain(2000);
+    check_credits_returned();
+  endtask
+
   // Unloaded latency: port to slice for REQ, pending to agent valid for RDAT
   task automatic test_latency();
     int unsigned sent_at, seen_at;
@@ -1413,6 +1502,8 @@ module tb_router;
       "saturate_rdat": test_saturate_rdat();
       "missing": test_missing();
       "slice_fifo": test_slice_fifo();
+      "slice_cap": test_slice_cap();
+      "slice_stream": test_slice_stream();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
