@@ -143,7 +143,7 @@ each run are in the README.
      - 8 request credits per port cannot cover the round trip at 0.9
        requests a cycle per core.
      - Target missed
-     - 16-entry request buffers per port.
+     - Request buffers per port, now of 32 entries (P4).
      - ``test_performance.test_hit_throughput``, and the router testbench's
        ``saturate_req`` run (``dv/unit/router``).
    * - R13
@@ -731,8 +731,8 @@ Faults found at the ports after the slice's layout
 
 A check of the laid-out block from its ports and constraints found four
 faults of behaviour and one of the constraints. Every row has a top-level
-test that failed on the RTL before its fix, except P4, whose test passes on
-both (Verification, Tests of design fixes, in ``dv/README.rst``).
+test that failed on the RTL before its fix (Verification, Tests of design
+fixes, in ``dv/README.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -789,19 +789,21 @@ both (Verification, Tests of design fixes, in ``dv/README.rst``).
        (``drops``) and ``formal/error_log.sby``.
    * - P4
      - Full size, uniform random hits from 16 cores with evicting private
-       caches were measured at 0.445 to 0.453 line reads per cycle per
-       slice against 0.45.
+       caches were measured at 0.446 to 0.452 line reads per cycle per
+       slice against 0.45. Requests that waited at a port for the few
+       slices with long queues held all 16 of that port's REQ credits in
+       about 11 % of cycles, and the four-entry FIFO before each slice took
+       one grant a cycle.
      - Performance
-     - Open. The suite now measures the target at full size with the same
-       traffic, and its runs gave 0.453 to 0.457. The cause was found by
-       measurement: requests waiting at a port for the few slices with long
-       queues hold all 16 of that port's REQ credits in about 11 % of
-       cycles, and the four-entry FIFO before each slice takes one grant a
-       cycle. With 32 credits and eight-entry slice FIFOs, tried outside
-       this tree, every run gave 0.459 to 0.463 with the read hit at 16
-       cycles. That change alters the interface's credit count and the
-       router's timing, and has not been synthesized or laid out.
-     - ``test_full_size.test_full_size_hit_throughput`` (seeds 33 to 37).
+     - Each port has 32 REQ credits and a 32-entry request buffer, whose
+       offered head is read into a register of its plane so that the
+       crossbar reads flops. The FIFO before each slice holds eight
+       requests, every lane is written into it, and an empty FIFO passes a
+       lane to its head in the same cycle, so the slice's late ready
+       reaches no wide write enable.
+     - ``test_full_size.test_full_size_hit_throughput`` (two windows of
+       2,500 cycles, each at least 0.45), ``dv/unit/router``
+       (``slice_fifo``), ``formal/router.sby``.
    * - P5
      - The port budgets between router, slices and monitor added up to
        exactly one period, with no time for the route between blocks and no

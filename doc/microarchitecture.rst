@@ -185,10 +185,11 @@ reports it, less the agent's requests that the data array does not count
 yet: those in the buffer and those picked in the last two cycles, whatever
 their opcode, and for a WriteStash also for its stash target. It is
 registered and capped at 7, which limits one agent's requests in flight from
-the router toward one slice. One agent streaming into an empty slice FIFO has
-four in flight, so the cap holds a request back only while other requests
-queue ahead of it. The router keeps the rest in the agent's own port buffer
-(see `Router`_).
+the router toward one slice. One agent streaming alone into an empty slice
+FIFO has four in flight and needs room for one more, so the cap holds back
+only an agent that already has four or more of its own requests waiting in
+that FIFO. Requests of other agents never count against it. The router keeps
+the rest in the agent's own port buffer (see `Router`_).
 
 A request from the router is registered at the slice's edge before the
 arbiter looks at it, because the router drives it late in the cycle from
@@ -806,8 +807,9 @@ takes four cycles from the port to the slice: buffer write, port offer, slice
 grant and crossbar traversal. The slice side of each slice FIFO is a head
 register with a seven-entry two-lane FIFO behind it, so ``slice_req_o`` comes
 straight from flops at no cost in depth or latency. Both lanes are always
-written into the FIFO, and a lane that finds it empty passes through into the
-head register in the same cycle. The slice's ready arrives late, so it moves
+written into the FIFO. When the FIFO is empty and the head register is free or
+being emptied, the older lane passes through into the head register in the
+same cycle. The slice's ready arrives late, so it moves
 only the head register, the read pointer and the count, never the wide writes.
 Whether a slice FIFO has room is kept in a flop of its own, written from the
 next room count, because it starts the ports' offer logic, which needs the

@@ -1,8 +1,7 @@
 // Flop FIFO that takes up to two entries a cycle, lane 0 ahead of lane 1
 //
-// An empty FIFO can pop the entry pushed in the same cycle. The reader then
-// takes that entry from its own copy of the push, because data_o shows it
-// only from the next cycle on.
+// An empty FIFO can pop the entry pushed in the same cycle. That entry never
+// shows on data_o, so the reader takes it from its own copy of the push.
 
 `include "smn_assert.svh"
 

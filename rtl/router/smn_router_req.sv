@@ -125,8 +125,7 @@ module smn_router_req
     // The pop comes last, from the slice's ready, so it only selects. The
     // grants never take more than the room, so a pop always leaves the FIFO
     // open.
-    assign avail_granted[s] = avail_q[s] - AvailW'(plane_grant[s][0])
-        - AvailW'(plane_grant[s][1]);
+    assign avail_granted[s] = avail_q[s] - AvailW'(plane_grant[s][0]) - AvailW'(plane_grant[s][1]);
     assign avail_d[s] = slice_pop[s] ? avail_granted[s] + 1'b1 : avail_granted[s];
     assign open_d[s] = slice_pop[s] || (avail_granted[s] != '0);
 
@@ -137,9 +136,10 @@ module smn_router_req
   // The open bit is kept in flops of its own rather than decoded from
   // avail_q, because it starts the ports' offer logic, which needs the whole
   // cycle. The slices' plane 0 requests take a second copy, so the grant
-  // path does not carry the fanout to every port.
+  // path does not carry the fanout to every port. The keep attribute stops
+  // synthesis from joining the two equal flops.
   logic [NUM_SLICES-1:0] slice_open_q;
-  (* keep = "true" *) logic [NUM_SLICES-1:0] grant_open_q;
+  (* keep = "true" *)logic [NUM_SLICES-1:0] grant_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -278,12 +278,13 @@ module smn_router_req
     end
 
     // Every lane is pushed into the body, and the head takes the oldest
-    // entry of the body and the lanes. A lane that finds the body empty
-    // goes through it into the head in the same cycle. The slice's ready
+    // entry of the body and the lanes. When the body is empty and the head
+    // is free or leaving, the older lane goes through the body into the
+    // head in the same cycle. The slice's ready
     // comes late, so it only moves the head, the read pointer and the count,
     // never the wide writes into the body.
     assign head_load = !head_valid_q || slice_pop[s];
-    assign body_pop = head_load && (!body_empty || (|lane_valid_q[s]));
+    assign body_pop  = head_load && (!body_empty || (|lane_valid_q[s]));
 
     smn_router_fifo2 #(
         .T    (slice_req_t),
@@ -299,7 +300,8 @@ module smn_router_req
         .count_o(body_count)
     );
 
-    // The port has a copy of the valid of its own, away from the pop logic
+    // The port has a copy of the valid of its own, away from the pop logic,
+    // kept apart from head_valid_q like the open flops
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         head_valid_q <= 1'b0;
@@ -347,13 +349,15 @@ module smn_router_req
   `SMN_ASSERT_KNOWN(AllowanceKnown, slice_allowance_i)
 
   // The slices cap the allowance at 7, which limits one agent's requests in
-  // flight toward one slice. The FIFO and its lanes can hold more than that,
-  // from several agents. An agent streaming into an empty FIFO has four in
-  // flight (lane, head and the two cycles after the pop), so the cap holds a
-  // request back only while other requests queue in the FIFO ahead of it.
+  // flight toward one slice, while the FIFO and its lanes can hold more from
+  // several agents. An agent streaming alone into an empty FIFO has four in
+  // flight (lane, head and the two cycles after the pop) and offers its
+  // slice again while one offer is out, which needs room for two. The cap
+  // therefore holds back only an agent with four or more of its own
+  // requests already waiting in the FIFO.
   localparam int unsigned StreamFlight = 4;
 
-  `SMN_ASSERT_INIT(AllowanceCapAboveStream, StreamFlight < (1 << AllowanceW) - 1)
+  `SMN_ASSERT_INIT(AllowanceCapAboveStream, StreamFlight + 1 < (1 << AllowanceW) - 1)
   `SMN_COVER(CoverOfferWithoutRoom, |(offered & ~room_one_q))
 
 endmodule

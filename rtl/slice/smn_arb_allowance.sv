@@ -138,8 +138,9 @@ module smn_arb_allowance
   // every request in flight would return data. Requests are accepted from
   // the edge register, so the allowance in cycle t counts every request the
   // port took before t - 1, and the router counts the rest itself. It is
-  // capped at AllowanceMax, which is more than the router ever holds in
-  // flight toward one slice, so the cap never holds a request back.
+  // capped at AllowanceMax, which limits one agent's requests in flight
+  // from the router toward this slice but leaves a lone stream its full
+  // rate.
   always_comb begin
     for (int unsigned a = 0; a < NumAgents; a++) begin
       logic [HeldW:0] limit_room;
