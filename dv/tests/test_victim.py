@@ -458,3 +458,39 @@ async def test_clean_invalid_hit_keeps_rrpv(dut):
     victim = decisive.expected.victim
     assert (victim.way, victim.line) == (0, lines[16]), f"model victim way {victim.way}"
     await probe(env, [lines[1], lines[16]])
+
+
+@cocotb.test()
+async def test_random_tier_miss_parks_on_locked_ways(dut):
+    """Secure mode. Cores 8 to 15 hold every way of a set, and a ReadUnique of each line from
+    cores 0 to 7 waits on a snoop that its holder does not take, so every way is locked. A
+    ReadOnce miss of the I/O agent falls to the random tier, finds no way it may take and
+    waits until the snoops are taken. The order of these requests is free, so the model
+    predicts no victim here; the coverage point RandomPark shows the park."""
+    env = await setup(dut, seed=12, latency=FILL_LATENCY)
+    await env.set_all_modes(secure=True)
+    lines = env.lines_in_set(0, 20, 17)
+    for index, line in enumerate(lines[:16]):
+        await env.run(8 + index % 8, Op.READ_SHARED, line)
+
+    holders = env.cores[8:16]
+    for core in holders:
+        core.snp_held = True
+    uniques = [env.cores[index % 8].issue(Op.READ_UNIQUE, line)
+               for index, line in enumerate(lines[:16])]
+    await env.cycles(100)
+    assert not any(txn.done.is_set() for txn in uniques), "a ReadUnique ended before its snoop"
+    miss = env.io.issue(Op.READ_ONCE, lines[16], 1)
+    await env.cycles(300)
+    assert not miss.done.is_set(), "the miss took a way that a ReadUnique held locked"
+
+    for core in holders:
+        core.snp_held = False
+    for txn in uniques + [miss]:
+        await txn.done.wait()
+    await env.quiesce()
+    assert miss.response == "data", f"the miss was answered {miss.response}"
+
+    # the random tier evicts a held line, so exactly one of the 16 has left every core
+    gone = [line for line in lines[:16] if all(core.state(line) == Priv.I for core in env.cores)]
+    assert len(gone) == 1, f"{len(gone)} of the set's lines left the cores: {[hex(l) for l in gone]}"
