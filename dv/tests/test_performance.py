@@ -1,11 +1,14 @@
 """Measured targets: read-hit latency, hit throughput and miss throughput."""
 
+import os
+import random
 import time
 
 import cocotb
 
 from tb.env import setup
 from tb.messages import Op
+from tb.read_hits import HELD_LINES, placed_lines, place_with_read_once, read_hits
 from tb.traffic import ConcurrentCore
 
 HIT_LATENCY_LIMIT = 16
@@ -101,6 +104,56 @@ async def test_hit_throughput(dut):
     mix = dict(read_once=0.0, read_unique=0.0, evict=0.0)
     streams = [ConcurrentCore(env, core, lines, 10**9, depth=16, mix=mix) for core in range(16)]
     await measure_hit_throughput(env, [stream.tick for stream in streams], "hit throughput")
+
+
+# full-size hit throughput case, reduced build, several seeds
+PLACED_PER_SLICE = 384
+HIT_WINDOW = 4000
+HIT_SEEDS = "1 6"
+SEED_CYCLES = 8_000
+
+
+def hit_seeds():
+    text = os.environ.get("SMN_HIT_SEEDS", HIT_SEEDS)
+    return [int(word) for word in text.replace(",", " ").split()]
+
+
+def reseed(env, seed):
+    """Every random draw of the testbench from seed, as a new environment makes them."""
+    env.seed = seed
+    env.rng = random.Random(seed)
+    for agent in env.agents:
+        agent.rng = random.Random(seed * 131 + agent.index)
+    env.memory.rng = random.Random(seed * 7 + 3)
+
+
+@cocotb.test()
+async def test_hit_throughput_seeds(dut):
+    """Seeds from SMN_HIT_SEEDS, each run from reset."""
+    seeds = hit_seeds()
+    env = await setup(dut, seed=seeds[0], private_capacity=HELD_LINES, snoop_delay=(0, 0),
+                      max_cycles=SEED_CYCLES * len(seeds))
+    lines = placed_lines(env, PLACED_PER_SLICE)
+    rates = {}
+    for number, seed in enumerate(seeds):
+        if number:
+            await env.reset()
+            await env.wait_credits()
+        reseed(env, seed)
+        snoops_before = sum(core.snoops_answered for core in env.cores)
+        await place_with_read_once(env, lines)
+        env.log.info("seed %d: %d lines placed at cycle %d", seed, len(lines), env.cycle)
+
+        [(low, high, reads)], misses = await read_hits(env, lines, HIT_WINDOW, 1)
+        rates[seed] = reads / HIT_WINDOW / env.num_slices
+        env.report(f"hit throughput, seed {seed}", f"{rates[seed]:.4f}",
+                   f"lines/cycle/slice, {reads} reads in cycles {low} to {high}")
+        snoops = sum(core.snoops_answered for core in env.cores) - snoops_before
+        assert misses == 0, f"seed {seed}: {misses} reads missed in a footprint that fits"
+        assert snoops == 0, f"seed {seed}: {snoops} snoops, where the cores share clean lines"
+    low_seeds = [f"{seed}: {rate:.4f}" for seed, rate in rates.items() if rate < HIT_LINES_PER_CYCLE]
+    assert not low_seeds, (f"seeds below {HIT_LINES_PER_CYCLE} lines/cycle/slice: "
+                           + ", ".join(low_seeds))
 
 
 class FreshLines:
