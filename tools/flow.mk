@@ -16,3 +16,10 @@ tool-versions:
 SYNTH_BLOCK   = gatesyn tools/synth.tcl
 SYNTH_SUMMARY = python3 tools/synth_summary.py
 BLOCK_MODEL   = python3 tools/block_model.py
+
+# The whole LLC reads each slice through a model whose pin times already hold
+# the route between the blocks, so that run turns off the estimate's figure
+# reach. It starts a signal that is read across a large die up to about
+# 150 ps late, which would count the route twice, and its share at the slice
+# pins follows the router's area rather than any wire. The block runs keep it.
+SYNTH_FIGURES_llc := reach 0

@@ -84,6 +84,11 @@ set_reset_inputs rst_ni
 read_sdc $sdc
 set_thread_count $threads
 
+# Figures of the layout estimate that a run replaces (tools/flow.mk)
+if {[info exists ::env(SYN_FIGURES)] && $::env(SYN_FIGURES) ne ""} {
+  set_layout_estimate -figures $::env(SYN_FIGURES)
+}
+
 # A port between blocks that was renamed or removed would leave the new port
 # at the edge budget, so every named pattern must still match a port
 set port_patterns {}
