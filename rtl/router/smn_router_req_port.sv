@@ -57,6 +57,7 @@ module smn_router_req_port
   logic [Planes-1:0] offer_valid_q;
   logic [Planes-1:0][NUM_SLICES-1:0] offer_onehot_q;
   logic [Planes-1:0][EntryW-1:0] offer_head;
+  logic [Planes-1:0] grant;
   req_t [Planes-1:0] transfer_q;
 
   // Arrival
@@ -90,10 +91,12 @@ module smn_router_req_port
   // Stage 1: offer up to two slices
   logic [NUM_SLICES-1:0] in_flight;
   logic [NUM_SLICES-1:0] eligible;
-  logic [NUM_SLICES-1:0] pointer_mask_q;
+  logic [NUM_SLICES-1:0] pointer_mask_q, pointer_mask, pointer_mask_d;
+  logic [Planes-1:0][NUM_SLICES-1:0] past_offer_q;
+  logic [Planes-1:0] granted_q;
   logic [NUM_SLICES-1:0] upper, upper_rest, lower;
   logic [NUM_SLICES-1:0] first_pick, second_pick;
-  logic [NUM_SLICES-1:0] pointer_mask_d;
+  logic [NUM_SLICES-1:0] past_picks;
 
   always_comb begin
     in_flight = '0;
@@ -109,8 +112,8 @@ module smn_router_req_port
   assign eligible = nonempty_q & slice_open_i
       & ((~in_flight & room_one_i) | (in_flight & multiple_q & room_two_i));
 
-  assign upper = eligible & pointer_mask_q;
-  assign lower = eligible & ~pointer_mask_q;
+  assign upper = eligible & pointer_mask;
+  assign lower = eligible & ~pointer_mask;
 
   // Bit i is set when any bit below i is set. The picks and the next mask
   // use this prefix OR rather than an add, to keep the carry chain off the
@@ -150,35 +153,63 @@ module smn_router_req_port
     end
   end
 
-  // The mask moves past the last pick. The slices above the lowest bit of a
-  // set are the bits above any of its bits, so the new mask is one of the
-  // prefixes above and waits for no pick.
+  // Past the last pick. The slices above the lowest bit of a set are the
+  // bits above any of its bits, so this is one of the prefixes above and
+  // waits for no pick.
   always_comb begin
     if (|upper_rest) begin
-      pointer_mask_d = rest_below;
+      past_picks = rest_below;
     end else if (|upper && |lower) begin
-      pointer_mask_d = lower_below;
+      past_picks = lower_below;
     end else if (|upper) begin
-      pointer_mask_d = upper_below;
+      past_picks = upper_below;
     end else if (|lower_rest) begin
-      pointer_mask_d = lower_rest_below;
+      past_picks = lower_rest_below;
     end else begin
-      pointer_mask_d = lower_below;
+      past_picks = lower_below;
     end
   end
+
+  // Priority mask. It moves past the later granted offer, which is plane 1's
+  // when both are granted, and past the picks only in a cycle with no offer
+  // live, in which no grant can come. A mask that moved with every pick
+  // would keep the ports in step, because they all see the same open and
+  // room flags. The grants come late, so a flag per plane is registered
+  // beside the mask past each offer, and the mask is chosen from those flops
+  // in the next cycle, ahead of the picks.
+  //
+  // A move passes only slices that were offered, or could not be offered,
+  // from a mask at or before the new one. The mask therefore never passes a
+  // list that stays eligible, and every two grants of this port bring it at
+  // least one slice closer to that list.
+  always_comb begin
+    if (granted_q[1]) begin
+      pointer_mask = past_offer_q[1];
+    end else if (granted_q[0]) begin
+      pointer_mask = past_offer_q[0];
+    end else begin
+      pointer_mask = pointer_mask_q;
+    end
+  end
+
+  assign pointer_mask_d = (!offer_valid_q[0] && any_eligible) ? past_picks : pointer_mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       offer_valid_q  <= '0;
       offer_onehot_q <= '0;
       pointer_mask_q <= '1;
+      past_offer_q   <= '0;
+      granted_q      <= '0;
     end else begin
       offer_valid_q[0]  <= any_eligible;
       offer_valid_q[1]  <= two_eligible;
       offer_onehot_q[0] <= first_pick;
       offer_onehot_q[1] <= second_pick;
-      if (any_eligible) begin
-        pointer_mask_q <= pointer_mask_d;
+      pointer_mask_q    <= pointer_mask_d;
+      for (int unsigned p = 0; p < Planes; p++) begin
+        past_offer_q[p] <= any_below(offer_onehot_q[p]);
+        granted_q[p]    <= grant[p];
       end
     end
   end
@@ -198,7 +229,6 @@ module smn_router_req_port
 
   // List and entry updates. Only the offered slice of a plane can grant it,
   // so the lists take the grants slice by slice and skip the reduction.
-  logic [Planes-1:0] grant;
   logic [NUM_SLICES-1:0] remove;
   logic [Planes-1:0][DEPTH-1:0] taken_onehot;
 
@@ -334,8 +364,12 @@ module smn_router_req_port
   `SMN_ASSERT(OfferLive1, offer_valid_q[1] |-> |(offer_onehot_q[1] & nonempty_q))
   `SMN_ASSERT(GrantOnlyOffered0, (grant_slice_i[0] & ~offer_onehot_q[0]) == '0)
   `SMN_ASSERT(GrantOnlyOffered1, (grant_slice_i[1] & ~offer_onehot_q[1]) == '0)
-  `SMN_ASSERT(PointerPastLastPick, any_eligible |-> pointer_mask_d == any_below(
+  `SMN_ASSERT(PointerPastLastPick, !offer_valid_q[0] && any_eligible |-> pointer_mask_d == any_below(
                                    (|second_pick) ? second_pick : first_pick))
+  `SMN_ASSERT(PointerPastGrant, grant[0] || grant[1] |=> pointer_mask == any_below(
+                                $past(grant[1] ? offer_onehot_q[1] : offer_onehot_q[0])))
+  `SMN_ASSERT(PointerHeldUngranted, offer_valid_q[0] && !grant[0] && !grant[1] |=> pointer_mask == $past(
+                                    pointer_mask))
   `SMN_ASSERT(FirstOfferFlag, any_eligible == (|first_pick))
   `SMN_ASSERT(SecondOfferFlag, two_eligible == (|second_pick))
   `SMN_ASSERT(OffersDistinct, (offer_onehot_q[0] & offer_onehot_q[1]) == '0)
