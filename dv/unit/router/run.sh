@@ -41,6 +41,7 @@ tests=(
   "slice_cap_4x4      4  4 25 slice_cap     1000"
   "slice_stream_4     4 17 26 slice_stream  1000"
   "slice_stream_4x4   4  4 27 slice_stream  1000"
+  "slice_rate_4       4 17 28 slice_rate    4000"
 )
 
 run_one() {
@@ -67,7 +68,7 @@ failed=0
 for line in "${tests[@]}"; do
   read -r name slices agents seed test cycles <<< "$line"
   rc=$(cat "$work/$name.rc" 2> /dev/null || echo 1)
-  grep -E "saturation|latency,|Delivered|Stall at|Missing slices|Slice FIFO|Slice cap|Slice stream" "$work/$name.log" | sed "s/^/  $name: /"
+  grep -E "saturation|latency,|Delivered|Stall at|Missing slices|Slice FIFO|Slice cap|Slice stream|Slice rate" "$work/$name.log" | sed "s/^/  $name: /"
   if [ "$rc" = "0" ] && grep -q "^TEST $test PASS" "$work/$name.log"; then
     echo "PASS $name"
     passed=$((passed + 1))

@@ -1256,6 +1256,55 @@ module tb_router;
     check_credits_returned();
   endtask
 
+  // Every port sends whenever it holds a credit, uniform over the slices,
+  // and every slice is ready in a random 95 % of cycles with allowance to
+  // spare. The ports' lists then hold requests for every slice nearly all
+  // the time, and each slice must take at least 0.9 requests a cycle, which
+  // a read-hit rate of 0.45 lines a cycle per slice needs when every read is
+  // followed by an EvictClean.
+  task automatic test_slice_rate();
+    int unsigned window;
+    int unsigned start_count[NUM_SLICES];
+    real worst, rate;
+    set_random_traffic();
+    wdat_rate = 0;
+    srsp_rate = 0;
+    rdat_rate = 0;
+    rsp_rate = 0;
+    snp_rate = 0;
+    saturate_req = 1;
+    agent_ready_rate = 100;
+    slice_ready_rate = 95;
+    tracker_limit = 16;
+    hold_min = 1;
+    hold_max = 1;
+    issue_rate = 100;
+    start(10);
+    traffic_on = 1;
+    wait_cycles(500);
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      start_count[s] = got_req[s];
+    end
+    window = traffic_cycles;
+    wait_cycles(window);
+    worst = 1.0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      rate = real'(got_req[s] - start_count[s]) / real'(window);
+      if (rate < worst) begin
+        worst = rate;
+      end
+    end
+    $display("Slice rate: lowest slice %.3f requests a cycle over %0d cycles", worst, window);
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      $display("  slice %2d: %.3f", s, real'(got_req[s] - start_count[s]) / real'(window));
+    end
+    if (worst < 0.9) begin
+      fail($sformatf("a slice took %.3f requests a cycle, below 0.9", worst));
+    end
+    drain(2000);
+    check_credits_returned();
+  endtask
+
   // Unloaded latency: port to slice for REQ, pending to agent valid for RDAT
   task automatic test_latency();
     int unsigned sent_at, seen_at;
@@ -1504,6 +1553,7 @@ module tb_router;
       "slice_fifo": test_slice_fifo();
       "slice_cap": test_slice_cap();
       "slice_stream": test_slice_stream();
+      "slice_rate": test_slice_rate();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
