@@ -821,6 +821,38 @@ allowance has room for both. The granted slice always gets the head of the
 list as it stands, so requests from one port to one slice leave in order,
 which gives the per-line order the slices rely on.
 
+A port takes its two slices in ring order from a priority mask: the first
+eligible slice at or above the mask, then the next one after it. The mask
+moves past the later of the port's offers that a slice granted, and it stays
+where it is while no offer of the port is granted, as the accept pointers of
+iSLIP do. In a cycle in which the port has no offer live no grant can come,
+and the mask moves past that cycle's picks as in a plain round robin. All
+ports see the same open and room flags, so masks that moved past every pick,
+granted or not, would keep the ports' picks in step, and in many cycles the
+ports together would offer only some of the slices while the others, with
+room in their FIFOs, got no offer at all. Each slice grants a different port
+on each plane, so masks that move on grants spread the ports over the
+slices. For example, if a port's mask stands at slice 1 and it offers slices
+1 and 2, a grant from slice 2 moves the mask to slice 3, a grant from slice 1
+alone moves it to slice 2, and with no grant the port starts from slice 1
+again.
+
+A grant comes late in the cycle after its offer. The port registers only
+whether each plane was granted, beside a register per plane that holds the
+mask past that plane's offer, and chooses the new mask from these flops in
+the next cycle, ahead of its picks. The grant therefore passes through no
+more than an OR before a flop.
+
+A move passes only slices that were offered, or could not be offered, from a
+mask at or before the new one. The mask therefore never passes a list that
+stays eligible, and every two grants to the port bring it at least one slice
+closer to such a list, so no list of a port waits for good while its port is
+granted. In ``slice_rate`` of ``dv/unit/router/run.sh``, where every port
+sends whenever it holds a credit and each of the four slices is ready in
+95 % of cycles, every slice takes 0.94 to 0.95 requests a cycle, at least the
+0.9 that 0.45 read hits a cycle need when every read is followed by an
+EvictClean.
+
 While the slices decide, each port reads the head entry of every live offer
 into a register of its plane, whether the offer is granted or not, and the
 crossbar takes the granted request from that register in the next cycle. The
@@ -840,8 +872,7 @@ in its own port buffer and never fills a slice FIFO that other agents need.
 Every round-robin arbiter of the design, in the router and in the slices,
 is ``smn_rr_arb``. It finds both picks with a prefix OR and takes the next
 mask from the same prefix, so the grant and the mask need no carry chain. The
-request ports pick their two slices and move their priority mask the same
-way.
+request ports pick their two slices the same way.
 
 WDAT and SRSP
 -------------
