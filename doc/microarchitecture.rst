@@ -931,7 +931,9 @@ FIFO holds six beats, which keeps one line a frame flowing to a ready agent
 ``dv/unit/router/run.sh``).
 The allocator keeps a registered table of the unrotated column of every
 rotated position, which steps with the rotation, so no add follows the
-second stage.
+second stage. The pending bits arrive late from the slices, so the rotation
+is an AND-OR of each row with a one-hot copy of the rotation held in flops,
+rather than a shifter with five levels of muxes behind every request.
 
 A line whose pending bit rises in the second cycle of a frame would wait
 for the next frame's grant, a cycle longer than in an idle router. It joins

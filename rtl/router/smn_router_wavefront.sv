@@ -34,16 +34,27 @@ module smn_router_wavefront #(
 
   logic second_q;
   logic [IndexW-1:0] rotation_q;
+  logic [N-1:0] rotation_onehot_q;
 
   assign first_o = !second_q;
 
-  // Rotated, padded requests: column c of row r holds column (c + rotation) mod N
+  // Rotated, padded requests: column c of row r holds column (c + rotation) mod N.
+  // The requests arrive late from the slices, so they are rotated by an AND-OR
+  // with a one-hot copy of the rotation kept in flops. A shifter would put
+  // five levels of muxes behind every request.
   logic [ROWS-1:0][N-1:0] rotated;
 
   for (genvar r = 0; r < ROWS; r++) begin : g_rotate
     logic [N-1:0] row;
     assign row = N'(request_i[r]);
-    assign rotated[r] = N'({row, row} >> rotation_q);
+
+    for (genvar c = 0; c < N; c++) begin : g_column
+      logic [N-1:0] candidates;
+      for (genvar k = 0; k < N; k++) begin : g_shift
+        assign candidates[k] = row[(c+k)%N];
+      end
+      assign rotated[r][c] = |(candidates & rotation_onehot_q);
+    end
   end
 
   // Column of the request matrix that each rotated column stands for. It
@@ -111,6 +122,7 @@ module smn_router_wavefront #(
     if (!rst_ni) begin
       second_q <= 1'b0;
       rotation_q <= '0;
+      rotation_onehot_q <= N'(1);
       row_free_q <= '1;
       col_free_q <= '1;
       granted_q <= '0;
@@ -119,6 +131,7 @@ module smn_router_wavefront #(
     end else if (second_q) begin
       second_q <= 1'b0;
       rotation_q <= rotation_next;
+      rotation_onehot_q <= {rotation_onehot_q[N-2:0], rotation_onehot_q[N-1]};
       granted_q <= join_grant_i;
       late_request_q <= '0;
       for (int unsigned r = 0; r < ROWS; r++) begin
@@ -174,5 +187,6 @@ module smn_router_wavefront #(
   `SMN_ASSERT(ColumnOnce, second_q |-> $countones(~late_col_free) == $countones(final_granted))
   `SMN_ASSERT(RotationInRange, 32'(rotation_q) < N)
   `SMN_ASSERT(OriginalColumn, original_col_q[0] == rotation_q)
+  `SMN_ASSERT(RotationOneHot, rotation_onehot_q == N'(1) << rotation_q)
 
 endmodule
