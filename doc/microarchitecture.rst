@@ -843,15 +843,14 @@ mask past that plane's offer, and chooses the new mask from these flops in
 the next cycle, ahead of its picks. The grant therefore passes through no
 more than an OR before a flop.
 
-A move passes only slices that were offered, or could not be offered, from a
-mask at or before the new one. The mask therefore never passes a list that
-stays eligible, and every two grants to the port bring it at least one slice
-closer to such a list, so no list of a port waits for good while its port is
-granted. In ``slice_rate`` of ``dv/unit/router/run.sh``, where every port
-sends whenever it holds a credit and each of the four slices is ready in
-95 % of cycles, every slice takes 0.94 to 0.95 requests a cycle, at least the
-0.9 that 0.45 read hits a cycle need when every read is followed by an
-EvictClean.
+Every offer is picked from the mask of its own cycle, and a grant moves the
+mask just past the granted slice. A list whose slice refused the port can
+therefore be passed, and it is offered again when the mask comes round. No
+proof bounds that wait (README, Known issues). In ``slice_rate`` of
+``dv/unit/router/run.sh``, where every port sends whenever it holds a credit
+and each of the four slices is ready in 95 % of cycles, every slice takes 0.94
+to 0.95 requests a cycle, at least the 0.9 that 0.45 read hits a cycle need
+when every read is followed by an EvictClean.
 
 While the slices decide, each port reads the head entry of every live offer
 into a register of its plane, whether the offer is granted or not, and the

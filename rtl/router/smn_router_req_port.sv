@@ -170,18 +170,9 @@ module smn_router_req_port
     end
   end
 
-  // Priority mask. It moves past the later granted offer, which is plane 1's
-  // when both are granted, and past the picks only in a cycle with no offer
-  // live, in which no grant can come. A mask that moved with every pick
-  // would keep the ports in step, because they all see the same open and
-  // room flags. The grants come late, so a flag per plane is registered
-  // beside the mask past each offer, and the mask is chosen from those flops
-  // in the next cycle, ahead of the picks.
-  //
-  // A move passes only slices that were offered, or could not be offered,
-  // from a mask at or before the new one. The mask therefore never passes a
-  // list that stays eligible, and every two grants of this port bring it at
-  // least one slice closer to that list.
+  // Priority mask, moved past the later granted offer, or past the picks in
+  // a cycle with no offer live. The grants come late, so only a flag per
+  // plane is registered and the mask is chosen from flops in the next cycle.
   always_comb begin
     if (granted_q[1]) begin
       pointer_mask = past_offer_q[1];
@@ -364,12 +355,15 @@ module smn_router_req_port
   `SMN_ASSERT(OfferLive1, offer_valid_q[1] |-> |(offer_onehot_q[1] & nonempty_q))
   `SMN_ASSERT(GrantOnlyOffered0, (grant_slice_i[0] & ~offer_onehot_q[0]) == '0)
   `SMN_ASSERT(GrantOnlyOffered1, (grant_slice_i[1] & ~offer_onehot_q[1]) == '0)
-  `SMN_ASSERT(PointerPastLastPick, !offer_valid_q[0] && any_eligible |-> pointer_mask_d == any_below(
-                                   (|second_pick) ? second_pick : first_pick))
+  `SMN_ASSERT(PointerPastLastPick,
+              !offer_valid_q[0] && any_eligible |-> pointer_mask_d == any_below(
+              (|second_pick) ? second_pick : first_pick))
   `SMN_ASSERT(PointerPastGrant, grant[0] || grant[1] |=> pointer_mask == any_below(
                                 $past(grant[1] ? offer_onehot_q[1] : offer_onehot_q[0])))
-  `SMN_ASSERT(PointerHeldUngranted, offer_valid_q[0] && !grant[0] && !grant[1] |=> pointer_mask == $past(
-                                    pointer_mask))
+  `SMN_ASSERT(PointerHeldUngranted,
+              offer_valid_q[0] && !grant[0] && !grant[1] |=> pointer_mask == $past(pointer_mask))
+  `SMN_ASSERT(PointerIdle, !offer_valid_q[0] && !any_eligible |=> pointer_mask_q == $past
+                           (pointer_mask))
   `SMN_ASSERT(FirstOfferFlag, any_eligible == (|first_pick))
   `SMN_ASSERT(SecondOfferFlag, two_eligible == (|second_pick))
   `SMN_ASSERT(OffersDistinct, (offer_onehot_q[0] & offer_onehot_q[1]) == '0)
