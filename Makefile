@@ -13,7 +13,7 @@ BUILDS        := FULL REDUCED
 include tools/flow.mk
 include syn/synth.mk
 
-.PHONY: all ci ci-full-size test-full-size test-ci test-x release lint elab test coverage coverage-model formal model mutants \
+.PHONY: all ci ci-full-size test-full-size test-ci test-x perf-seeds release lint elab test coverage coverage-model formal model mutants \
   assertion-bugs synth soak clean
 
 all: lint elab test
@@ -68,6 +68,21 @@ test-x:
 release:
 	$(MAKE) ci
 	$(MAKE) test-x
+	$(MAKE) perf-seeds
+
+# Outside CI, and a release must pass it: the reduced-build hit throughput case
+# on seeds 1 to 8, one simulation per seed from X (CI runs seeds 1 and 6)
+HIT_SEEDS_ALL ?= 1 2 3 4 5 6 7 8
+
+perf-seeds:
+	@mkdir -p $(BUILD)/perf-seeds
+	@echo $(HIT_SEEDS_ALL) | tr ' ' '\n' | xargs -P $(TEST_JOBS) -I{} sh -c 'SMN_HIT_SEEDS={} \
+	  SMN_SIM_CACHE=$(abspath $(BUILD))/simcache python3 dv/run.py test_performance.test_hit_throughput_seeds \
+	  -j 1 --start x --build $(BUILD)/perf-seeds/seed{} > $(BUILD)/perf-seeds/seed{}.txt 2>&1; \
+	  echo "seed {}: $$(grep -h "hit throughput, seed" $(BUILD)/perf-seeds/seed{}.txt | head -n 1)"'
+	@failed=0; for seed in $(HIT_SEEDS_ALL); do \
+	  grep -q "^1 passed, 0 failed" $(BUILD)/perf-seeds/seed$$seed.txt || failed=$$((failed + 1)); done; \
+	  echo "$$failed of $(words $(HIT_SEEDS_ALL)) seeds failed"; test $$failed -eq 0
 
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
