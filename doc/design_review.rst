@@ -732,7 +732,9 @@ Faults found at the ports after the slice's layout
 A check of the laid-out block from its ports and constraints found four
 faults of behaviour and one of the constraints. Every row has a top-level
 test that failed on the RTL before its fix (Verification, Tests of design
-fixes, in ``dv/README.rst``).
+fixes, in ``dv/README.rst``). Rows P6 to P8 were found in measurements of
+the router after its request buffers grew (P4). P6 has such a test, and P7
+and P8 are timing rows, covered by synthesis and layout.
 
 .. list-table::
    :header-rows: 1
@@ -822,3 +824,41 @@ fixes, in ``dv/README.rst``).
        throughput to register.
      - ``make synth`` and ``make pnr`` (Synthesis, Results, and Layout,
        Results).
+   * - P6
+     - Reduced build, the case of P4 on eight seeds: 0.442 to 0.455 line
+       reads per cycle per slice, four seeds below 0.45. Each port moved its
+       priority mask past its picks whether or not a slice granted them, and
+       every port read the same open and room flags, so the ports' picks
+       fell into step. In about a fifth of the cycles all ports together
+       offered only two of the four slices, and a slice with room got no
+       offer in 13 to 21 % of cycles.
+     - Performance
+     - A port moves its mask past the later of its granted offers, and
+       past its picks only in a cycle with no offer live, as the accept
+       pointers of iSLIP do.
+     - ``test_performance.test_hit_throughput_seeds`` (seeds 1 and 6 in CI,
+       1 to 8 in ``make perf-seeds``), ``dv/unit/router`` (``slice_rate_4``),
+       ``formal/router.sby``.
+   * - P7
+     - The whole-LLC run of ``make synth`` started every slice output 149.5
+       ps after the edge once the router grew, and missed by 367.0 ps
+       against 218.0 before. The estimate delays a signal that it takes to
+       be read across a large die, and the slice model's pin times already
+       hold the 800 ps of route between the blocks, so the route counted
+       twice.
+     - Timing
+     - The whole-LLC run leaves that allowance out. The slice, router and
+       monitor runs keep it for their own inputs and registers.
+     - ``make synth`` (Synthesis, Results, in ``syn/README.rst``).
+   * - P8
+     - With the mend of P6, ``make synth-router`` missed by 343.3 ps against
+       332.4 before, on the RDAT pending inputs, whose logic it does not
+       touch. Each row of the RDAT request matrix was rotated by a shifter,
+       five levels of multiplexers behind pending bits that arrive 1,150 ps
+       into the cycle.
+     - Timing, open
+     - The wavefront allocator keeps a one-hot copy of its rotation in flops
+       and rotates each row by an AND-OR with it. The matching and every
+       port's timing are unchanged. The router now misses by 272.0 ps.
+     - ``make synth-router``, ``make pnr-router``, ``dv/unit/router/run.sh``,
+       ``formal/router_rdat.sby``.
