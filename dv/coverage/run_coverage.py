@@ -25,7 +25,16 @@ GROUPS = ("directed", "random", "perf")
 # Groups of C++ files compiled as one, and the compiler's optimization. The
 # start-up code runs once, so it is not optimized.
 OUTPUT_GROUPS = 48
-OPTIMIZATION = ("OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1")
+OPTIMIZATION = ("OPT_FAST=-O2", "OPT_SLOW=-O0", "OPT_GLOBAL=-O2")
+
+# The model is compiled with clang rather than the g++ of Verilator's make file,
+# because the build takes half the CPU time and the tests run about a third
+# faster. Note that g++ parses a class in time that grows with the square of its
+# members, and the symbol table class holds over 67,000 scope pointers, so each
+# of the two precompiled headers took it 110 s against 3 s in clang.
+COMPILER = "clang++"
+COMPILER_FLAGS = (f"CXX={COMPILER}", "CFG_GCH_IF_CLANG=.gch", "CFG_CXXFLAGS_PCH_I=-include-pch",
+                  "USER_CPPFLAGS=-Wno-unknown-warning-option")
 
 # Verilator marks each arm of an if, case or ?: with one of these
 ARM_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
@@ -57,8 +66,9 @@ def relative(path):
 # model build
 def source_digest(command, files, configs):
     digest = hashlib.sha256("\n".join(command).encode())
-    version = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
-    digest.update(version.encode())
+    for tool in ("verilator", COMPILER):
+        version = subprocess.run([tool, "--version"], capture_output=True, text=True).stdout
+        digest.update(version.encode())
     includes = []
     for line in files.read_text().splitlines():
         if line.startswith("+incdir+"):
@@ -115,6 +125,8 @@ def build_model(build, jobs, exclusions, reuse_only=False):
     With reuse_only a missing or stale model fails the run instead of being built,
     so a failed build step of make ci is not started again beside the tests.
     """
+    if not shutil.which(COMPILER):
+        raise SystemExit(f"{COMPILER} is missing: the coverage model is compiled with clang")
     model = build / "model"
     model.mkdir(parents=True, exist_ok=True)
     files = runner.file_list(model)
@@ -138,8 +150,8 @@ def build_model(build, jobs, exclusions, reuse_only=False):
         # one huge function per file, which takes the C++ compiler over ten
         # minutes each.
         "--output-split-cfuncs", "500",
-        # The 2,000-odd small files each load the 140 MB precompiled header,
-        # which cost 0.4 s of CPU per file, so they are compiled in groups.
+        # The 2,000-odd small files would each load the precompiled header of
+        # the symbol table, so they are compiled in groups.
         "--output-groups", str(OUTPUT_GROUPS),
         *parameters, str(HERE / "model.vlt"), str(uncounted), "-f", str(files),
         str(HERE / "smn_cov_start.sv"), str(main),
@@ -148,8 +160,8 @@ def build_model(build, jobs, exclusions, reuse_only=False):
     stamp = model / "stamp"
     # the job count changes how the model is built, not the model
     jobs_at = command.index("--verilate-jobs")
-    digest = source_digest(command[:jobs_at] + command[jobs_at + 2:] + list(OPTIMIZATION),
-                           files, [HERE / "model.vlt", uncounted])
+    digest = source_digest(command[:jobs_at] + command[jobs_at + 2:] + list(OPTIMIZATION)
+                           + list(COMPILER_FLAGS), files, [HERE / "model.vlt", uncounted])
     if binary.exists() and stamp.exists() and stamp.read_text() == digest:
         print(f"model is up to date: {binary}", flush=True)
         return binary, parameters
@@ -160,7 +172,7 @@ def build_model(build, jobs, exclusions, reuse_only=False):
 
     # Under make's jobserver the compile joins it instead of taking -j jobs of its own.
     # The Verilator run keeps its threads, because it used about one core of two anyway.
-    make = ["make", "-C", str(model / "obj"), "-f", "Vtop.mk", *OPTIMIZATION]
+    make = ["make", "-C", str(model / "obj"), "-f", "Vtop.mk", *OPTIMIZATION, *COMPILER_FLAGS]
     if runner.SLOTS.reader is None:
         make.append(f"-j{jobs}")
     for name, step in (("verilate", command), ("compile", make)):
