@@ -28,10 +28,10 @@ OUTPUT_GROUPS = 48
 OPTIMIZATION = ("OPT_FAST=-O2", "OPT_SLOW=-O0", "OPT_GLOBAL=-O2")
 
 # The model is compiled with clang rather than the g++ of Verilator's make file,
-# because the build takes half the CPU time and the tests run about a third
-# faster. Note that g++ parses a class in time that grows with the square of its
-# members, and the symbol table class holds over 67,000 scope pointers, so each
-# of the two precompiled headers took it 110 s against 3 s in clang.
+# because its build takes a third less CPU time than g++ at -O1 and its tests a
+# quarter less. Note that g++ parses a class in time that grows with the square
+# of its members, and the symbol table class holds over 67,000 scope pointers,
+# so each of the two precompiled headers took it 110 s against 3 s in clang.
 COMPILER = "clang++"
 COMPILER_FLAGS = (f"CXX={COMPILER}", "CFG_GCH_IF_CLANG=.gch", "CFG_CXXFLAGS_PCH_I=-include-pch",
                   "USER_CPPFLAGS=-Wno-unknown-warning-option")
