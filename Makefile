@@ -71,12 +71,14 @@ release:
 	$(MAKE) perf-seeds
 
 # Outside CI, and a release must pass it: the reduced-build hit throughput case
-# on seeds 1 to 8, one simulation per seed from X (CI runs seeds 1 and 6)
+# on seeds 1 to 8, one simulation per seed from X (CI runs seeds 1 and 6). Each
+# simulation takes up to 3.6 GB while it compiles, so at most three run at once.
 HIT_SEEDS_ALL ?= 1 2 3 4 5 6 7 8
+HIT_SEED_JOBS ?= 3
 
 perf-seeds:
 	@mkdir -p $(BUILD)/perf-seeds
-	@echo $(HIT_SEEDS_ALL) | tr ' ' '\n' | xargs -P $(TEST_JOBS) -I{} sh -c 'SMN_HIT_SEEDS={} \
+	@echo $(HIT_SEEDS_ALL) | tr ' ' '\n' | xargs -P $(HIT_SEED_JOBS) -I{} sh -c 'SMN_HIT_SEEDS={} \
 	  SMN_SIM_CACHE=$(abspath $(BUILD))/simcache python3 dv/run.py test_performance.test_hit_throughput_seeds \
 	  -j 1 --start x --build $(BUILD)/perf-seeds/seed{} > $(BUILD)/perf-seeds/seed{}.txt 2>&1; \
 	  echo "seed {}: $$(grep -h "hit throughput, seed" $(BUILD)/perf-seeds/seed{}.txt | head -n 1)"'
