@@ -94,48 +94,48 @@ module tb_router;
   // DUT
   // ---------------------------------------------------------------------
 
-  logic        [NUM_AGENTS-1:0]                                 req_valid;
-  req_t        [NUM_AGENTS-1:0]                                 req;
-  logic        [NUM_AGENTS-1:0]                                 req_credit;
-  logic        [NUM_AGENTS-1:0]                                 wdat_valid;
-  wdat_t       [NUM_AGENTS-1:0]                                 wdat;
-  logic        [NUM_AGENTS-1:0]                                 wdat_credit;
-  logic        [     Cores-1:0]                                 srsp_valid;
-  srsp_t       [     Cores-1:0]                                 srsp;
-  logic        [     Cores-1:0]                                 srsp_credit;
-  logic        [NUM_AGENTS-1:0]                                 rdat_valid;
-  rdat_t       [NUM_AGENTS-1:0]                                 rdat;
-  logic        [NUM_AGENTS-1:0]                                 rdat_ready;
-  logic        [NUM_AGENTS-1:0]                                 rsp_valid;
-  rsp_t        [NUM_AGENTS-1:0]                                 rsp;
-  logic        [NUM_AGENTS-1:0]                                 rsp_ready;
-  logic        [     Cores-1:0]                                 snp_valid;
-  snp_t        [     Cores-1:0]                                 snp;
-  logic        [     Cores-1:0]                                 snp_ready;
+  logic         [NUM_AGENTS-1:0]                                 req_valid;
+  req_t         [NUM_AGENTS-1:0]                                 req;
+  logic         [NUM_AGENTS-1:0]                                 req_credit;
+  logic         [NUM_AGENTS-1:0]                                 wdat_valid;
+  wdat_t        [NUM_AGENTS-1:0]                                 wdat;
+  logic         [NUM_AGENTS-1:0]                                 wdat_credit;
+  logic         [     Cores-1:0]                                 srsp_valid;
+  srsp_t        [     Cores-1:0]                                 srsp;
+  logic         [     Cores-1:0]                                 srsp_credit;
+  logic         [NUM_AGENTS-1:0]                                 rdat_valid;
+  rdat_t        [NUM_AGENTS-1:0]                                 rdat;
+  logic         [NUM_AGENTS-1:0]                                 rdat_ready;
+  logic         [NUM_AGENTS-1:0]                                 rsp_valid;
+  rsp_t         [NUM_AGENTS-1:0]                                 rsp;
+  logic         [NUM_AGENTS-1:0]                                 rsp_ready;
+  logic         [     Cores-1:0]                                 snp_valid;
+  snp_t         [     Cores-1:0]                                 snp;
+  logic         [     Cores-1:0]                                 snp_ready;
 
-  logic        [NUM_SLICES-1:0]                                 slice_req_valid;
-  slice_req_t  [NUM_SLICES-1:0]                                 slice_req;
-  logic        [NUM_SLICES-1:0]                                 slice_req_ready;
-  logic        [NUM_SLICES-1:0][NUM_AGENTS-1:0][AllowanceW-1:0] slice_req_allowance;
-  logic        [NUM_SLICES-1:0]                                 slice_wdat_valid;
-  slice_wdat_t [NUM_SLICES-1:0]                                 slice_wdat;
-  logic        [NUM_SLICES-1:0]                                 slice_wdat_ready;
-  logic        [NUM_SLICES-1:0]                                 slice_srsp_valid;
-  slice_srsp_t [NUM_SLICES-1:0]                                 slice_srsp;
-  logic        [NUM_SLICES-1:0]                                 slice_srsp_ready;
-  logic        [NUM_SLICES-1:0][NUM_AGENTS-1:0]                 slice_rdat_pending;
-  grant_t      [NUM_SLICES-1:0]                                 slice_rdat_grant;
-  logic        [NUM_SLICES-1:0]                                 slice_rdat_valid;
-  slice_rdat_t [NUM_SLICES-1:0]                                 slice_rdat;
-  logic        [NUM_SLICES-1:0][NUM_AGENTS-1:0]                 slice_rsp_pending;
-  grant_t      [NUM_SLICES-1:0]                                 slice_rsp_grant;
-  logic        [NUM_SLICES-1:0]                                 slice_rsp_valid;
-  slice_rsp_t  [NUM_SLICES-1:0]                                 slice_rsp;
-  logic        [NUM_SLICES-1:0][     Cores-1:0]                 slice_snp_pending;
-  grant_t      [NUM_SLICES-1:0]                                 slice_snp_grant;
-  logic        [NUM_SLICES-1:0]                                 slice_snp_valid;
-  slice_snp_t  [NUM_SLICES-1:0]                                 slice_snp;
-  route_error_t                                                 route_error;
+  logic         [NUM_SLICES-1:0]                                 slice_req_valid;
+  slice_req_t   [NUM_SLICES-1:0]                                 slice_req;
+  logic         [NUM_SLICES-1:0]                                 slice_req_ready;
+  logic         [NUM_SLICES-1:0][NUM_AGENTS-1:0][AllowanceW-1:0] slice_req_allowance;
+  logic         [NUM_SLICES-1:0]                                 slice_wdat_valid;
+  slice_wdat_t  [NUM_SLICES-1:0]                                 slice_wdat;
+  logic         [NUM_SLICES-1:0]                                 slice_wdat_ready;
+  logic         [NUM_SLICES-1:0]                                 slice_srsp_valid;
+  slice_srsp_t  [NUM_SLICES-1:0]                                 slice_srsp;
+  logic         [NUM_SLICES-1:0]                                 slice_srsp_ready;
+  logic         [NUM_SLICES-1:0][NUM_AGENTS-1:0]                 slice_rdat_pending;
+  grant_t       [NUM_SLICES-1:0]                                 slice_rdat_grant;
+  logic         [NUM_SLICES-1:0]                                 slice_rdat_valid;
+  slice_rdat_t  [NUM_SLICES-1:0]                                 slice_rdat;
+  logic         [NUM_SLICES-1:0][NUM_AGENTS-1:0]                 slice_rsp_pending;
+  grant_t       [NUM_SLICES-1:0]                                 slice_rsp_grant;
+  logic         [NUM_SLICES-1:0]                                 slice_rsp_valid;
+  slice_rsp_t   [NUM_SLICES-1:0]                                 slice_rsp;
+  logic         [NUM_SLICES-1:0][     Cores-1:0]                 slice_snp_pending;
+  grant_t       [NUM_SLICES-1:0]                                 slice_snp_grant;
+  logic         [NUM_SLICES-1:0]                                 slice_snp_valid;
+  slice_snp_t   [NUM_SLICES-1:0]                                 slice_snp;
+  route_error_t                                                  route_error;
 
   smn_router #(
       .NUM_SLICES(NUM_SLICES),
@@ -830,8 +830,8 @@ module tb_router;
     missing_sent = 0;
     missing_reported = 0;
     for (int a = 0; a < NUM_AGENTS; a++) begin
-      missing_sent_by[a] = 0;
-      missing_first_by[a] = 0;
+      missing_sent_by[a]   = 0;
+      missing_first_by[a]  = 0;
       missing_slices_by[a] = '0;
     end
     for (int a = 0; a < NUM_AGENTS; a++) begin
@@ -1065,12 +1065,17 @@ module tb_router;
         end else begin
           missing_first_by[route_error.agent]++;
           if (missing_first_by[route_error.agent] > missing_sent_by[route_error.agent]) begin
-            fail($sformatf("agent %0d has more drops reported than it sent beats for missing slices",
-                           route_error.agent));
+            fail($sformatf(
+                 "agent %0d has more drops reported than it sent beats for missing slices",
+                 route_error.agent
+                 ));
           end
           if (!missing_slices_by[route_error.agent][route_error.slice]) begin
-            fail($sformatf("drop of agent %0d reported with slice %0d, which it never named",
-                           route_error.agent, route_error.slice));
+            fail($sformatf(
+                 "drop of agent %0d reported with slice %0d, which it never named",
+                 route_error.agent,
+                 route_error.slice
+                 ));
           end
         end
       end else if (route_error.others != '0) begin
@@ -1078,8 +1083,9 @@ module tb_router;
       end
       missing_reported += 32'(route_error.valid) + 32'(route_error.others);
       if (missing_reported > missing_sent) begin
-        fail($sformatf("%0d drops reported, %0d beats sent for missing slices", missing_reported,
-                       missing_sent));
+        fail($sformatf(
+             "%0d drops reported, %0d beats sent for missing slices", missing_reported, missing_sent
+             ));
       end
     end
   end
@@ -1088,8 +1094,8 @@ module tb_router;
     wait_cycles(4);
     $display("Missing slices: %0d beats sent, %0d drops reported", missing_sent, missing_reported);
     if (missing_reported != missing_sent) begin
-      fail($sformatf("%0d beats for missing slices, %0d drops reported", missing_sent,
-                     missing_reported));
+      fail($sformatf(
+           "%0d beats for missing slices, %0d drops reported", missing_sent, missing_reported));
     end
   endtask
 
@@ -1117,15 +1123,21 @@ module tb_router;
     end
     if (!route_error.valid || route_error.agent != '0
         || 32'(route_error.others) != NUM_AGENTS + Cores - 1) begin
-      fail($sformatf("burst reported as agent %0d with %0d others, agent 0 with %0d expected",
-                     route_error.agent, route_error.others, NUM_AGENTS + Cores - 1));
+      fail($sformatf(
+           "burst reported as agent %0d with %0d others, agent 0 with %0d expected",
+           route_error.agent,
+           route_error.others,
+           NUM_AGENTS + Cores - 1
+           ));
     end
     @(negedge clk);
     if (route_error.valid) fail("burst reported over more than one cycle");
     check_missing_reported();
     if (missing_reported - reported_before != NUM_AGENTS + Cores) begin
-      fail($sformatf("burst of %0d beats, %0d reported", NUM_AGENTS + Cores,
-                     missing_reported - reported_before));
+      fail(
+          $sformatf(
+          "burst of %0d beats, %0d reported", NUM_AGENTS + Cores, missing_reported - reported_before
+          ));
     end
     check_credits_returned();
   endtask
@@ -1159,8 +1171,11 @@ module tb_router;
     $display("Slice FIFO: %0d of %0d requests left the ports for blocked slice %0d", returned,
              4 * senders, blocked_slice);
     if (returned != SliceFifoEntries) begin
-      fail($sformatf("%0d requests left the ports for a blocked slice, %0d expected", returned,
-                     SliceFifoEntries));
+      fail($sformatf(
+           "%0d requests left the ports for a blocked slice, %0d expected",
+           returned,
+           SliceFifoEntries
+           ));
     end
     blocked_slice = -1;
     drain(2000);
@@ -1205,12 +1220,18 @@ module tb_router;
     $display("Slice cap: %0d of 10 from agent %0d and %0d of 2 from agent %0d left for slice %0d",
              first_left, sender, second_left, other, blocked_slice);
     if (first_left != AllowanceMax) begin
-      fail($sformatf("%0d requests of one agent left for a blocked slice, %0d expected", first_left,
-                     AllowanceMax));
+      fail($sformatf(
+           "%0d requests of one agent left for a blocked slice, %0d expected",
+           first_left,
+           AllowanceMax
+           ));
     end
     if (second_left != SliceFifoEntries - AllowanceMax) begin
-      fail($sformatf("%0d requests of a second agent left for a blocked slice, %0d expected",
-                     second_left, SliceFifoEntries - AllowanceMax));
+      fail($sformatf(
+           "%0d requests of a second agent left for a blocked slice, %0d expected",
+           second_left,
+           SliceFifoEntries - AllowanceMax
+           ));
     end
 
     blocked_slice = -1;
@@ -1249,12 +1270,29 @@ module tb_router;
     $display("Slice stream: %0d requests of agent %0d reached slice %0d in %0d cycles", Count,
              LatencyAgent, target, last_at - first_at + 1);
     if (last_at - first_at + 1 != Count) begin
-      fail($sformatf("a stream of %0d requests took %0d cycles at the slice", Count,
-                     last_at - first_at + 1));
+      fail($sformatf(
+           "a stream of %0d requests took %0d cycles at the slice", Count, last_at - first_at + 1));
     end
     drain(2000);
     check_credits_returned();
   endtask
+
+  // Lowest of the rates, printed with each rate on a line of its own
+  function automatic real lowest_rate(string headline, string unit, string name, real rates[$],
+                                      int unsigned window);
+    real worst;
+    worst = 1.0;
+    foreach (rates[i]) begin
+      if (rates[i] < worst) begin
+        worst = rates[i];
+      end
+    end
+    $display("%s %.3f %s a cycle over %0d cycles", headline, worst, unit, window);
+    foreach (rates[i]) begin
+      $display("  %s %2d: %.3f", name, i, rates[i]);
+    end
+    return worst;
+  endfunction
 
   // Every port sends whenever it holds a credit, uniform over the slices,
   // and every slice is ready in a random 95 % of cycles with allowance to
@@ -1265,7 +1303,7 @@ module tb_router;
   task automatic test_slice_rate();
     int unsigned window;
     int unsigned start_count[NUM_SLICES];
-    real worst, rate;
+    real worst, rates[$];
     set_random_traffic();
     wdat_rate = 0;
     srsp_rate = 0;
@@ -1287,17 +1325,10 @@ module tb_router;
     end
     window = traffic_cycles;
     wait_cycles(window);
-    worst = 1.0;
     for (int s = 0; s < NUM_SLICES; s++) begin
-      rate = real'(got_req[s] - start_count[s]) / real'(window);
-      if (rate < worst) begin
-        worst = rate;
-      end
+      rates.push_back(real'(got_req[s] - start_count[s]) / real'(window));
     end
-    $display("Slice rate: lowest slice %.3f requests a cycle over %0d cycles", worst, window);
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      $display("  slice %2d: %.3f", s, real'(got_req[s] - start_count[s]) / real'(window));
-    end
+    worst = lowest_rate("Slice rate: lowest slice", "requests", "slice", rates, window);
     if (worst < 0.9) begin
       fail($sformatf("a slice took %.3f requests a cycle, below 0.9", worst));
     end
@@ -1430,7 +1461,7 @@ module tb_router;
   task automatic test_saturate_req();
     int unsigned window;
     int unsigned start_count[NUM_AGENTS];
-    real worst, rate;
+    real worst, rates[$];
     set_random_traffic();
     wdat_rate = 0;
     srsp_rate = 0;
@@ -1453,17 +1484,10 @@ module tb_router;
     end
     window = traffic_cycles;
     wait_cycles(window);
-    worst = 1.0;
     for (int a = 0; a < Cores; a++) begin
-      rate = real'(sent_req[a] - start_count[a]) / real'(window);
-      if (rate < worst) begin
-        worst = rate;
-      end
+      rates.push_back(real'(sent_req[a] - start_count[a]) / real'(window));
     end
-    $display("REQ saturation: lowest core %.3f requests a cycle over %0d cycles", worst, window);
-    for (int a = 0; a < Cores; a++) begin
-      $display("  core %2d: %.3f", a, real'(sent_req[a] - start_count[a]) / real'(window));
-    end
+    worst = lowest_rate("REQ saturation: lowest core", "requests", "core", rates, window);
     if (worst < 0.9) begin
       fail($sformatf("REQ throughput %.3f is below 0.9 requests a cycle", worst));
     end
@@ -1474,7 +1498,7 @@ module tb_router;
   task automatic test_saturate_rdat();
     int unsigned window;
     int unsigned start_count[NUM_AGENTS];
-    real worst, rate;
+    real worst, rates[$];
     set_random_traffic();
     req_rate = 0;
     wdat_rate = 0;
@@ -1493,17 +1517,10 @@ module tb_router;
     end
     window = traffic_cycles;
     wait_cycles(window);
-    worst = 1.0;
     for (int a = 0; a < Cores; a++) begin
-      rate = real'(got_rdat_beats[a] - start_count[a]) / real'(window);
-      if (rate < worst) begin
-        worst = rate;
-      end
+      rates.push_back(real'(got_rdat_beats[a] - start_count[a]) / real'(window));
     end
-    $display("RDAT saturation: lowest core %.3f beats a cycle over %0d cycles", worst, window);
-    for (int a = 0; a < Cores; a++) begin
-      $display("  core %2d: %.3f", a, real'(got_rdat_beats[a] - start_count[a]) / real'(window));
-    end
+    worst = lowest_rate("RDAT saturation: lowest core", "beats", "core", rates, window);
     if (worst < 0.9) begin
       fail($sformatf("RDAT throughput %.3f is below 0.9 beats a cycle", worst));
     end
