@@ -70,7 +70,7 @@ class Agent:
         self.env = env
         self.index = index
         self.is_core = index < NUM_CORES
-        self.rng = random.Random(env.seed * 131 + index)
+        self.reseed(env.seed)
         self.req_queue = deque()
         self.wdat_queue = deque()
         self.srsp_queue = deque()
@@ -92,6 +92,9 @@ class Agent:
         self.completed = 0
         self.on_complete = None
         self.listeners = []
+
+    def reseed(self, seed):
+        self.rng = random.Random(seed * 131 + self.index)
 
     # reset
     def reset(self):

@@ -244,6 +244,14 @@ class Env:
         self.model.load_seed(slice_index, seed)
         await self.cycles(regs.CONFIG_DELAY + 2)
 
+    def reseed(self, seed):
+        """Every random draw of the testbench from seed, as a new environment makes them."""
+        self.seed = seed
+        self.rng = random.Random(seed)
+        for agent in self.agents:
+            agent.reseed(seed)
+        self.memory.reseed(seed)
+
     def set_read_latency(self, cycles):
         for part in self.memory.slices:
             part.latency = cycles

@@ -207,9 +207,12 @@ class Memory:
         self.slices = [SliceMemory(env, index, self.store, latency) for index in range(num_slices)]
         self.sinks = [sink for part in self.slices for sink in
                       (part.read_if.ar_channel, part.write_if.aw_channel, part.write_if.w_channel)]
-        self.rng = random.Random(env.seed * 7 + 3)
+        self.reseed(env.seed)
         self.ready_probability = 1.0
         self.set_ready(ready_probability)
+
+    def reseed(self, seed):
+        self.rng = random.Random(seed * 7 + 3)
 
     def set_ready(self, probability):
         self.ready_probability = probability

@@ -1,7 +1,6 @@
 """Measured targets: read-hit latency, hit throughput and miss throughput."""
 
 import os
-import random
 import time
 
 import cocotb
@@ -118,15 +117,6 @@ def hit_seeds():
     return [int(word) for word in text.replace(",", " ").split()]
 
 
-def reseed(env, seed):
-    """Every random draw of the testbench from seed, as a new environment makes them."""
-    env.seed = seed
-    env.rng = random.Random(seed)
-    for agent in env.agents:
-        agent.rng = random.Random(seed * 131 + agent.index)
-    env.memory.rng = random.Random(seed * 7 + 3)
-
-
 @cocotb.test()
 async def test_hit_throughput_seeds(dut):
     """Seeds from SMN_HIT_SEEDS, each run from reset."""
@@ -139,7 +129,7 @@ async def test_hit_throughput_seeds(dut):
         if number:
             await env.reset()
             await env.wait_credits()
-        reseed(env, seed)
+        env.reseed(seed)
         snoops_before = sum(core.snoops_answered for core in env.cores)
         await place_with_read_once(env, lines)
         env.log.info("seed %d: %d lines placed at cycle %d", seed, len(lines), env.cycle)
