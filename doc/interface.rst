@@ -425,7 +425,8 @@ registered at the slice's edge before any logic, but for ``rsp_grant_i`` and
 ``snp_grant_i``, which select the granted message in the cycle they
 arrive. Every output toward the
 router leaves a flop (``rdat_o`` leaves the response queue's RAM read
-register and header flops). The table gives the handshakes in cycles, with
+register and header flops), but for ``rdat_pending_o``, which the router
+registers instead. The table gives the handshakes in cycles, with
 the cycle of the handshake or grant at the port as 0.
 
 .. list-table::
@@ -446,10 +447,11 @@ the cycle of the handshake or grant at the port as 0.
        as its own until two cycles after the handshake, or it can admit one
        request too many.
    * - ``rdat_pending_o``
-     - Raised in the cycle in which beat 0 of the agent's line is written
-       into the response queue. It still shows a granted line in cycle 1, so
-       the router must not grant that slice and agent again on the value of
-       cycle 1.
+     - Not a flop. The router registers it before any logic, and its
+       register is high from the cycle in which beat 0 of the agent's line
+       is written into the response queue. That register still shows a
+       granted line in cycle 1, so the router must not grant that slice and
+       agent again on the value of cycle 1.
    * - ``rdat_grant_i``, ``rdat_valid_o``, ``rdat_o``
      - The slice registers the grant and sends beat 0 in cycle 2 and beat 1
        in cycle 3. The slice can be granted again in cycle 2, never in

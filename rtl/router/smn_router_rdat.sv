@@ -46,6 +46,19 @@ module smn_router_rdat
     StreamBeat1 = 2'd2
   } stream_e;
 
+  // The slices' pending bits are registered here before any logic. Each
+  // slice sends what its own pending flop will hold in the next cycle, so
+  // pending_q shows the lines that the slice holds in this cycle.
+  logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_i;
+    end
+  end
+
   logic [NUM_AGENTS-1:0][RoomW-1:0] room_q, room_d;
   logic [NUM_AGENTS-1:0] dest_pop;
   logic [NUM_AGENTS-1:0] short_line;
@@ -69,7 +82,7 @@ module smn_router_rdat
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_request
     for (genvar a = 0; a < NUM_AGENTS; a++) begin : g_agent
-      assign request[s][a] = pending_i[s][a] && line_room_q[a] && !just_granted_q[s][a]
+      assign request[s][a] = pending_q[s][a] && line_room_q[a] && !just_granted_q[s][a]
           && !join_slice_q[s] && !join_agent_q[a];
     end
   end
@@ -111,7 +124,7 @@ module smn_router_rdat
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
       for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
-        join_request[s][a] = !wavefront_first && pending_i[s][a] && line_room_q[a]
+        join_request[s][a] = !wavefront_first && pending_q[s][a] && line_room_q[a]
             && !slice_waited_q[s] && !agent_waited_q[a];
       end
       join_pick[s] = join_request[s] & ~agents_below(join_request[s]);
@@ -123,7 +136,7 @@ module smn_router_rdat
       end
       join_win[a] = join_offer[a] & ~slices_below(join_offer[a]);
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        pending_by_agent[a][s] = pending_i[s][a];
+        pending_by_agent[a][s] = pending_q[s][a];
       end
       join_agent[a] = |join_offer[a];
     end
@@ -149,7 +162,7 @@ module smn_router_rdat
       join_agent_q <= join_agent;
       if (wavefront_first) begin
         for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-          slice_waited_q[s] <= |pending_i[s];
+          slice_waited_q[s] <= |pending_q[s];
         end
         for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
           agent_waited_q[a] <= |pending_by_agent[a];
@@ -321,7 +334,7 @@ module smn_router_rdat
   end
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_check
-    `SMN_ASSERT(GrantPending, grant_o[s].valid |-> pending_i[s][slice_grant_col[s]])
+    `SMN_ASSERT(GrantPending, grant_o[s].valid |-> pending_q[s][slice_grant_col[s]])
     `SMN_ASSERT(SendOnlyWhenGranted, slice_valid_i[s] |-> streaming[s])
     `SMN_ASSERT_VALID_KNOWN(SliceDataKnown, slice_valid_i[s], slice_rdat_i[s])
   end

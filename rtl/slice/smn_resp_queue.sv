@@ -313,7 +313,7 @@ module smn_resp_queue
     end
   end
 
-  // Pending leaves from a flop of its own, set a cycle before the link by the announcement
+  // Pending, set a cycle before the link by the announcement. The flop is kept for the checks.
   agent_vec_t pending_q;
   agent_vec_t announced;
 
@@ -420,8 +420,9 @@ module smn_resp_queue
   // A registered grant is legal in the cycle of beat 1 but not in the cycle of beat 0, whose
   // following cycle is taken. Pending still shows a granted line in the cycle after the grant,
   // because the grant reaches the lists a cycle late, so the router leaves that slice and agent
-  // out of the frame that samples it.
-  assign rdat_pending_o = pending_q;
+  // out of the frame that samples it. The router registers the port before any logic, so the
+  // port carries the next value of pending_q, and the router's register holds pending_q.
+  assign rdat_pending_o = nonempty_d | announced;
 
   assign rdat_valid_o   = out_valid_q;
   always_comb begin
