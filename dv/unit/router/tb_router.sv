@@ -550,8 +550,11 @@ module tb_router;
   // Slices: outbound queues with the pending, grant and stream handshake
   // ---------------------------------------------------------------------
 
-  // Lines waiting per slice and agent, each a message of one or two beats
+  // Lines per slice and agent, each a message of one or two beats, with the
+  // cycle in which its beat 0 is written. A line enters the queue in the
+  // cycle before that write, when the slice raises pending for it.
   rdat_t rdat_queue[NUM_SLICES][NUM_AGENTS][$];
+  int unsigned rdat_written[NUM_SLICES][NUM_AGENTS][$];
   int unsigned rdat_lines[NUM_SLICES];
   rsp_t rsp_queue[NUM_SLICES][NUM_AGENTS][$];
   int unsigned rsp_count[NUM_SLICES];
@@ -566,6 +569,15 @@ module tb_router;
   grant_t rdat_grant_q[NUM_SLICES];
   rdat_t rdat_line[NUM_SLICES];
   int unsigned rdat_dest[NUM_SLICES];
+
+  // A line announced in this cycle or at the coming edge has beat 0 written
+  // in the cycle after its announcement, which is returned
+  function automatic int unsigned add_line(int unsigned s, int unsigned a, rdat_t line);
+    rdat_queue[s][a].push_back(line);
+    rdat_written[s][a].push_back(cycle + 2);
+    rdat_lines[s]++;
+    return cycle + 2;
+  endfunction
 
   function automatic int unsigned random_dest(int unsigned dests);
     if (saturate_rdat) begin
@@ -592,13 +604,24 @@ module tb_router;
         bit grant_now;
 
         // RDAT: a registered grant is legal during beat 1 or when idle, never
-        // during beat 0
+        // during beat 0. It reads the head of the agent's list, which holds a
+        // line from the cycle after its beat 0 is written, so the grant must
+        // not come before that write.
         grant_now = rdat_grant_q[s].valid;
         d = rdat_grant_q[s].agent;
         rdat_grant_q[s] = slice_rdat_grant[s];
         if (grant_now) begin
           if (d >= NUM_AGENTS || rdat_queue[s][d].size() == 0) begin
             fail($sformatf("RDAT grant to slice %0d for agent %0d with nothing pending", s, d));
+            grant_now = 0;
+          end else if (rdat_written[s][d][0] > cycle - 1) begin
+            fail($sformatf(
+                 "RDAT grant to slice %0d for agent %0d in cycle %0d, before beat 0 is written in %0d",
+                 s,
+                 d,
+                 cycle - 1,
+                 rdat_written[s][d][0]
+                 ));
             grant_now = 0;
           end else if (rdat_stream[s] == 1) begin
             fail($sformatf("RDAT grant to slice %0d while it sends beat 0", s));
@@ -607,6 +630,7 @@ module tb_router;
         end
         if (grant_now) begin
           rdat_line[s] = rdat_queue[s][d].pop_front();
+          void'(rdat_written[s][d].pop_front());
           rdat_dest[s] = d;
           rdat_lines[s]--;
           rdat_stream[s] = 1;
@@ -695,8 +719,7 @@ module tb_router;
           line.state = priv_state_e'($urandom());
           line.err = resp_err_e'($urandom_range(5, 0));
           line.stash = 1'($urandom());
-          rdat_queue[s][d].push_back(line);
-          rdat_lines[s]++;
+          void'(add_line(s, d, line));
           if (!saturate_rdat) begin
             break;
           end
@@ -724,9 +747,15 @@ module tb_router;
           snp_count[s]++;
         end
 
-        // Pending reflects the registered grant and the new messages
+        // RSP and SNP pending leave flops and reflect the registered grant and
+        // the new messages. RDAT pending is what the slice's pending flop would
+        // load at the coming edge, where the grant now registered pops its line
+        // and the lines announced here are written.
         for (int a = 0; a < NUM_AGENTS; a++) begin
-          slice_rdat_pending[s][a] <= (rdat_queue[s][a].size() != 0);
+          int unsigned popping;
+          popping = rdat_grant_q[s].valid && int'(rdat_grant_q[s].agent) == a &&
+              rdat_queue[s][a].size() != 0;
+          slice_rdat_pending[s][a] <= (rdat_queue[s][a].size() > popping);
           slice_rsp_pending[s][a]  <= (rsp_queue[s][a].size() != 0);
           if (a < Cores) begin
             slice_snp_pending[s][a] <= (snp_queue[s][a].size() != 0);
@@ -843,6 +872,7 @@ module tb_router;
         exp_rdat[s][a].delete();
         exp_rsp[s][a].delete();
         rdat_queue[s][a].delete();
+        rdat_written[s][a].delete();
         rsp_queue[s][a].delete();
         if (a < Cores) begin
           exp_srsp[a][s].delete();
@@ -1367,7 +1397,8 @@ module tb_router;
     end
     wait_cycles(4);
 
-    // RDAT: from the first cycle of pending to the agent's valid, with the
+    // RDAT: from the first cycle of pending in the router's register, the
+    // cycle in which beat 0 is written, to the agent's valid, with the
     // slice's grant register
     @(negedge clk);
     begin
@@ -1375,13 +1406,11 @@ module tb_router;
       line = '0;
       line.slice = slice_id_t'(NUM_SLICES - 1);
       line.data = 256'hABCD;
-      rdat_queue[NUM_SLICES-1][LatencyCore].push_back(line);
-      rdat_lines[NUM_SLICES-1]++;
+      sent_at = add_line(NUM_SLICES - 1, LatencyCore, line);
     end
-    while (!slice_rdat_pending[NUM_SLICES-1][LatencyCore]) begin
+    while (cycle < sent_at) begin
       @(negedge clk);
     end
-    sent_at = cycle;
     while (!rdat_valid[LatencyCore]) begin
       @(negedge clk);
     end
@@ -1424,13 +1453,11 @@ module tb_router;
         line = '0;
         line.slice = slice_id_t'(quiet_slice);
         line.data = 256'(k);
-        rdat_queue[quiet_slice][LatencyCore].push_back(line);
-        rdat_lines[quiet_slice]++;
+        sent_at = add_line(quiet_slice, LatencyCore, line);
       end
-      while (!slice_rdat_pending[quiet_slice][LatencyCore]) begin
+      while (cycle < sent_at) begin
         @(negedge clk);
       end
-      sent_at = cycle;
       // Only counts the case; the latency is checked against the fixed figure
       if (dut.u_rdat.u_wavefront.second_q) begin
         second_cycle_samples++;
