@@ -42,6 +42,9 @@ tests=(
   "slice_stream_4     4 17 26 slice_stream  1000"
   "slice_stream_4x4   4  4 27 slice_stream  1000"
   "slice_rate_4       4 17 28 slice_rate    4000"
+  "rdat_pending_4     4 17 29 rdat_pending  1000"
+  "rdat_pending_16   16 17 30 rdat_pending  1000"
+  "rdat_pending_4x4   4  4 31 rdat_pending  1000"
 )
 
 run_one() {
@@ -68,7 +71,7 @@ failed=0
 for line in "${tests[@]}"; do
   read -r name slices agents seed test cycles <<< "$line"
   rc=$(cat "$work/$name.rc" 2> /dev/null || echo 1)
-  grep -E "saturation|latency,|Delivered|Stall at|Missing slices|Slice FIFO|Slice cap|Slice stream|Slice rate" "$work/$name.log" | sed "s/^/  $name: /"
+  grep -E "saturation|latency,|Delivered|Stall at|Missing slices|Slice FIFO|Slice cap|Slice stream|Slice rate|RDAT pending" "$work/$name.log" | sed "s/^/  $name: /"
   if [ "$rc" = "0" ] && grep -q "^TEST $test PASS" "$work/$name.log"; then
     echo "PASS $name"
     passed=$((passed + 1))

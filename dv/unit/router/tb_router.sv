@@ -1484,6 +1484,146 @@ module tb_router;
     drain(2000);
   endtask
 
+  // Early pending: a slice raises pending in the cycle before beat 0 of a
+  // line is written, and a second line for the same agent follows at
+  // different distances. The first grant comes in the cycle after the write,
+  // never before it, and the second never in the cycle after the first,
+  // whatever the stale pending of that cycle shows. The first half of the
+  // trials runs in an idle router, the second beside other slices that keep
+  // the frames busy toward the other agents.
+  task automatic test_rdat_pending();
+    int unsigned trials, second_cycle_writes;
+    int unsigned nearest[6], farthest[6];
+    set_random_traffic();
+    req_rate = 0;
+    wdat_rate = 0;
+    srsp_rate = 0;
+    rsp_rate = 0;
+    snp_rate = 0;
+    rdat_rate = 50;
+    agent_ready_rate = 100;
+    slice_ready_rate = 100;
+    quiet_slice = NUM_SLICES - 1;
+    quiet_agent = LatencyCore;
+    start(10);
+    wait_cycles(20);
+
+    trials = 0;
+    second_cycle_writes = 0;
+    for (int gap = 0; gap < 6; gap++) begin
+      nearest[gap]  = '1;
+      farthest[gap] = 0;
+    end
+    for (int unsigned k = 0; k < 120; k++) begin
+      int unsigned s, a, gap, announced, grants[$];
+      rdat_t line;
+      if (k < 60) begin
+        s = $urandom_range(NUM_SLICES - 1, 0);
+        a = $urandom_range(NUM_AGENTS - 1, 0);
+      end else begin
+        s = quiet_slice;
+        a = quiet_agent;
+        if (k == 60) begin
+          traffic_on = 1;
+          wait_cycles(200);
+        end
+      end
+      gap = k % 6;
+      line = '0;
+      line.slice = slice_id_t'(s);
+
+      @(negedge clk);
+      announced = cycle;
+      for (int unsigned t = 0; t < 24; t++) begin
+        for (int unsigned n = 0; n < 2; n++) begin
+          if (t == (n == 0 ? 0 : gap)) begin
+            line.data = 256'({k, n});
+            line.last = chance(20);
+            void'(add_line(s, a, line));
+          end
+        end
+        if (t == 2 && dut.u_rdat.u_wavefront.second_q) begin
+          second_cycle_writes++;
+        end
+        for (int unsigned o = 0; o < NUM_SLICES; o++) begin
+          if (slice_rdat_grant[o].valid && (o == s) != (int'(slice_rdat_grant[o].agent) == a)) begin
+            fail($sformatf(
+                 "RDAT grant to slice %0d for agent %0d, no line was queued there",
+                 o,
+                 slice_rdat_grant[o].agent
+                 ));
+          end
+        end
+        if (slice_rdat_grant[s].valid && int'(slice_rdat_grant[s].agent) == a) begin
+          grants.push_back(t);
+        end
+        @(negedge clk);
+      end
+      trials++;
+
+      // Beat 0 of the first line is written at t = 2 and of the second at gap + 2
+      if (grants.size() != 2) begin
+        fail($sformatf(
+             "%0d RDAT grants to slice %0d for agent %0d from cycle %0d, 2 expected",
+             grants.size(),
+             s,
+             a,
+             announced
+             ));
+        continue;
+      end
+      if (grants[0] < 2) begin
+        fail($sformatf(
+             "RDAT grant to slice %0d for agent %0d in cycle %0d, before beat 0 in %0d",
+             s,
+             a,
+             announced + grants[0],
+             announced + 2
+             ));
+      end else if (grants[0] != 3) begin
+        fail($sformatf(
+             "idle RDAT grant to slice %0d for agent %0d %0d cycles after beat 0 was written, 1 expected",
+             s,
+             a,
+             grants[0] - 2
+             ));
+      end
+      if (grants[1] < grants[0] + 2) begin
+        fail($sformatf(
+             "RDAT grants to slice %0d for agent %0d in cycles %0d and %0d",
+             s,
+             a,
+             announced + grants[0],
+             announced + grants[1]
+             ));
+      end
+      if (grants[1] < gap + 2) begin
+        fail($sformatf(
+             "RDAT grant to slice %0d for agent %0d in cycle %0d, before beat 0 in %0d",
+             s,
+             a,
+             announced + grants[1],
+             announced + gap + 2
+             ));
+      end
+      if (grants[1] - grants[0] < nearest[gap]) nearest[gap] = grants[1] - grants[0];
+      if (grants[1] - grants[0] > farthest[gap]) farthest[gap] = grants[1] - grants[0];
+      wait_cycles($urandom_range(3, 0));
+    end
+
+    for (int gap = 0; gap < 6; gap++) begin
+      $display(
+          "RDAT pending, second line written %0d cycles after the first: granted %0d to %0d cycles after it",
+          gap, nearest[gap], farthest[gap]);
+    end
+    $display("RDAT pending: %0d trials, %0d with the first write in a frame's second cycle",
+             trials, second_cycle_writes);
+    if (second_cycle_writes == 0 || second_cycle_writes == trials) begin
+      fail("the first writes did not fall in both cycles of a frame");
+    end
+    drain(200);
+  endtask
+
   // Saturation: every core sends whenever it holds a credit, uniform over slices
   task automatic test_saturate_req();
     int unsigned window;
@@ -1590,6 +1730,7 @@ module tb_router;
       "reset": test_reset();
       "latency": test_latency();
       "late_join": test_late_join();
+      "rdat_pending": test_rdat_pending();
       "stall": test_stall();
       "saturate_req": test_saturate_req();
       "saturate_rdat": test_saturate_rdat();
