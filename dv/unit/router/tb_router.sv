@@ -1470,7 +1470,7 @@ module tb_router;
       if (latency > worst) begin
         worst = latency;
       end
-      if (latency > 4) begin
+      if (latency != 4) begin
         fail($sformatf("RDAT line %0d took %0d cycles beside busy slices, 4 expected", k, latency));
       end
       wait_cycles($urandom_range(12, 5));
