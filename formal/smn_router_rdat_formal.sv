@@ -1,11 +1,12 @@
 // Proof harness of smn_router_rdat: three slices and three agents, with the late joiner
 
-// Every slice keeps a count of the lines it holds for each agent and raises the pending bit from
-// it, takes at most one new line a cycle, registers a grant at its edge and pops the line there,
-// so the bit still shows a granted line in the cycle after its grant. Beat 0 leaves two cycles
-// after the grant and beat 1 right behind it, unless the line is a single beat. The agents take
-// RDAT with a free ready. The unit's own assertions are written again here, on its internal
-// signals, because the proof front end drops them.
+// Every slice keeps a count of the lines it holds for each agent, takes at most one new line a
+// cycle, registers a grant at its edge and pops the line there. It drives the pending bit of the
+// count it will hold after this cycle's pop and arrival, and the router registers that bit, so
+// the register holds the count's own bit and still shows a granted line in the cycle after its
+// grant. Beat 0 leaves two cycles after the grant and beat 1 right behind it, unless the line is
+// a single beat. The agents take RDAT with a free ready. The unit's own assertions are written
+// again here, on its internal signals, because the proof front end drops them.
 module smn_router_rdat_formal
   import smn_pkg::*;
 #(
@@ -16,12 +17,12 @@ module smn_router_rdat_formal
     localparam int unsigned OutDepth = 6,
     localparam int unsigned ColW = $clog2(NUM_AGENTS)
 ) (
-    input logic                                   clk_i,
-    input logic                                   rst_ni,
-    input logic [NUM_SLICES-1:0]                  arrive_i,
-    input logic [NUM_SLICES-1:0][ColW-1:0]        arrive_agent_i,
-    input logic [NUM_SLICES-1:0]                  single_i,
-    input logic [NUM_AGENTS-1:0]                  rdat_ready_i
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic [NUM_SLICES-1:0]           arrive_i,
+    input logic [NUM_SLICES-1:0][ColW-1:0] arrive_agent_i,
+    input logic [NUM_SLICES-1:0]           single_i,
+    input logic [NUM_AGENTS-1:0]           rdat_ready_i
 );
 
   logic started_q = 1'b0;
@@ -36,8 +37,8 @@ module smn_router_rdat_formal
   end
 
   // Slices
-  logic [NUM_SLICES-1:0][NUM_AGENTS-1:0][1:0] lines_q;
-  logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] pending;
+  logic [NUM_SLICES-1:0][NUM_AGENTS-1:0][1:0] lines_q, lines_d;
+  logic [NUM_SLICES-1:0][NUM_AGENTS-1:0] pending, pending_next;
   grant_t [NUM_SLICES-1:0] grant, grant_q;
   logic [NUM_SLICES-1:0] beat0_q, beat1_q, beat0_single_q;
   agent_id_t [NUM_SLICES-1:0] beat0_agent_q, beat1_agent_q;
@@ -47,7 +48,10 @@ module smn_router_rdat_formal
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
       for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
+        lines_d[s][a] = lines_q[s][a] - 2'(grant_q[s].valid && 32'(grant_q[s].agent) == a)
+            + 2'(arrive_i[s] && 32'(arrive_agent_i[s]) == a);
         pending[s][a] = lines_q[s][a] != '0;
+        pending_next[s][a] = lines_d[s][a] != '0;
         if (rst_ni && arrive_i[s] && 32'(arrive_agent_i[s]) == a) begin
           assume (lines_q[s][a] != 2'd3);
         end
@@ -66,12 +70,8 @@ module smn_router_rdat_formal
       beat1_agent_q  <= '0;
     end else begin
       grant_q <= grant;
+      lines_q <= lines_d;
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
-          lines_q[s][a] <= lines_q[s][a]
-              - 2'(grant_q[s].valid && 32'(grant_q[s].agent) == a)
-              + 2'(arrive_i[s] && 32'(arrive_agent_i[s]) == a);
-        end
         beat0_q[s]        <= grant_q[s].valid;
         beat0_agent_q[s]  <= grant_q[s].agent;
         beat0_single_q[s] <= single_i[s];
@@ -91,7 +91,7 @@ module smn_router_rdat_formal
     end
   end
 
-  logic [NUM_AGENTS-1:0] rdat_valid;
+  logic  [NUM_AGENTS-1:0] rdat_valid;
   rdat_t [NUM_AGENTS-1:0] rdat;
 
   smn_router_rdat #(
@@ -100,7 +100,7 @@ module smn_router_rdat_formal
   ) u_rdat (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .pending_i    (pending),
+      .pending_i    (pending_next),
       .grant_o      (grant),
       .slice_valid_i(slice_valid),
       .slice_rdat_i (slice_rdat),
@@ -279,8 +279,11 @@ module smn_router_rdat_formal
   JoinAgentApart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (join_agent & grant_dest) == '0);
   JoinOneAgentEach :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $countones(join_agent) == $countones(u_rdat.join_grant));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      join_agent
+  ) == $countones(
+      u_rdat.join_grant
+  ));
   JoinOnlyInSecond :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !first || u_rdat.join_grant == '0);
 
@@ -307,7 +310,9 @@ module smn_router_rdat_formal
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !grant_dest[a] || !u_rdat.dest_granted[a]);
     GrantOneSource :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(u_rdat.grant_source[a]) <= 1);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+        u_rdat.grant_source[a]
+    ) <= 1);
     LineRoomTracks :
     assert property (@(posedge clk_i) disable iff (!rst_ni) u_rdat.line_room_q[a] == room[a]);
   end
@@ -349,8 +354,11 @@ module smn_router_rdat_formal
   JoinGranted :
   cover property (@(posedge clk_i) disable iff (!rst_ni) first && second_q && |slice_grant);
   JoinLost :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      $countones(u_rdat.join_request) > $countones(u_rdat.join_grant));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      u_rdat.join_request
+  ) > $countones(
+      u_rdat.join_grant
+  ));
   LongestWait :
   cover property (@(posedge clk_i) disable iff (!rst_ni) wait_q[1][1] == 4'(WAIT_BOUND));
 `endif
