@@ -108,10 +108,11 @@ SYN_UNITS_router  := \
 
 SYN_REGISTERED_PORTS_router := \
   slice_req_valid_o slice_req_o slice_wdat_valid_o slice_wdat_o \
-  slice_srsp_valid_o slice_srsp_o slice_rsp_grant_o slice_snp_grant_o route_error_o
+  slice_srsp_valid_o slice_srsp_o slice_rsp_grant_o slice_snp_grant_o route_error_o \
+  slice_rdat_pending_i
 SYN_LOGIC_PORTS_router := \
   slice_req_ready_i slice_req_allowance_i \
-  slice_rdat_pending_i slice_rdat_grant_o slice_rdat_valid_i slice_rdat_i \
+  slice_rdat_grant_o slice_rdat_valid_i slice_rdat_i \
   slice_rsp_pending_i slice_rsp_valid_i slice_rsp_i \
   slice_snp_pending_i slice_snp_valid_i slice_snp_i init_done_i
 # The slices tie these readies high

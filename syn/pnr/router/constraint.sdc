@@ -60,11 +60,14 @@ budget [expr {$clock_period - $register_out}] {
   route_error_o
 }
 
+# Into our registers
+budget [expr {$clock_period - $register_in}] {slice_rdat_pending_i}
+
 # Into our logic, from registers on the far side
 budget [expr {$register_out + $wire}] {
-  slice_req_ready_i slice_req_allowance_i slice_rdat_pending_i
-  slice_rdat_valid_i slice_rdat_i slice_rsp_pending_i slice_rsp_valid_i
-  slice_rsp_i slice_snp_pending_i slice_snp_valid_i slice_snp_i init_done_i
+  slice_req_ready_i slice_req_allowance_i slice_rdat_valid_i slice_rdat_i
+  slice_rsp_pending_i slice_rsp_valid_i slice_rsp_i slice_snp_pending_i
+  slice_snp_valid_i slice_snp_i init_done_i
 }
 
 # Out of our logic, into registers on the far side
