@@ -260,10 +260,10 @@ module smn_router_req
   // entries behind it wait in a FIFO one shorter.
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_out
     slice_req_t [Planes-1:0] lane_data;
-    slice_req_t body_head, head_q;
-    logic head_valid_q, head_load;
+    slice_req_t body_head, head_q, head_next, head_stalled;
+    logic head_valid_q, head_next_valid, valid_stalled;
     (* keep = "true" *) logic valid_port_q;
-    logic body_pop, body_empty;
+    logic body_pop, pop_stalled, body_empty;
     logic [$clog2(SliceFifoDepth)-1:0] body_count;
     logic [AvailW-1:0] fifo_count;
 
@@ -280,11 +280,16 @@ module smn_router_req
     // Every lane is pushed into the body, and the head takes the oldest
     // entry of the body and the lanes. When the body is empty and the head
     // is free or leaving, the older lane goes through the body into the
-    // head in the same cycle. The slice's ready
-    // comes late, so it only moves the head, the read pointer and the count,
-    // never the wide writes into the body.
-    assign head_load = !head_valid_q || slice_pop[s];
-    assign body_pop  = head_load && (!body_empty || (|lane_valid_q[s]));
+    // head in the same cycle. The slice's ready comes late, so the head,
+    // its valid and the body's pop are formed for a stalled head ahead of
+    // it, and the ready only selects. It never reaches the wide writes into
+    // the body.
+    assign head_next = !body_empty ? body_head : lane_valid_q[s][0] ? lane_data[0] : lane_data[1];
+    assign head_next_valid = !body_empty || (|lane_valid_q[s]);
+    assign head_stalled = head_valid_q ? head_q : head_next;
+    assign valid_stalled = head_valid_q || head_next_valid;
+    assign pop_stalled = !head_valid_q && head_next_valid;
+    assign body_pop = slice_ready_i[s] ? head_next_valid : pop_stalled;
 
     smn_router_fifo2 #(
         .T    (slice_req_t),
@@ -306,25 +311,31 @@ module smn_router_req
       if (!rst_ni) begin
         head_valid_q <= 1'b0;
         valid_port_q <= 1'b0;
-      end else if (head_load) begin
-        head_valid_q <= !body_empty || (|lane_valid_q[s]);
-        valid_port_q <= !body_empty || (|lane_valid_q[s]);
+      end else begin
+        head_valid_q <= slice_ready_i[s] ? head_next_valid : valid_stalled;
+        valid_port_q <= slice_ready_i[s] ? head_next_valid : valid_stalled;
       end
     end
 
-    // Data needs no reset, it is only read behind head_valid_q
+    // Data needs no reset, it is only read behind head_valid_q. The port
+    // takes a copy of its own, loaded from the same value in every cycle,
+    // because synthesis gated the clock of a head that held itself and
+    // drove the port late. The keep attribute stops synthesis from joining
+    // the two.
+    (* keep = "true" *) slice_req_t port_q;
+
     always_ff @(posedge clk_i) begin
-      if (head_load) begin
-        head_q <= !body_empty ? body_head : lane_valid_q[s][0] ? lane_data[0] : lane_data[1];
-      end
+      head_q <= slice_ready_i[s] ? head_next : head_stalled;
+      port_q <= slice_ready_i[s] ? head_next : head_stalled;
     end
 
     assign fifo_count = AvailW'(body_count) + AvailW'(head_valid_q);
     assign slice_valid_o[s] = valid_port_q;
-    assign slice_req_o[s] = head_q;
+    assign slice_req_o[s] = port_q;
     assign slice_pop[s] = head_valid_q && slice_ready_i[s];
 
     `SMN_ASSERT(ValidPortCopy, valid_port_q == head_valid_q)
+    `SMN_ASSERT(PortCopy, head_valid_q |-> port_q == head_q)
 
     // What is counted in flight toward the slice is what it holds and
     // what is on its way, plus the requests it took in the last two cycles
