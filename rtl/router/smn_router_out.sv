@@ -18,7 +18,8 @@ module smn_router_out
     localparam int unsigned DestW = $clog2(NUM_DESTS),
     localparam int unsigned SliceIdxW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1,
     localparam int unsigned OutDepth = 4,
-    localparam int unsigned RoomW = $clog2(OutDepth + 1)
+    localparam int unsigned RoomW = $clog2(OutDepth + 1),
+    localparam int unsigned SlotW = $clog2(OutDepth)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -36,8 +37,17 @@ module smn_router_out
     input  logic [NUM_DESTS-1:0] ready_i
 );
 
-  logic [NUM_DESTS-1:0][RoomW-1:0] room_q;
+  // Places of each destination FIFO that neither hold a message nor wait for
+  // one on its way. A grant of the last cycle still counts as free here and
+  // is taken off when room is checked, so the grants of this cycle, which
+  // come late out of the second stage, never reach the count.
+  logic [NUM_DESTS-1:0][RoomW-1:0] free_q;
+  logic [NUM_DESTS-1:0] has_room;
   logic [NUM_DESTS-1:0] dest_pop;
+
+  function automatic logic [SlotW-1:0] next_slot(logic [SlotW-1:0] slot);
+    return (slot == SlotW'(OutDepth - 1)) ? '0 : slot + 1'b1;
+  endfunction
 
   // The slice sees a grant one cycle late, so its pending bits still show
   // the message of the last grant for one more cycle. That slice and
@@ -56,7 +66,7 @@ module smn_router_out
 
   for (genvar d = 0; d < NUM_DESTS; d++) begin : g_pick
     for (genvar s = 0; s < NUM_SLICES; s++) begin : g_request
-      assign pick_request[d][s] = pending_i[s][d] && !granted_q[s][d] && (room_q[d] != '0);
+      assign pick_request[d][s] = pending_i[s][d] && !granted_q[s][d] && has_room[d];
     end
 
     smn_rr_arb #(
@@ -86,14 +96,13 @@ module smn_router_out
   logic [NUM_SLICES-1:0][NUM_DESTS-1:0] accept_request, accept;
   logic [NUM_SLICES-1:0][DestW-1:0] accept_index;
   logic [NUM_SLICES-1:0] accept_valid;
-  logic [NUM_DESTS-1:0] dest_granted;
   logic [NUM_DESTS-1:0][NUM_SLICES-1:0] dest_source;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_accept
     // The pick may be a cycle old, so the slice's pending bit is checked again
     for (genvar d = 0; d < NUM_DESTS; d++) begin : g_request
       assign accept_request[s][d] = pick_valid_q[d] && pick_q[d][s] && pending_i[s][d]
-          && !granted_q[s][d] && (room_q[d] != '0);
+          && !granted_q[s][d] && has_room[d];
     end
 
     smn_rr_arb #(
@@ -132,11 +141,8 @@ module smn_router_out
   assign grant_o = grant_q;
 
   always_comb begin
-    dest_granted = '0;
-    dest_source  = '0;
     for (int unsigned d = 0; d < NUM_DESTS; d++) begin
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        dest_granted[d] |= accept[s][d];
         dest_source[d][s] = granted_q[s][d];
       end
     end
@@ -148,24 +154,23 @@ module smn_router_out
   logic [NUM_DESTS-1:0][NUM_SLICES-1:0] source_q;
   logic [NUM_DESTS-1:0] missing;
 
-  // The second stage's grant comes last, so both room counts are formed
-  // ahead of it and the grant only selects one
-  logic [NUM_DESTS-1:0][RoomW-1:0] room_kept, room_taken;
+  // The late valid of a missing message only selects between two counts
+  logic [NUM_DESTS-1:0][RoomW-1:0] free_kept;
 
   for (genvar d = 0; d < NUM_DESTS; d++) begin : g_room
-    assign room_kept[d]  = room_q[d] + RoomW'(dest_pop[d]) + RoomW'(missing[d]);
-    assign room_taken[d] = room_kept[d] - 1'b1;
+    assign has_room[d]  = (|dest_source[d]) ? (free_q[d] >= RoomW'(2)) : (free_q[d] != '0);
+    assign free_kept[d] = free_q[d] - RoomW'(|dest_source[d]) + RoomW'(dest_pop[d]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       expect_q <= '0;
       source_q <= '0;
-      room_q   <= {NUM_DESTS{RoomW'(OutDepth)}};
+      free_q   <= {NUM_DESTS{RoomW'(OutDepth)}};
     end else begin
       for (int unsigned d = 0; d < NUM_DESTS; d++) begin
         expect_q[d] <= |dest_source[d];
-        room_q[d]   <= dest_granted[d] ? room_taken[d] : room_kept[d];
+        free_q[d]   <= missing[d] ? free_kept[d] + 1'b1 : free_kept[d];
         if (|dest_source[d]) begin
           source_q[d] <= dest_source[d];
         end
@@ -175,9 +180,9 @@ module smn_router_out
 
   for (genvar d = 0; d < NUM_DESTS; d++) begin : g_dest
     T arriving;
-    logic arriving_valid;
-    logic fifo_full, fifo_empty;
-    logic [$clog2(OutDepth+1)-1:0] fifo_count;
+    logic arriving_valid, push;
+    logic fifo_empty;
+    logic [RoomW-1:0] fifo_count;
 
     always_comb begin
       arriving = '0;
@@ -188,30 +193,68 @@ module smn_router_out
       end
     end
 
+    assign push = expect_q[d] && arriving_valid;
     assign missing[d] = expect_q[d] && !arriving_valid;
 
-    smn_fifo #(
-        .T    (T),
-        .DEPTH(OutDepth)
-    ) u_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (expect_q[d] && arriving_valid),
-        .data_i (arriving),
-        .full_o (fifo_full),
-        .pop_i  (dest_pop[d]),
-        .data_o (data_o[d]),
-        .empty_o(fifo_empty),
-        .count_o(fifo_count)
-    );
+    // Output FIFO. The message on the source's lane is written into the tail
+    // slot whenever one is expected, and the late valid only moves the write
+    // pointer and the count. Room is taken at the grant, so that slot is
+    // free and holds nothing that is read when the message does not come.
+    T [OutDepth-1:0] slot_q;
+    logic [SlotW-1:0] read_ptr_q, write_ptr_q;
+    logic [RoomW-1:0] count_q;
 
+    always_ff @(posedge clk_i) begin
+      if (expect_q[d]) begin
+        slot_q[write_ptr_q] <= arriving;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_ptr_q  <= '0;
+        write_ptr_q <= '0;
+        count_q     <= '0;
+      end else begin
+        if (push) begin
+          write_ptr_q <= next_slot(write_ptr_q);
+        end
+        if (dest_pop[d]) begin
+          read_ptr_q <= next_slot(read_ptr_q);
+        end
+        count_q <= count_q + RoomW'(push) - RoomW'(dest_pop[d]);
+      end
+    end
+
+    assign data_o[d]   = slot_q[read_ptr_q];
+    assign fifo_count  = count_q;
+    assign fifo_empty  = (count_q == '0);
     assign valid_o[d]  = !fifo_empty;
     assign dest_pop[d] = valid_o[d] && ready_i[d];
 
-    `SMN_ASSERT(
-        RoomAccounted,
-        (32'(room_q[d]) + 32'(fifo_count) + 32'(expect_q[d]) + 32'(|dest_source[d])) == OutDepth)
-    `SMN_ASSERT(NoPushWhenFull, expect_q[d] |-> !fifo_full || dest_pop[d])
+    `SMN_ASSERT(RoomAccounted, (32'(free_q[d]) + 32'(fifo_count) + 32'(expect_q[d])) == OutDepth)
+    `SMN_ASSERT(TailSlotFree, expect_q[d] |-> 32'(fifo_count) < OutDepth)
+`ifndef SYNTHESIS
+    // Slots that hold a pushed message. A slot written without a push must
+    // never reach the destination.
+    logic [OutDepth-1:0] slot_pushed_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_pushed_q <= '0;
+      end else begin
+        if (dest_pop[d]) begin
+          slot_pushed_q[read_ptr_q] <= 1'b0;
+        end
+        if (push) begin
+          slot_pushed_q[write_ptr_q] <= 1'b1;
+        end
+      end
+    end
+
+    `SMN_ASSERT(ReadOnlyPushed, valid_o[d] |-> slot_pushed_q[read_ptr_q])
+    `SMN_ASSERT(PushedMatchesCount, $countones(slot_pushed_q) == 32'(fifo_count))
+`endif
     `SMN_ASSERT(OneSourceInFlight, $onehot0(dest_source[d]))
     `SMN_ASSERT(OutStable, valid_o[d] && !ready_i[d] |=> $stable(data_o[d]))
     `SMN_ASSERT(OutHeld, valid_o[d] && !ready_i[d] |=> valid_o[d])
