@@ -60,8 +60,17 @@ module smn_router_rdat
   end
 
   logic [NUM_AGENTS-1:0][RoomW-1:0] room_q, room_d;
+  logic [NUM_AGENTS-1:0] line_room_d;
   logic [NUM_AGENTS-1:0] dest_pop;
   logic [NUM_AGENTS-1:0] short_line;
+
+  localparam int unsigned BodyDepth = OutDepth - 1;
+  localparam int unsigned BodyW = $clog2(BodyDepth);
+  localparam int unsigned BodyCountW = $clog2(BodyDepth + 1);
+
+  function automatic logic [BodyW-1:0] next_body(logic [BodyW-1:0] slot);
+    return (slot == BodyW'(BodyDepth - 1)) ? '0 : slot + 1'b1;
+  endfunction
 
   // Requests: a whole line must fit in the agent's FIFO. The compare is
   // registered because the first wavefront stage needs all of its cycle.
@@ -233,8 +242,8 @@ module smn_router_rdat
     logic arriving_valid;
     agent_id_t arriving_agent;
     logic push;
-    logic fifo_full, fifo_empty;
-    logic [$clog2(OutDepth+1)-1:0] fifo_count;
+    logic fifo_empty;
+    logic [RoomW-1:0] fifo_count;
 
     always_comb begin
       arriving = '0;
@@ -249,8 +258,10 @@ module smn_router_rdat
 
     assign push = (stream_q[a] != StreamIdle) && arriving_valid;
 
-    // An atomic sends one beat marked last, which frees the second place
-    assign short_line[a] = (stream_q[a] == StreamBeat0) && arriving_valid && arriving.last;
+    // An atomic sends one beat marked last, which frees the second place.
+    // Beat 0 always comes in the first cycle of a stream (BeatArrives), so
+    // the late valid is left out here and only moves the FIFO's counts.
+    assign short_line[a] = (stream_q[a] == StreamBeat0) && arriving.last;
 
     always_comb begin
       stream_d[a] = stream_q[a];
@@ -264,23 +275,84 @@ module smn_router_rdat
       end
     end
 
-    assign room_d[a] = room_q[a] - (grant_dest[a] ? RoomW'(BeatsPerLine) : '0)
-        + RoomW'(dest_pop[a]) + RoomW'(short_line[a]);
+    // The short line comes late from the slice, so the room and its compare
+    // are formed for both of its values and it only selects
+    logic [RoomW-1:0] room_long, room_short;
 
-    smn_fifo #(
-        .T    (rdat_t),
-        .DEPTH(OutDepth)
-    ) u_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (push),
-        .data_i (arriving),
-        .full_o (fifo_full),
-        .pop_i  (dest_pop[a]),
-        .data_o (rdat_o[a]),
-        .empty_o(fifo_empty),
-        .count_o(fifo_count)
-    );
+    assign room_long = room_q[a] - (grant_dest[a] ? RoomW'(BeatsPerLine) : '0)
+        + RoomW'(dest_pop[a]);
+    assign room_short = room_long + 1'b1;
+    assign room_d[a] = short_line[a] ? room_short : room_long;
+    assign line_room_d[a] = short_line[a] ? (room_short >= RoomW'(BeatsPerLine))
+        : (room_long >= RoomW'(BeatsPerLine));
+
+    // Output FIFO. The oldest beat sits in a head register of its own, so
+    // rdat_o leaves flops, and the beats behind it wait in a body one place
+    // shorter. The beat on the source's lane is written into the body's
+    // tail slot in every cycle of a stream, and the late valid only moves
+    // the body's pointer and count. Room is taken at the grant, so that
+    // slot is free while the stream lasts and holds nothing that is read.
+    // A beat that finds the body empty and the head free or leaving goes
+    // straight to the head.
+    rdat_t head_q, body_head;
+    rdat_t [BodyDepth-1:0] body_q;
+    logic head_valid_q, head_load;
+    logic [BodyW-1:0] body_read_q, body_write_q;
+    logic [BodyCountW-1:0] body_count_q;
+    logic body_empty, body_push, body_pop;
+
+    assign body_empty = (body_count_q == '0);
+    assign head_load  = !head_valid_q || dest_pop[a];
+    assign body_pop   = head_load && !body_empty;
+    assign body_push  = push && !(head_load && body_empty);
+
+    always_ff @(posedge clk_i) begin
+      if (stream_q[a] != StreamIdle) begin
+        body_q[body_write_q] <= arriving;
+      end
+    end
+
+    // The pointers never pass BodyDepth - 1, and the loop keeps the read of
+    // the unused codes defined
+    always_comb begin
+      body_head = body_q[0];
+      for (int unsigned slot = 1; slot < BodyDepth; slot++) begin
+        if (body_read_q == BodyW'(slot)) begin
+          body_head = body_q[slot];
+        end
+      end
+    end
+
+    // Data needs no reset, it is only read behind head_valid_q
+    always_ff @(posedge clk_i) begin
+      if (head_load) begin
+        head_q <= body_empty ? arriving : body_head;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_valid_q <= 1'b0;
+        body_read_q  <= '0;
+        body_write_q <= '0;
+        body_count_q <= '0;
+      end else begin
+        if (head_load) begin
+          head_valid_q <= !body_empty || push;
+        end
+        if (body_push) begin
+          body_write_q <= next_body(body_write_q);
+        end
+        if (body_pop) begin
+          body_read_q <= next_body(body_read_q);
+        end
+        body_count_q <= body_count_q + BodyCountW'(body_push) - BodyCountW'(body_pop);
+      end
+    end
+
+    assign rdat_o[a] = head_q;
+    assign fifo_count = RoomW'(body_count_q) + RoomW'(head_valid_q);
+    assign fifo_empty = !head_valid_q;
 
     assign rdat_valid_o[a] = !fifo_empty;
     assign dest_pop[a] = rdat_valid_o[a] && rdat_ready_i[a];
@@ -291,11 +363,33 @@ module smn_router_rdat
     `SMN_ASSERT(BeatOrder, push |-> arriving.beat == (stream_q[a] == StreamBeat1))
     `SMN_ASSERT(LastOnBeat1, push && stream_q[a] == StreamBeat1 |-> arriving.last)
     `SMN_ASSERT(NoGrantWhileStreaming, dest_granted[a] |-> stream_q[a] != StreamBeat0)
-    `SMN_ASSERT(NoPushWhenFull, push |-> !fifo_full || dest_pop[a])
+    `SMN_ASSERT(TailSlotFree, stream_q[a] != StreamIdle |-> 32'(body_count_q) < BodyDepth)
+    `SMN_ASSERT(HeadBeforeBody, !head_valid_q |-> body_empty)
     `SMN_ASSERT(RoomAccounted,
                 (32'(room_q[a]) + 32'(fifo_count) + (dest_granted[a] ? 32'(2) : 32'(0))
                  + ((stream_q[a] == StreamBeat0) ? 32'(2) : (stream_q[a] == StreamBeat1) ? 32'(1) : 32'(0)))
                     == OutDepth)
+`ifndef SYNTHESIS
+    // Body slots that hold a pushed beat. A slot written in a stream without
+    // a push must never reach the head.
+    logic [BodyDepth-1:0] body_pushed_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        body_pushed_q <= '0;
+      end else begin
+        if (body_pop) begin
+          body_pushed_q[body_read_q] <= 1'b0;
+        end
+        if (body_push) begin
+          body_pushed_q[body_write_q] <= 1'b1;
+        end
+      end
+    end
+
+    `SMN_ASSERT(BodyReadOnlyPushed, body_pop |-> body_pushed_q[body_read_q])
+    `SMN_ASSERT(BodyPushedMatchesCount, $countones(body_pushed_q) == 32'(body_count_q))
+`endif
     `SMN_ASSERT(OutStable, rdat_valid_o[a] && !rdat_ready_i[a] |=> $stable(rdat_o[a]))
     `SMN_ASSERT(OutHeld, rdat_valid_o[a] && !rdat_ready_i[a] |=> rdat_valid_o[a])
     `SMN_ASSERT(GrantOneSource, $onehot0(grant_source[a]))
@@ -311,10 +405,8 @@ module smn_router_rdat
       line_room_q <= '1;
     end else begin
       stream_q <= stream_d;
-      room_q   <= room_d;
-      for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
-        line_room_q[a] <= room_d[a] >= RoomW'(BeatsPerLine);
-      end
+      room_q <= room_d;
+      line_room_q <= line_room_d;
       for (int unsigned a = 0; a < NUM_AGENTS; a++) begin
         if (dest_granted[a]) begin
           source_q[a] <= dest_source[a];
