@@ -185,10 +185,18 @@ module smn_router_req_port
 
   assign pointer_mask_d = (!offer_valid_q[0] && any_eligible) ? past_picks : pointer_mask;
 
+  // The slices' allocators read the offers from copies of their own, so
+  // the list and mask logic behind the offer flops does not load the
+  // output. The keep attribute stops synthesis from joining the equal flops.
+  (* keep = "true" *) logic [Planes-1:0] offer_live_q;
+  (* keep = "true" *) logic [Planes-1:0][NUM_SLICES-1:0] offer_slice_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       offer_valid_q  <= '0;
       offer_onehot_q <= '0;
+      offer_live_q   <= '0;
+      offer_slice_q  <= '0;
       pointer_mask_q <= '1;
       past_offer_q   <= '0;
       granted_q      <= '0;
@@ -197,6 +205,10 @@ module smn_router_req_port
       offer_valid_q[1]  <= two_eligible;
       offer_onehot_q[0] <= first_pick;
       offer_onehot_q[1] <= second_pick;
+      offer_live_q[0]   <= any_eligible;
+      offer_live_q[1]   <= two_eligible;
+      offer_slice_q[0]  <= first_pick;
+      offer_slice_q[1]  <= second_pick;
       pointer_mask_q    <= pointer_mask_d;
       for (int unsigned p = 0; p < Planes; p++) begin
         past_offer_q[p] <= any_below(offer_onehot_q[p]);
@@ -212,11 +224,11 @@ module smn_router_req_port
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
         offer_head[p] |= offer_onehot_q[p][s] ? head_q[s] : '0;
       end
-      offer_live_o[p] = offer_valid_q[p];
     end
   end
 
-  assign offer_slice_o = offer_onehot_q;
+  assign offer_live_o  = offer_live_q;
+  assign offer_slice_o = offer_slice_q;
 
   // List and entry updates. Only the offered slice of a plane can grant it,
   // so the lists take the grants slice by slice and skip the reduction.
@@ -368,6 +380,7 @@ module smn_router_req_port
   `SMN_ASSERT(SecondOfferFlag, two_eligible == (|second_pick))
   `SMN_ASSERT(OffersDistinct, (offer_onehot_q[0] & offer_onehot_q[1]) == '0)
   `SMN_ASSERT(OfferOneHot, $onehot0(offer_onehot_q[0]) && $onehot0(offer_onehot_q[1]))
+  `SMN_ASSERT(OfferCopies, offer_live_q == offer_valid_q && offer_slice_q == offer_onehot_q)
   `SMN_ASSERT(TakenWasUsed, ((taken_onehot[0] | taken_onehot[1]) & ~used_q) == '0)
   `SMN_ASSERT(TakenDistinct, (taken_onehot[0] & taken_onehot[1]) == '0)
   `SMN_ASSERT(OfferedEntryUsed0, offer_valid_q[0] |-> used_q[offer_head[0]])
