@@ -318,14 +318,17 @@ module smn_router_req
     end
 
     // Data needs no reset, it is only read behind head_valid_q. The port
-    // takes a copy of its own, loaded from the same value in every cycle,
-    // because synthesis gated the clock of a head that held itself and
-    // drove the port late. The keep attribute stops synthesis from joining
-    // the two.
+    // takes a copy of its own, loaded in every cycle from the held head or
+    // the next one, because synthesis gated the clock of a head that held
+    // itself and drove the port late. The held head keeps its enable, so
+    // the ready drives one gate there rather than the whole register. The
+    // keep attribute stops synthesis from joining the two.
     (* keep = "true" *) slice_req_t port_q;
 
     always_ff @(posedge clk_i) begin
-      head_q <= slice_ready_i[s] ? head_next : head_stalled;
+      if (!head_valid_q || slice_ready_i[s]) begin
+        head_q <= head_next;
+      end
       port_q <= slice_ready_i[s] ? head_next : head_stalled;
     end
 
