@@ -89,11 +89,11 @@ SYN_UNITS_slice  := \
 SYN_REGISTERED_PORTS_slice := \
   req_valid_i req_i req_ready_o req_allowance_o \
   wdat_valid_i wdat_i wdat_ready_o srsp_valid_i srsp_i srsp_ready_o \
-  rdat_pending_o rdat_grant_i rdat_valid_o rdat_o \
+  rdat_grant_i rdat_valid_o rdat_o \
   rsp_pending_o rsp_valid_o rsp_o snp_pending_o snp_valid_o snp_o snp_taken_i \
   cfg_i inject_i maint_valid_i maint_i maint_ready_o maint_done_o \
   victim_event_o error_event_o init_done_o rsp_taken_i rdat_taken_i
-SYN_LOGIC_PORTS_slice := rsp_grant_i snp_grant_i
+SYN_LOGIC_PORTS_slice := rdat_pending_o rsp_grant_i snp_grant_i
 
 SYN_TOP_router    := smn_router
 SYN_PARAMS_router := NUM_SLICES=16
