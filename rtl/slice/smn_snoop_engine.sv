@@ -369,21 +369,24 @@ module smn_snoop_engine
   // SNP output
   // ---------------------------------------------------------------------
 
-  logic                      snp_grant_ok;
-  core_id_t                  snp_core;
-  logic                      snp_picked;
-  logic       [TRACKERS-1:0] snp_pick;
-  logic                      snp_valid_q;
-  slice_snp_t                snp_q;
+  core_vec_t                               snp_grant_core;
+  logic                                    snp_picked;
+  logic       [TRACKERS-1:0]               snp_pick;
+  logic       [NumCores-1:0][TRACKERS-1:0] snp_offer_pick;
+  logic                                    snp_valid_q;
+  slice_snp_t                              snp_q;
 
   typedef struct packed {
     snp_kind_e  kind;
     line_addr_t line;
   } snp_offer_t;
 
-  snp_offer_t [   TRACKERS-1:0] snp_slot_offer;
-  snp_offer_t                   snp_offer;
-  logic       [TrackerBits-1:0] snp_pick_index;
+  snp_offer_t [   TRACKERS-1:0]                  snp_slot_offer;
+  snp_offer_t                                    snp_offer;
+  logic       [TrackerBits-1:0]                  snp_pick_index;
+  logic       [   NumCores-1:0]                  snp_offer_valid;
+  logic       [   NumCores-1:0][TrackerBits-1:0] snp_offer_index;
+  snp_offer_t [   NumCores-1:0]                  snp_offer_payload;
 
   for (genvar t = 0; t < TRACKERS; t++) begin : g_offer
     assign snp_slot_offer[t] = '{kind: kind_q[t], line: line_q[t]};
@@ -402,14 +405,48 @@ module smn_snoop_engine
       .payload_i        (snp_slot_offer),
       .pending_o        (snp_pending_o),
       .grant_i          (snp_grant_i),
+      .offer_valid_o    (snp_offer_valid),
+      .offer_o          (snp_offer_pick),
+      .offer_index_o    (snp_offer_index),
+      .offer_payload_o  (snp_offer_payload),
       .granted_valid_o  (snp_picked),
       .granted_o        (snp_pick),
       .granted_index_o  (snp_pick_index),
       .granted_payload_o(snp_offer)
   );
 
-  assign snp_grant_ok = snp_grant_i.valid && (snp_grant_i.agent < AgentW'(NumCores));
-  assign snp_core = snp_grant_i.agent[CoreW-1:0];
+  // The grant decoded once more, apart from the offer's copy, for the SNP
+  // register and the slots
+  for (genvar c = 0; c < NumCores; c++) begin : g_grant_core
+    assign snp_grant_core[c] = snp_grant_i.valid
+        && (snp_grant_i.agent == agent_id_t'(unsigned'(c)));
+  end
+
+  // Each core's next SNP is ready before the grant comes: its offer, or the
+  // SNP held when it has none. The grant then picks one of them, and with no
+  // grant the SNP stays.
+  slice_snp_t [NumCores-1:0] snp_next;
+  slice_snp_t                snp_d;
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_next
+    always_comb begin
+      snp_next[c] = snp_q;
+      if (snp_offer_valid[c]) begin
+        snp_next[c].core = core_id_t'(unsigned'(c));
+        snp_next[c].snp.kind = snp_offer_payload[c].kind;
+        snp_next[c].snp.line_addr = snp_offer_payload[c].line;
+        snp_next[c].snp.slice = slice_id_t'(SLICE_INDEX);
+        snp_next[c].snp.handle = '{snoop: 1'b1, tracker: tracker_id_t'(snp_offer_index[c])};
+      end
+    end
+  end
+
+  always_comb begin
+    snp_d = (snp_grant_core == '0) ? snp_q : '0;
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      snp_d |= snp_grant_core[c] ? snp_next[c] : '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -420,13 +457,7 @@ module smn_snoop_engine
   end
 
   always_ff @(posedge clk_i) begin
-    if (|snp_pick) begin
-      snp_q.core <= snp_core;
-      snp_q.snp.kind <= snp_offer.kind;
-      snp_q.snp.line_addr <= snp_offer.line;
-      snp_q.snp.slice <= slice_id_t'(SLICE_INDEX);
-      snp_q.snp.handle <= '{snoop: 1'b1, tracker: tracker_id_t'(snp_pick_index)};
-    end
+    snp_q <= snp_d;
   end
 
   assign snp_valid_o = snp_valid_q;
@@ -569,22 +600,31 @@ module smn_snoop_engine
     logic            late_answer_here;
     logic            late_data_here;
     core_vec_t       unsent;
+    core_vec_t       offered;
     core_vec_t       late_clear;
+    core_vec_t       owed_kept;
     core_vec_t       new_owed;
+    core_vec_t       owed_if_sent;
     logic      [1:0] new_beats;
     core_id_t        new_core;
 
     for (genvar c = 0; c < NumCores; c++) begin : g_unsent
-      assign unsent[c] = send_q[c][t]
-          && !(snp_grant_ok && snp_core == core_id_t'(unsigned'(c)) && snp_pick[t]);
+      assign unsent[c]  = send_q[c][t];
+      assign offered[c] = snp_offer_pick[c][t];
     end
 
     assign late_answer_here = answer_late && (answer_slot == TrackerBits'(unsigned'(t)));
     assign late_data_here = data_late && (data_slot == TrackerBits'(unsigned'(t)));
     assign late_clear = late_answer_here ? core_vec_t'(1) << answer_core : '0;
 
+    // Owed as if no SNP of the slot were granted, and what a grant of the
+    // offered SNP adds, because a snoop granted as its slot expires is sent
+    assign owed_kept = owed_answer_q[t] & ~late_clear;
     assign new_owed = expired[t]
         ? (waiting_q[t] & ~unsent & ~(answer_here ? core_vec_t'(1) << answer_core : '0)) : '0;
+    assign owed_if_sent = expired[t]
+        ? (waiting_q[t] & unsent & offered & ~(answer_here ? core_vec_t'(1) << answer_core : '0))
+        : '0;
     assign new_beats = (expired[t] && (data_announced_q[t] || (answer_here && answer_announces)))
         ? ~(beats_q[t] | (data_here ? 2'(1) << wdat_i.wdat.beat : 2'b00)) : 2'b00;
     assign new_core = (answer_here && answer_announces) ? answer_core : data_core_q[t];
@@ -598,7 +638,7 @@ module smn_snoop_engine
         owed_beats_q[t]  <= '0;
         owed_core_q[t]   <= '0;
       end else begin
-        owed_answer_q[t] <= (owed_answer_q[t] & ~late_clear) | new_owed;
+        owed_answer_q[t] <= owed_kept | new_owed | (owed_if_sent & snp_grant_core);
         if (late_answer_here && answer_announces) begin
           owed_beats_q[t] <= 2'b11;
           owed_core_q[t]  <= answer_core;
@@ -624,20 +664,30 @@ module smn_snoop_engine
   end
 
   // Snoops to send: set by a request, cleared when sent or when the slot
-  // gives up
+  // gives up. The grant only clears the core's offered slot last.
+  logic [NumCores-1:0][TRACKERS-1:0] send_kept;
+  logic [NumCores-1:0][TRACKERS-1:0] send_on_grant;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if (request_take && request_slot == TrackerBits'(t)) begin
+          send_kept[c][t] = request_i.cores[c];
+          send_on_grant[c][t] = request_i.cores[c];
+        end else begin
+          send_kept[c][t] = send_q[c][t] && !expired[t];
+          send_on_grant[c][t] = send_q[c][t] && !expired[t] && !snp_offer_pick[c][t];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       send_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumCores; c++) begin
-        for (int unsigned t = 0; t < TRACKERS; t++) begin
-          if (request_take && request_slot == TrackerBits'(t)) begin
-            send_q[c][t] <= request_i.cores[c];
-          end else if ((snp_grant_ok && snp_core == core_id_t'(c) && snp_pick[t])
-                       || expired[t]) begin
-            send_q[c][t] <= 1'b0;
-          end
-        end
+        send_q[c] <= snp_grant_core[c] ? send_on_grant[c] : send_kept[c];
       end
     end
   end
@@ -766,7 +816,18 @@ module smn_snoop_engine
   // ---------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic [TRACKERS-1:0] send_any;
+  logic       [TRACKERS-1:0] send_any;
+  slice_snp_t                snp_granted;
+
+  always_comb begin
+    snp_granted.core = snp_grant_i.agent[CoreW-1:0];
+    snp_granted.snp = '{
+        kind: snp_offer.kind,
+        line_addr: snp_offer.line,
+        slice: slice_id_t'(SLICE_INDEX),
+        handle: '{snoop: 1'b1, tracker: tracker_id_t'(snp_pick_index)}
+    };
+  end
 
   always_comb begin
     send_any = '0;
@@ -783,6 +844,7 @@ module smn_snoop_engine
   // A slot that gives up between the pending bit and the grant leaves the
   // pick empty; nothing is sent and the router takes its place back
   `SMN_ASSERT(SnpGrantPending, snp_grant_i.valid |-> |snp_pick || $past(|expired))
+  `SMN_ASSERT(SnpNextIsGranted, snp_picked |-> snp_d == snp_granted)
   `SMN_ASSERT(SendOnlyActive, (send_any & ~active_q) == '0)
   `SMN_ASSERT(DoneWhenActive, done_take |-> active_at[done_index])
   `SMN_ASSERT(OneSinkAtOnce, !(linebuf_write_valid_o && wb_data_valid_o))

@@ -6,7 +6,9 @@
 // round robin among the groups. An offer stays until it is granted or
 // withdrawn, and the router's grant only selects among the offer flops. The
 // pending bit is a copy of the offer's valid, so a grant in the cycle of the
-// pending bit or in the one after finds the offer still there.
+// pending bit or in the one after finds the offer still there. The grant
+// arrives late, so it is decoded once to one bit per destination, and every
+// register it reaches has its other inputs ready before it.
 
 `include "smn_assert.svh"
 
@@ -31,6 +33,12 @@ module smn_tracker_offer
     output logic   [DESTS-1:0] pending_o,
     input  grant_t             grant_i,
 
+    // Offers by destination, for late selects by the grant
+    output logic [DESTS-1:0]              offer_valid_o,
+    output logic [DESTS-1:0][ENTRIES-1:0] offer_o,
+    output logic [DESTS-1:0][ IndexW-1:0] offer_index_o,
+    output T     [DESTS-1:0]              offer_payload_o,
+
     // Entry taken by the grant, in the grant's cycle
     output logic               granted_valid_o,
     output logic [ENTRIES-1:0] granted_o,
@@ -44,7 +52,6 @@ module smn_tracker_offer
   localparam int unsigned GroupW = (Groups > 1) ? $clog2(Groups) : 1;
   localparam int unsigned PickW = (GROUP > Groups) ? GROUP : Groups;
   localparam int unsigned PickIndexW = (PickW > 1) ? $clog2(PickW) : 1;
-  localparam int unsigned DestSlots = 1 << AgentW;
   localparam int unsigned PayloadW = $bits(T);
 
   // Round-robin pick from start, at the wider of the two levels; the
@@ -64,42 +71,39 @@ module smn_tracker_offer
     T                  payload;
   } offer_t;
 
-  // Offer registers, padded to every grant agent so that the grant never
-  // reads past them
-  logic      [DestSlots-1:0][ENTRIES-1:0]              pick_q;
-  logic      [DestSlots-1:0]                           picked_q;
-  offer_t    [DestSlots-1:0]                           offer_q;
-  logic      [  ENTRIES-1:0]                           held_q;
+  // Offer registers
+  logic      [  DESTS-1:0][ENTRIES-1:0]              pick_q;
+  logic      [  DESTS-1:0]                           picked_q;
+  offer_t    [  DESTS-1:0]                           offer_q;
+  logic      [ENTRIES-1:0]                           held_q;
 
   // The pending port leaves the slice late in its budget, so it gets flops
   // of its own that synthesis must not merge with the offer's valid
   (* keep = "true" *)
-  logic      [    DESTS-1:0]                           pending_q;
-  agent_id_t                                           held_dest_q;
+  logic      [  DESTS-1:0]                           pending_q;
+  agent_id_t                                         held_dest_q;
 
   // Group heads and pointers
-  logic      [    DESTS-1:0][ Groups-1:0][  GROUP-1:0] head_q;
-  logic      [    DESTS-1:0][ Groups-1:0]              head_valid_q;
-  logic      [    DESTS-1:0][ Groups-1:0][MemberW-1:0] member_q;
-  logic      [    DESTS-1:0][ GroupW-1:0]              group_q;
+  logic      [  DESTS-1:0][ Groups-1:0][  GROUP-1:0] head_q;
+  logic      [  DESTS-1:0][ Groups-1:0]              head_valid_q;
+  logic      [  DESTS-1:0][ Groups-1:0][MemberW-1:0] member_q;
+  logic      [  DESTS-1:0][ GroupW-1:0]              group_q;
 
-  logic                                                grant_ok;
-  logic      [    DESTS-1:0]                           grant_here;
-  logic      [    DESTS-1:0][ENTRIES-1:0]              remaining;
-  logic      [    DESTS-1:0][ Padded-1:0]              available;
-  logic      [    DESTS-1:0][ Padded-1:0]              live;
-  logic      [    DESTS-1:0][ Groups-1:0]              chosen_group;
-  logic      [    DESTS-1:0][ Padded-1:0]              chosen;
-  logic      [    DESTS-1:0][ Padded-1:0]              fresh;
-  logic      [    DESTS-1:0]                           keep;
-  logic      [    DESTS-1:0]                           load;
-  offer_t                                              granted_offer;
+  logic      [  DESTS-1:0]                           grant_here;
+  logic      [  DESTS-1:0]                           keep_offer;
+  logic      [  DESTS-1:0][ENTRIES-1:0]              remaining;
+  logic      [  DESTS-1:0][ Padded-1:0]              available;
+  logic      [  DESTS-1:0][ Padded-1:0]              live;
+  logic      [  DESTS-1:0][ Groups-1:0]              chosen_group;
+  logic      [  DESTS-1:0][ Padded-1:0]              chosen;
+  logic      [  DESTS-1:0][ Padded-1:0]              fresh;
+  logic      [  DESTS-1:0]                           keep;
+  logic      [  DESTS-1:0]                           load;
+  offer_t                                            granted_offer;
 
-  // Grant
-  assign grant_ok = grant_i.valid && (32'(grant_i.agent) < DESTS);
-
+  // Grant, one bit per destination
   for (genvar d = 0; d < DESTS; d++) begin : g_dest
-    assign grant_here[d] = grant_ok && (grant_i.agent == agent_id_t'(unsigned'(d)));
+    assign grant_here[d] = grant_i.valid && (grant_i.agent == agent_id_t'(unsigned'(d)));
     assign remaining[d] = candidate_i[d] & ~withdraw_i
         & ((held_dest_q == agent_id_t'(unsigned'(d))) ? ~held_q : '1);
     assign live[d] = Padded'(remaining[d]);
@@ -113,14 +117,32 @@ module smn_tracker_offer
     end
     assign fresh[d] = chosen[d] & live[d] & ~Padded'(pick_q[d]);
 
-    assign keep[d]  = picked_q[d] && |(pick_q[d] & remaining[d]) && !grant_here[d];
-    assign load[d]  = !keep[d] && |fresh[d];
+    // An offer that stays unless granted
+    assign keep_offer[d] = picked_q[d] && |(pick_q[d] & remaining[d]);
+    assign keep[d] = keep_offer[d] && !grant_here[d];
+    assign load[d] = !keep[d] && |fresh[d];
+
+    assign offer_valid_o[d] = picked_q[d];
+    assign offer_o[d] = pick_q[d];
+    assign offer_index_o[d] = offer_q[d].index;
+    assign offer_payload_o[d] = offer_q[d].payload;
   end
 
-  assign granted_valid_o = grant_ok && picked_q[grant_i.agent];
-  assign granted_o = grant_ok ? pick_q[grant_i.agent] : '0;
-  assign granted_offer = offer_q[grant_i.agent];
-  assign granted_index_o = granted_offer.index;
+  // Granted offer
+  always_comb begin
+    granted_valid_o = 1'b0;
+    granted_o = '0;
+    granted_offer = '0;
+    for (int unsigned d = 0; d < DESTS; d++) begin
+      if (grant_here[d]) begin
+        granted_valid_o |= picked_q[d];
+        granted_o |= pick_q[d];
+        granted_offer |= offer_q[d];
+      end
+    end
+  end
+
+  assign granted_index_o   = granted_offer.index;
   assign granted_payload_o = granted_offer.payload;
 
   // Heads for the next cycle
@@ -202,7 +224,7 @@ module smn_tracker_offer
       held_dest_q <= '0;
     end else begin
       held_q <= granted_o;
-      if (grant_ok) begin
+      if (|grant_here) begin
         held_dest_q <= grant_i.agent;
       end
     end
@@ -216,6 +238,7 @@ module smn_tracker_offer
   `SMN_ASSERT(OneGranted, $onehot0(granted_o))
   `SMN_ASSERT(GrantedValid, granted_valid_o == |granted_o)
   `SMN_ASSERT(GrantedIndex, |granted_o |-> granted_o[granted_index_o])
+  `SMN_ASSERT(OneGrantHere, $onehot0(grant_here))
 
   // A held offer must still carry its entry's payload
   `SMN_ASSERT(GrantedPayload, |granted_o |-> granted_payload_o == payload_i[granted_index_o])

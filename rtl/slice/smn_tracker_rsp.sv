@@ -36,6 +36,10 @@ module smn_tracker_rsp
   logic       [NumAgents-1:0][TRACKERS-1:0] waiting;
   logic                                     rsp_picked;
   logic       [ TRACKERS-1:0]               rsp_pick;
+  logic       [NumAgents-1:0]               offer_valid;
+  logic       [NumAgents-1:0][TRACKERS-1:0] offer;
+  slice_rsp_t [NumAgents-1:0]               offer_message;
+  logic       [ TRACKERS-1:0]               offered;
   slice_rsp_t                               rsp_message;
   logic                                     rsp_valid_q;
   slice_rsp_t                               rsp_q;
@@ -65,9 +69,10 @@ module smn_tracker_rsp
     end
   end
 
-  // An RSP names no tracker, so the index goes unused
+  // An RSP names no tracker, so the indices go unused
   /* verilator lint_off UNUSEDSIGNAL */
   logic [TrackerBits-1:0] rsp_index;
+  logic [NumAgents-1:0][TrackerBits-1:0] offer_index;
   /* verilator lint_on UNUSEDSIGNAL */
 
   smn_tracker_offer #(
@@ -82,15 +87,51 @@ module smn_tracker_rsp
       .payload_i        (message_q),
       .pending_o        (rsp_pending_o),
       .grant_i          (rsp_grant_i),
+      .offer_valid_o    (offer_valid),
+      .offer_o          (offer),
+      .offer_index_o    (offer_index),
+      .offer_payload_o  (offer_message),
       .granted_valid_o  (rsp_picked),
       .granted_o        (rsp_pick),
       .granted_index_o  (rsp_index),
       .granted_payload_o(rsp_message)
   );
 
-  assign issued_o = rsp_pick;
+  // Granted tracker. The trackers lie far from the port, so each one takes
+  // the grant through a compare with its own message's agent rather than
+  // through the offer's select. An offered message is a candidate of its
+  // agent alone, so this picks the same tracker.
+  always_comb begin
+    offered = '0;
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      offered |= offer[a];
+    end
+  end
 
-  // Message out
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_issued
+    assign issued_o[t] = rsp_grant_i.valid && offered[t]
+        && (rsp_grant_i.agent == message_q[t].agent);
+  end
+
+  // Message out. Each agent's next message is ready before the grant comes:
+  // its offer, or the message held when it has none. The grant then picks
+  // one of them, and with no grant the message stays.
+  logic       [NumAgents-1:0] grant_agent;
+  slice_rsp_t [NumAgents-1:0] rsp_next;
+  slice_rsp_t                 rsp_d;
+
+  for (genvar a = 0; a < NumAgents; a++) begin : g_next
+    assign grant_agent[a] = rsp_grant_i.valid && (rsp_grant_i.agent == agent_id_t'(unsigned'(a)));
+    assign rsp_next[a] = offer_valid[a] ? offer_message[a] : rsp_q;
+  end
+
+  always_comb begin
+    rsp_d = (grant_agent == '0) ? rsp_q : '0;
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      rsp_d |= grant_agent[a] ? rsp_next[a] : '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
@@ -100,9 +141,7 @@ module smn_tracker_rsp
   end
 
   always_ff @(posedge clk_i) begin
-    if (rsp_picked) begin
-      rsp_q <= rsp_message;
-    end
+    rsp_q <= rsp_d;
   end
 
   assign rsp_valid_o = rsp_valid_q;
@@ -114,6 +153,8 @@ module smn_tracker_rsp
   for (genvar t = 0; t < TRACKERS; t++) begin : g_check
     `SMN_ASSERT(MessageHeld, request_q[t] && request_i[t] |-> message_q[t] == message_i[t])
   end
+  `SMN_ASSERT(IssuedIsGranted, issued_o == rsp_pick)
+  `SMN_ASSERT(NextIsGranted, rsp_picked |-> rsp_d == rsp_message)
   `SMN_ASSERT(IssuedToItsAgent, |issued_o |-> rsp_message.agent == rsp_grant_i.agent)
   `SMN_ASSERT_VALID_KNOWN(RspOutKnown, rsp_valid_o, rsp_o)
 
