@@ -580,27 +580,37 @@ module smn_monitor
 
   // Error injection: one pulse to the named slice per accepted write. Each
   // slice's port has flops of its own, kept apart in synthesis, because one
-  // flop cannot drive the route to all 16 slices in time.
+  // flop cannot drive the route to all 16 slices in time. They hold the
+  // complement, so that the inverted output of the library's resettable flop
+  // drives the port with no inverter behind it.
   logic inject_write;
   assign inject_write = write && (target_q == TargetInject);
 
+  logic [NUM_SLICES-1:0] inject_arm;
+  slice_inject_t [NUM_SLICES-1:0] port_inject;
+
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_inject
-    (* keep *) slice_inject_t port_inject_q;
+    (* keep *) slice_inject_t port_inject_n_q;
+
+    assign inject_arm[s] = inject_write && (written_inject.slice == slice_id_t'(s))
+        && (inject_kind_e'(written_inject.kind) != InjectNone);
+    assign port_inject[s] = '{
+            kind: inject_kind_e'(written_inject.kind),
+            bit_index: written_inject.bit_index,
+            word: written_inject.word,
+            beat: written_inject.beat,
+            arm: inject_arm[s]
+        };
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        port_inject_q <= '0;
+        port_inject_n_q <= '1;
       end else begin
-        port_inject_q.kind <= inject_kind_e'(written_inject.kind);
-        port_inject_q.bit_index <= written_inject.bit_index;
-        port_inject_q.word <= written_inject.word;
-        port_inject_q.beat <= written_inject.beat;
-        port_inject_q.arm <= inject_write && (written_inject.slice == slice_id_t'(s))
-            && (inject_kind_e'(written_inject.kind) != InjectNone);
+        port_inject_n_q <= ~port_inject[s];
       end
     end
 
-    assign inject_o[s] = port_inject_q;
+    assign inject_o[s] = ~port_inject_n_q;
   end
 
   // Flush engine

@@ -13,20 +13,23 @@ module smn_monitor_delay #(
     output T     data_o
 );
 
-  T [STAGES-1:0] stage_q;
+  // The stages hold the complement of the data. The library's only flop with
+  // a reset has an inverted output, so the last stage then drives the port
+  // without an inverter, which the port's budget has no room for.
+  T [STAGES-1:0] stage_n_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_q <= {STAGES{RESET}};
+      stage_n_q <= ~{STAGES{RESET}};
     end else begin
-      stage_q[0] <= data_i;
+      stage_n_q[0] <= ~data_i;
       for (int unsigned k = 1; k < STAGES; k++) begin
-        stage_q[k] <= stage_q[k-1];
+        stage_n_q[k] <= stage_n_q[k-1];
       end
     end
   end
 
-  assign data_o = stage_q[STAGES-1];
+  assign data_o = ~stage_n_q[STAGES-1];
 
   `SMN_ASSERT_INIT(AtLeastOneStage, STAGES >= 1)
 

@@ -97,7 +97,7 @@ module smn_monitor_flush
   logic step_valid_q, step_last_q;
   maint_req_t step_q;
   logic [SliceIdxW-1:0] step_slice_q;
-  logic [NUM_SLICES-1:0] slice_valid_q;
+  logic [NUM_SLICES-1:0] slice_idle_q;
   line_addr_t next_line_q, walk_end_q;
   logic [OutstandingW-1:0] outstanding_q;
   maint_done_t [NUM_SLICES-1:0] maint_done_q;
@@ -105,7 +105,7 @@ module smn_monitor_flush
   logic [DoneW-1:0] done_count;
   logic done_error;
 
-  assign taken  = |(slice_valid_q & maint_ready_i);
+  assign taken  = |(~slice_idle_q & maint_ready_i);
   assign finish = busy_q && !step_valid_q && outstanding_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -180,7 +180,7 @@ module smn_monitor_flush
       step_last_q <= 1'b0;
       step_q <= '0;
       step_slice_q <= '0;
-      slice_valid_q <= '0;
+      slice_idle_q <= '1;
       next_line_q <= '0;
       walk_end_q <= '0;
       outstanding_q <= '0;
@@ -205,7 +205,7 @@ module smn_monitor_flush
         error_q <= 1'b0;
         step_valid_q <= 1'b1;
         step_slice_q <= start_slice;
-        slice_valid_q <= slice_onehot(start_slice);
+        slice_idle_q <= ~slice_onehot(start_slice);
         walk_end_q <= end_line_q;
         if (start_kind == 2'(MaintFlushWay)) begin
           step_last_q <= 1'b1;
@@ -215,19 +215,22 @@ module smn_monitor_flush
         end
       end else if (taken) begin
         if (step_last_q) begin
-          step_valid_q  <= 1'b0;
-          slice_valid_q <= '0;
+          step_valid_q <= 1'b0;
+          slice_idle_q <= '1;
         end else begin
-          step_slice_q  <= next_slice;
-          slice_valid_q <= slice_onehot(next_slice);
-          step_last_q   <= (next_line_q == walk_end_q);
-          next_line_q   <= next_line_q + 1'b1;
+          step_slice_q <= next_slice;
+          slice_idle_q <= ~slice_onehot(next_slice);
+          step_last_q  <= (next_line_q == walk_end_q);
+          next_line_q  <= next_line_q + 1'b1;
         end
       end
     end
   end
 
-  assign maint_valid_o = slice_valid_q;
+  // The valids and the step copies below are held inverted. The library's
+  // only flop with a reset has an inverted output, so each port is then
+  // driven by its flop alone, as its budget needs.
+  assign maint_valid_o = ~slice_idle_q;
 
   // Every slice's step port has a flop copy of its own, because one flop
   // cannot drive the route to all 16 slices in time. The keep attribute
@@ -235,7 +238,7 @@ module smn_monitor_flush
   // next line ahead of time while another slice holds the current step, so
   // that only the slice's own ready enables it, and not the take of all 16.
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_port
-    (* keep *) maint_req_t port_step_q;
+    (* keep *) maint_req_t port_step_n_q;
     logic next_here, load_next;
 
     assign next_here = step_valid_q && !step_last_q && next_slice == SliceIdxW'(s);
@@ -243,17 +246,17 @@ module smn_monitor_flush
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        port_step_q <= '0;
+        port_step_n_q <= '1;
       end else if (start) begin
-        port_step_q <= start_step;
+        port_step_n_q <= ~start_step;
       end else if (load_next) begin
-        port_step_q.line_addr <= next_line_q;
+        port_step_n_q.line_addr <= ~next_line_q;
       end
     end
 
-    assign maint_o[s] = port_step_q;
+    assign maint_o[s] = ~port_step_n_q;
 
-    `SMN_ASSERT(CopyOfStep, slice_valid_q[s] |-> port_step_q == step_q)
+    `SMN_ASSERT(CopyOfStep, maint_valid_o[s] |-> maint_o[s] == step_q)
   end
 
   assign kind_o = kind_q;
@@ -273,7 +276,7 @@ module smn_monitor_flush
   `SMN_ASSERT(StepSliceBuilt, step_valid_q |-> 32'(step_slice_q) < NUM_SLICES)
   `SMN_ASSERT(StepSetBuilt, step_valid_q |-> 32'(step_q.set) < SETS)
   `SMN_ASSERT(StepsOnlyWhenBusy, step_valid_q |-> busy_q)
-  `SMN_ASSERT(ValidOfStepSlice, slice_valid_q == (step_valid_q ? slice_onehot(step_slice_q) : '0))
+  `SMN_ASSERT(ValidOfStepSlice, maint_valid_o == (step_valid_q ? slice_onehot(step_slice_q) : '0))
   `SMN_ASSERT(DoneOnlyWhenTaken, outstanding_q >= OutstandingW'(done_count))
   `SMN_ASSERT(OutstandingFits, outstanding_q != '1)
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_check
