@@ -126,6 +126,12 @@ SYN_UNITS_monitor  := \
 SYN_REGISTERED_PORTS_monitor := cfg_o inject_o maint_valid_o maint_o error_event_i route_error_i
 SYN_LOGIC_PORTS_monitor := maint_ready_i maint_done_i victim_event_i init_done_i
 
+# Synthesis repairs a path only until it meets the clock, so the monitor's
+# late paths ended within a few ps of it, and which ones changed from run to
+# run. The monitor keeps 100 ps between its registers and from the APB
+# inputs, as the slice keeps its 250 ps.
+SYN_SETUP_MARGIN_monitor := 100
+
 # All ports between blocks of a run
 SYN_INNER_PORTS = $(SYN_REGISTERED_PORTS_$(1)) $(SYN_LOGIC_PORTS_$(1)) $(SYN_TIED_PORTS_$(1))
 
