@@ -101,12 +101,19 @@ module smn_monitor_flush
   line_addr_t next_line_q, walk_end_q;
   logic [OutstandingW-1:0] outstanding_q;
   maint_done_t [NUM_SLICES-1:0] maint_done_q;
-  logic taken, finish;
+  logic taken, taken_q, finish;
   logic [DoneW-1:0] done_count;
   logic done_error;
 
+  // A take is counted a cycle late, so that no adder sits behind the slices'
+  // readies, and the finish waits for that count
   assign taken  = |(~slice_idle_q & maint_ready_i);
-  assign finish = busy_q && !step_valid_q && outstanding_q == '0;
+  assign finish = busy_q && !step_valid_q && !taken_q && outstanding_q == '0;
+
+  // The line after the next one is a net of its own, so that synthesis does
+  // not fold the take into the increment's carry chain as its carry in
+  (* keep *) line_addr_t line_after_next;
+  assign line_after_next = next_line_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -183,9 +190,11 @@ module smn_monitor_flush
       slice_idle_q <= '1;
       next_line_q <= '0;
       walk_end_q <= '0;
+      taken_q <= 1'b0;
       outstanding_q <= '0;
     end else begin
-      outstanding_q <= outstanding_q + OutstandingW'(taken) - OutstandingW'(done_count);
+      taken_q <= taken;
+      outstanding_q <= outstanding_q + OutstandingW'(taken_q) - OutstandingW'(done_count);
       if (step_load) step_q <= step_next;
 
       // Clears of DONE and ERROR lose to a set in the same cycle
@@ -221,7 +230,7 @@ module smn_monitor_flush
           step_slice_q <= next_slice;
           slice_idle_q <= ~slice_onehot(next_slice);
           step_last_q  <= (next_line_q == walk_end_q);
-          next_line_q  <= next_line_q + 1'b1;
+          next_line_q  <= line_after_next;
         end
       end
     end
