@@ -65,14 +65,12 @@ module smn_monitor
   // ---------------------------------------------------------------------
 
   logic setup, access;
-  logic [13:0] word;
   logic [9:0] block;
   logic [3:0] index;
   logic [SliceIdxW-1:0] slice_index;
 
   assign setup = psel_i && !penable_i;
   assign access = psel_i && penable_i;
-  assign word = paddr_i[15:2];
   assign block = paddr_i[15:6];
   assign index = paddr_i[5:2];
   assign slice_index = index[SliceIdxW-1:0];
@@ -150,10 +148,14 @@ module smn_monitor
   flush_reg_e flush_reg;
   logic [4:0] element;
   logic [ApbDataW-1:0] read_value;
-  logic [13:0] caused_offset, received_offset;
+  logic [4:0] agent_index;
+  logic caused_word, received_word;
 
-  assign caused_offset = word - RegCausedCount[15:2];
-  assign received_offset = word - RegReceivedCount[15:2];
+  // The per-agent blocks start on 32-word boundaries, so the agent comes
+  // straight from the address and no subtract sits before the read mux
+  assign agent_index = paddr_i[6:2];
+  assign caused_word = (paddr_i[15:7] == RegCausedCount[15:7]) && (agent_index < 5'(NumAgents));
+  assign received_word = (paddr_i[15:7] == RegReceivedCount[15:7]) && (agent_index < 5'(NumAgents));
 
   // The injected bit must lie in the kind's code word
   assign inject_write_value = err_inject_reg_t'(pwdata_i);
@@ -255,18 +257,18 @@ module smn_monitor
         target = TargetCounts;
         count_reg = CountRegIoIrqCore;
         read_value = {28'b0, io_irq_core};
-      end else if (caused_offset < 14'(NumAgents)) begin
+      end else if (caused_word) begin
         mapped = 1'b1;
         target = TargetCounts;
         count_reg = CountRegCaused;
-        element = caused_offset[4:0];
-        read_value = caused_count[caused_offset[4:0]];
-      end else if (received_offset < 14'(NumAgents)) begin
+        element = agent_index;
+        read_value = caused_count[agent_index];
+      end else if (received_word) begin
         mapped = 1'b1;
         target = TargetCounts;
         count_reg = CountRegReceived;
-        element = received_offset[4:0];
-        read_value = received_count[received_offset[4:0]];
+        element = agent_index;
+        read_value = received_count[agent_index];
       end else if (paddr_i == RegTrackerLimit) begin
         mapped = 1'b1;
         target = TargetTrackerLimit;
@@ -723,5 +725,7 @@ module smn_monitor
               inject_q.unused_high == '0 && inject_q.unused_15 == 1'b0 && inject_q.unused_7 == 1'b0)
   `SMN_ASSERT_INIT(DelayFits, ConfigDelay >= 2 + SliceInputStages)
   `SMN_ASSERT_INIT(SlicesFit, NUM_SLICES <= MaxSlices)
+  `SMN_ASSERT_INIT(AgentBlocksAligned,
+                   RegCausedCount[6:0] == '0 && RegReceivedCount[6:0] == '0 && NumAgents <= 32)
 
 endmodule
