@@ -1,5 +1,7 @@
 // Semnan last-level cache, top level
 
+`include "smn_assert.svh"
+
 module smn_llc_top
   import smn_pkg::*;
 #(
@@ -168,6 +170,49 @@ module smn_llc_top
       .route_error_o        (route_error)
   );
 
+  // Handshakes at the agent ports of messages that ask for an answer, and
+  // the slice of each as one bit of a slice vector. A slice's report of a
+  // take is then one AND of an agent port's two terms, and none of the
+  // compares is repeated per slice.
+  //
+  // RSP and RDAT messages that ask for an answer are a DBIDResp, the Comp in
+  // E of a CleanUnique, and the last beat of a grant in S or E. A line whose
+  // memory read failed carries I and ErrData, so it passes here whether or
+  // not a CompAck follows, and the slice tells it apart by transaction ID.
+  // The Comp and data of other requests and the state I answer to a late
+  // stash accept ask for nothing and are left out.
+  logic [NumCores-1:0] snp_asks;
+  logic [NumAgents-1:0] rsp_asks, rdat_asks;
+  logic [NumCores-1:0][NUM_SLICES-1:0] snp_from;
+  logic [NumAgents-1:0][NUM_SLICES-1:0] rsp_from, rdat_from;
+
+  function automatic logic [NUM_SLICES-1:0] slice_bits(slice_id_t slice);
+    logic [NUM_SLICES-1:0] bits;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      bits[s] = (slice == slice_id_t'(s));
+    end
+    return bits;
+  endfunction
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_snp_asks
+    assign snp_asks[c] = snp_valid_o[c] && snp_ready_i[c];
+    assign snp_from[c] = slice_bits(snp_o[c].slice);
+
+    `SMN_ASSERT(SnpFromOneSlice, snp_valid_o[c] |-> $onehot(snp_from[c]))
+  end
+
+  for (genvar a = 0; a < NumAgents; a++) begin : g_answer_asks
+    assign rsp_asks[a] = rsp_valid_o[a] && rsp_ready_i[a]
+        && ((rsp_o[a].kind == RspDbidResp) || (rsp_o[a].state == PrivE));
+    assign rsp_from[a] = slice_bits(rsp_o[a].slice);
+    assign rdat_asks[a] = rdat_valid_o[a] && rdat_ready_i[a] && rdat_o[a].last
+        && ((rdat_o[a].state != PrivI) || (!rdat_o[a].stash && (rdat_o[a].err == ErrData)));
+    assign rdat_from[a] = slice_bits(rdat_o[a].slice);
+
+    `SMN_ASSERT(RspFromOneSlice, rsp_valid_o[a] |-> $onehot(rsp_from[a]))
+    `SMN_ASSERT(RdatFromOneSlice, rdat_valid_o[a] |-> $onehot(rdat_from[a]))
+  end
+
   // Slices, each with its own AXI4 master
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     axi_ax_t aw, ar;
@@ -178,28 +223,16 @@ module smn_llc_top
     smn_slice_pkg::taken_t [NumAgents-1:0] rsp_taken;
     smn_slice_pkg::rdat_taken_t [NumAgents-1:0] rdat_taken;
 
-    // SNP handshakes at the core ports. A slice's wait for an answer
-    // starts at these reports.
+    // A slice's wait for an answer starts at these reports
     for (genvar c = 0; c < NumCores; c++) begin : g_taken
-      assign snp_taken[c].valid = snp_valid_o[c] && snp_ready_i[c]
-          && (snp_o[c].slice == slice_id_t'(unsigned'(s)));
+      assign snp_taken[c].valid   = snp_asks[c] && snp_from[c][s];
       assign snp_taken[c].tracker = snp_o[c].handle.tracker;
     end
 
-    // RSP and RDAT handshakes of messages that ask for an answer: a DBIDResp,
-    // the Comp in E of a CleanUnique, and the last beat of a grant in S or E.
-    // A line whose memory read failed carries I and ErrData, so it passes
-    // here whether or not a CompAck follows, and the slice tells it apart by
-    // transaction ID. The Comp and data of other requests and the state I
-    // answer to a late stash accept ask for nothing and are left out.
     for (genvar a = 0; a < NumAgents; a++) begin : g_answer_taken
-      assign rsp_taken[a].valid = rsp_valid_o[a] && rsp_ready_i[a]
-          && (rsp_o[a].slice == slice_id_t'(unsigned'(s)))
-          && ((rsp_o[a].kind == RspDbidResp) || (rsp_o[a].state == PrivE));
+      assign rsp_taken[a].valid = rsp_asks[a] && rsp_from[a][s];
       assign rsp_taken[a].tracker = rsp_o[a].handle.tracker;
-      assign rdat_taken[a].valid = rdat_valid_o[a] && rdat_ready_i[a] && rdat_o[a].last
-          && (rdat_o[a].slice == slice_id_t'(unsigned'(s)))
-          && ((rdat_o[a].state != PrivI) || (!rdat_o[a].stash && (rdat_o[a].err == ErrData)));
+      assign rdat_taken[a].valid = rdat_asks[a] && rdat_from[a][s];
       assign rdat_taken[a].stash = rdat_o[a].stash;
       assign rdat_taken[a].txn_id = rdat_o[a].txn_id;
       assign rdat_taken[a].tracker = rdat_o[a].handle.tracker;
