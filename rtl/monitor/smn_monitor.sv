@@ -157,6 +157,16 @@ module smn_monitor
   assign caused_word = (paddr_i[15:7] == RegCausedCount[15:7]) && (agent_index < 5'(NumAgents));
   assign received_word = (paddr_i[15:7] == RegReceivedCount[15:7]) && (agent_index < 5'(NumAgents));
 
+  function automatic logic [31:0] agent_count(logic [NumAgents-1:0][31:0] counts,
+                                              logic [4:0] agent);
+    logic [31:0] value;
+    value = '0;
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      if (agent == 5'(a)) value = counts[a];
+    end
+    return value;
+  endfunction
+
   // The injected bit must lie in the kind's code word
   assign inject_write_value = err_inject_reg_t'(pwdata_i);
 
@@ -262,13 +272,13 @@ module smn_monitor
         target = TargetCounts;
         count_reg = CountRegCaused;
         element = agent_index;
-        read_value = caused_count[agent_index];
+        read_value = agent_count(caused_count, agent_index);
       end else if (received_word) begin
         mapped = 1'b1;
         target = TargetCounts;
         count_reg = CountRegReceived;
         element = agent_index;
-        read_value = received_count[agent_index];
+        read_value = agent_count(received_count, agent_index);
       end else if (paddr_i == RegTrackerLimit) begin
         mapped = 1'b1;
         target = TargetTrackerLimit;
