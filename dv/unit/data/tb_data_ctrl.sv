@@ -808,11 +808,18 @@ module tb_data_ctrl;
   bit write_array_pick;
   int events_seen[error_kind_e];
 
+  // The router registers the pending port before any logic, because the
+  // slice sends the next value of its pending flop. The router model and the
+  // latency count read that register, as the router does.
+  agent_vec_t pending_q;
+
+  always @(posedge clk) pending_q <= rst_n ? pending : '0;
+
   // The slice registers the grant, so its pending bit still shows a granted
   // line in the cycle after the grant, and the router model leaves that agent out
   function automatic agent_vec_t grantable();
     agent_vec_t choices;
-    choices = pending & ~stalled;
+    choices = pending_q & ~stalled;
     if (grant_set_before >= 0) choices[grant_set_before] = 1'b0;
     return choices;
   endfunction
@@ -852,7 +859,7 @@ module tb_data_ctrl;
       check_done();
       check_event();
 
-      if (hit_latency_start >= 0 && hit_latency < 0 && pending[hit_latency_agent]) begin
+      if (hit_latency_start >= 0 && hit_latency < 0 && pending_q[hit_latency_agent]) begin
         hit_latency = cycle - hit_latency_start - 1;
       end
 
@@ -1153,8 +1160,9 @@ module tb_data_ctrl;
     hit_rate   = 0;
     forced_row = -1;
     drain("latency");
-    $display("unloaded hit: T4 read to rdat_pending in %0d cycles", hit_latency);
-    // Macro access register, RAM output register, then pending raised as beat 0 is decoded
+    $display("unloaded hit: T4 read to the router's pending register in %0d cycles", hit_latency);
+    // Macro access register, RAM output register, then the router's pending
+    // register raised as beat 0 is decoded
     if (hit_latency != 3)
       fail($sformatf("unloaded hit took %0d cycles to pending, not 3", hit_latency));
     hit_latency_start = -1;
@@ -1206,7 +1214,7 @@ module tb_data_ctrl;
       if (rate < 0.3) fail("other agents stalled behind agent 2");
       if (most_held > AgentLines + LEAD) fail("agent 2 held more lines than its cap allows");
       if (full_seen == 0) fail("agent 2 was never flagged at its line cap");
-      if (!pending[2]) fail("agent 2 had no line waiting");
+      if (!pending_q[2]) fail("agent 2 had no line waiting");
       stalled[2] = 1'b0;
       drain("stalled agent");
     end
