@@ -61,7 +61,7 @@ budget [expr {$clock_period - $register_in}] {
 
 # Out of our registers
 budget [expr {$clock_period - $register_out}] {
-  req_ready_o req_allowance_o wdat_ready_o srsp_ready_o rdat_pending_o
+  req_ready_o req_allowance_o wdat_ready_o srsp_ready_o
   rdat_valid_o rdat_o rsp_pending_o rsp_valid_o rsp_o snp_pending_o
   snp_valid_o snp_o maint_ready_o maint_done_o victim_event_o error_event_o
   init_done_o
@@ -69,6 +69,9 @@ budget [expr {$clock_period - $register_out}] {
 
 # Into our logic, from registers on the far side
 budget [expr {$register_out + $wire}] {rsp_grant_i snp_grant_i}
+
+# Out of our logic, to registers on the far side
+budget [expr {$register_in + $wire}] {rdat_pending_o}
 
 # Reset
 set_input_delay -max [expr {0.2 * $clock_period}] {*}$port_clock [get_ports rst_ni]
