@@ -68,11 +68,8 @@ set middle_x [expr {($core_left + $core_right) / 2}]
 set middle_y [expr {($core_bottom + $core_top) / 2}]
 set x [expr {$middle_x - $island_width / 2}]
 
-# Register files on the left: response queue, then atomic operands
+# Register files on the left: atomic operands
 set stack [list]
-for {set column 0} {$column < 5} {incr column} {
-  lappend stack "u_data_ctrl.u_resp_queue.u_storage.g_macros.g_rows\[0\].g_columns\[$column\].g_128x64.u_macro" $file_height
-}
 for {set column 0} {$column < 2} {incr column} {
   lappend stack "u_atomic.u_operands.g_macros.g_rows\[0\].g_columns\[$column\].g_64x64.u_macro" $small_height
 }
@@ -91,6 +88,17 @@ proc place_stack {stack x middle_y gap orientation} {
 
 place_stack $stack $x $middle_y $back_gap R0
 set x [expr {$x + $file_width + $back_gap}]
+
+# The response queue stands by the router's edge, because its read data
+# leave as rdat_o within the 350 ps of a register-out port, a fifth of it
+# the macro's own clock-to-output. Its pins face the edge across a channel
+# of standard cells, and the ports' wires pass over it on M5 and above.
+set queue_channel 20.0
+set stack [list]
+for {set column 0} {$column < 5} {incr column} {
+  lappend stack "u_data_ctrl.u_resp_queue.u_storage.g_macros.g_rows\[0\].g_columns\[$column\].g_128x64.u_macro" $file_height
+}
+place_stack $stack [expr {$core_left + $queue_channel}] $middle_y $back_gap R0
 
 # Tag columns, bank 0 to 3, in facing pairs
 for {set bank 0} {$bank < 4} {incr bank} {
