@@ -31,8 +31,11 @@ export PLACE_PINS_ARGS  = -exclude top:* -exclude bottom:* \
   -exclude right:0-176 -exclude right:504-680
 export PRE_IO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/slice/pins.tcl
 
-# Placement
+# Placement. The flops of register ports are held at their pins while the
+# rest is spread.
 export PLACE_DENSITY    = 0.55
+export PRE_GLOBAL_PLACE_TCL = $(PNR_CONFIG_DIR)/slice/port_flops.tcl
+export POST_GLOBAL_PLACE_TCL = $(PNR_CONFIG_DIR)/slice/port_flops_free.tcl
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 
