@@ -2,8 +2,10 @@
 
 # A register-in port has 200 ps and a register-out port 350 ps for the flop
 # and the wire between it and the die's edge, so the flop must stand at its
-# pin. Every flop whose D an input port drives, or whose Q or QN drives an
-# output port, through buffers and inverters alone, is put at its pin's
+# pin. Every flop whose D an input port drives through buffers, inverters
+# and at most two gates (the enable of a register, a valid qualified by its
+# ready), or whose Q or QN drives an output port through buffers and
+# inverters alone, is put at its pin's
 # height against the core edge and fixed there while global placement
 # spreads the rest, so that the logic around it is pulled to the edge too.
 # port_flops_free.tcl lets them go again for legalization.
@@ -21,7 +23,7 @@ proc is_repeater {master} {
 }
 
 # Flops behind an input port
-proc flops_after {net depth} {
+proc flops_after {net depth gates} {
   set flops {}
   if {$depth > 6} {
     return $flops
@@ -34,10 +36,14 @@ proc flops_after {net depth} {
     set master [$instance getMaster]
     if {[is_flop $master] && [[$iterm getMTerm] getName] eq "D"} {
       lappend flops $instance
-    } elseif {[is_repeater $master]} {
+    } elseif {![is_flop $master] && ![$master isBlock]} {
+      set passed [expr {$gates + ([is_repeater $master] ? 0 : 1)}]
+      if {$passed > 2} {
+        continue
+      }
       foreach output [$instance getITerms] {
         if {[$output getIoType] eq "OUTPUT" && [$output getNet] ne "NULL"} {
-          lappend flops {*}[flops_after [$output getNet] [expr {$depth + 1}]]
+          lappend flops {*}[flops_after [$output getNet] [expr {$depth + 1}] $passed]
         }
       }
     }
@@ -82,7 +88,7 @@ foreach bterm [$block getBTerms] {
     continue
   }
   if {[$bterm getIoType] eq "INPUT"} {
-    set flops [lsort -unique [flops_after $net 0]]
+    set flops [lsort -unique [flops_after $net 0 0]]
   } else {
     set flops [flops_before $net 0]
   }
