@@ -5,10 +5,10 @@
 # pin. Every flop whose D an input port drives through buffers, inverters
 # and at most two gates (the enable of a register, a valid qualified by its
 # ready), or whose Q or QN drives an output port through buffers and
-# inverters alone, is put at its pin's
-# height against the core edge and fixed there while global placement
-# spreads the rest, so that the logic around it is pulled to the edge too.
-# port_flops_free.tcl lets them go again for legalization.
+# inverters alone, is put at its pin's height against the core edge and
+# fixed there while global placement spreads the rest, so that the logic
+# around it is pulled to the edge too. port_flops_free.tcl lets them go
+# again for legalization.
 
 set block [ord::get_db_block]
 set core [$block getCoreArea]
