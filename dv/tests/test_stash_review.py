@@ -762,3 +762,94 @@ async def test_snoops_held_in_the_slice_wait_for_the_take(dut):
         f"{len(together)} of {requests} misses reached memory within one memory latency"
     assert all(txn.err == Err.NONE and txn.grant == Priv.S for txn in reads)
     await env.quiesce()
+
+
+@cocotb.test()
+async def test_stash_offer_granted_around_its_expiry(dut):
+    """A SnpStash whose router grant lands just before, in or just after the cycle it lapses.
+
+    Core 5 shares four lines of slices 0 to 2, holds SNP ready low, and core 0 cleans them,
+    so four SnpInvalidates fill core 5's snoop buffer in the router. The I/O agent then
+    stashes a line of slice 3 into core 5, whose SnpStash waits in the slice. A moment later,
+    swept across the timeout, core 5 takes one snoop for a single cycle, and the router grants
+    the offer into the freed place if it is still there.
+
+    From "Ordering" and "WriteStash": a SnpStash not taken within the timeout of being queued
+    lapses and may still reach core 5 later, at most once. The line keeps the I/O agent's data
+    either way, and the place of an offer that lapsed as it was granted comes back, so every
+    SnpInvalidate still reaches core 5. The slice-side probes make sure that the sweep hit a
+    grant in the cycle the offer lapsed and a grant whose message never came.
+    """
+    env = await setup(dut, seed=82)
+    timeout = 40
+    await set_timeout(env, timeout)
+    target, cleaner = env.cores[5], env.cores[0]
+    target.stash_accept = 1.0
+    snoops = record_snoops(env, 5)
+    stash_slice = 3
+    engine = env.dut.u_dut.g_slice[stash_slice].u_slice.u_snoop_engine
+    snp_out = env.dut.u_dut.u_router.u_snp
+    every_slot = (1 << env.trackers) - 1
+    hits = {"granted_as_lapsed": 0, "granted_after_lapse": 0}
+
+    def probe():
+        expired = int(engine.expired.value)
+        offered = (int(engine.snp_offer_pick.value) >> (5 * env.trackers)) & every_slot
+        if (int(engine.snp_grant_core.value) >> 5) & 1 and offered & expired:
+            hits["granted_as_lapsed"] += 1
+        if (int(snp_out.missing.value) >> 5) & 1:
+            hits["granted_after_lapse"] += 1
+
+    env.hooks.append(probe)
+    received = 0
+    for trial, offset in enumerate(range(timeout - 14, timeout - 2)):
+        blockers = [env.lines_in_set(slice_index, 20 + 4 * trial + index, 1)[0]
+                    for index, slice_index in enumerate((0, 1, 2, 0))]
+        line = env.lines_in_set(stash_slice, 20 + trial, 1)[0]
+        for blocker in blockers:
+            await target.request(Op.READ_SHARED, blocker)
+        await env.quiesce()
+        snoops.clear()
+
+        target.snp_held = True
+        cleans = [cleaner.issue(Op.CLEAN_INVALID, blocker) for blocker in blockers]
+        await env.cycles(100)
+        stash = await env.io.request(Op.WRITE_STASH, line, stash_target=5)
+        assert stash.err == Err.NONE, f"offset {offset}: WriteStash answered {Err(stash.err).name}"
+        await env.cycles(offset)
+        target.snp_held = False
+        await env.cycles(1)
+        target.snp_held = True
+        await env.cycles(2 * timeout)
+        target.snp_held = False
+        for txn in cleans:
+            await txn.done.wait()
+        await env.cycles(2 * timeout)
+
+        # an offer that lapsed unsent leaves the I/O agent's record of it open
+        offers = [entry for entry in snoops if entry[1] == SnpKind.STASH and entry[2] == line]
+        assert len(offers) <= 1, f"offset {offset}: {len(offers)} SnpStash for the line"
+        if not offers:
+            env.io.offers_due.pop(line, None)
+        await env.quiesce()
+        received += len(offers)
+        invalidated = sorted(entry[2] for entry in snoops if entry[1] == SnpKind.INVALIDATE)
+        assert invalidated == sorted(blockers), \
+            f"offset {offset}: {len(invalidated)} of the 4 SnpInvalidates reached core 5"
+        for txn in cleans:
+            assert txn.err == Err.NONE, f"offset {offset}: {txn.describe()}"
+        if target.state(line) == Priv.E:
+            assert target.lines[line][1] == stash.writeback_data
+            await target.wait_evicted(line)
+        once = await env.io.request(Op.READ_ONCE, line)
+        assert once.data == stash.writeback_data, f"offset {offset}: the stash was lost"
+        await env.apb.write(regs.ERR_STATUS, 1)
+        await env.quiesce()
+        env.log.info("offset %d: %d SnpStash taken, probes %s", offset, len(offers), hits)
+
+    env.hooks.remove(probe)
+    env.report("SnpStash offers that reached core 5", received)
+    env.report("grants in the cycle the offer lapsed", hits["granted_as_lapsed"])
+    env.report("grants whose SnpStash had lapsed", hits["granted_after_lapse"])
+    assert hits["granted_as_lapsed"] and hits["granted_after_lapse"], \
+        f"the sweep missed a case: {hits}"
