@@ -665,15 +665,17 @@ Read beats are decoded in the sink stage. Correctable errors are corrected on
 the way out and counted once per beat, whichever sink the beat goes to.
 Uncorrectable beats carry their error flag.
 
-Toward the router every signal of the response queue leaves a flop. An
-agent's pending bit has a register of its own, which is set in the cycle that
-a line's beat 0 is written into the queue, one cycle before the line is on
-the agent's list. The router's grant is registered at the slice's edge and
-reads the list head in the next cycle, so the early pending bit wins back the
-cycle of that register. The beat's error code is written into the queue's RAM
+Toward the router every signal of the response queue leaves a flop but the
+pending bits. An agent's pending bit is set in the cycle that a line's beat 0
+is written into the queue, one cycle before the line is on the agent's list.
+That bit is a register in the router, which takes it at its edge before any
+logic, so the slice's port carries its next value, and the router's RDAT
+allocator starts its frame from a flop of its own. The router's grant is
+registered at the slice's edge and reads the list head in the next cycle, so
+the early pending bit wins back the cycle of that register. The beat's error code is written into the queue's RAM
 with the beat, so ``rdat_o`` comes from the RAM's read register and the header
 flops with no logic after them. For example, an unloaded hit writes beat 0 in
-cycle L and shows pending in L. The router samples it in L and grants in
+cycle L, and the router's pending register shows it in L. The router samples it in L and grants in
 L + 1, the slice reads the head in L + 2, and beat 0 leaves in L + 3, as it
 did before the grant was registered.
 
@@ -926,13 +928,18 @@ and agent out of the frame that starts in that cycle. The agent's output FIFO
 takes its two places at the grant, two cycles before beat 0 arrives. With
 five places an agent at full rate would then miss every other frame, so the
 FIFO holds six beats, which keeps one line a frame flowing to a ready agent
-(0.92 beats a cycle for the slowest core in ``saturate_rdat`` of
-``dv/unit/router/run.sh``).
+(0.93 beats a cycle for the slowest core in ``saturate_rdat`` of
+``dv/unit/router/run.sh``). The oldest beat of the FIFO sits in a head
+register, so ``rdat_o`` leaves flops. The beat on the granted slice's lane is
+written into the tail of the body behind it in every cycle of a stream, and
+the slice's valid, which arrives late, only moves the body's pointer and
+count and the head's valid. The place written is free while the stream
+lasts, because the room was taken at the grant.
 The allocator keeps a registered table of the unrotated column of every
 rotated position, which steps with the rotation, so no add follows the
-second stage. The pending bits arrive late from the slices, so the rotation
-is an AND-OR of each row with a one-hot copy of the rotation held in flops,
-rather than a shifter with five levels of muxes behind every request.
+second stage. The rotation is an AND-OR of each row with a one-hot copy of
+the rotation held in flops, rather than a shifter with five levels of muxes
+behind every request.
 
 A line whose pending bit rises in the second cycle of a frame would wait
 for the next frame's grant, a cycle longer than in an idle router. It joins
@@ -977,7 +984,12 @@ on this rule, because they leave a granted entry out of their picks only
 from the cycle after the grant. A snoop whose
 slot gives up after its pending bit was sampled can leave a grant with
 nothing to send. The slice then sends nothing, and the router sees no
-message in the expected cycle and returns the FIFO place.
+message in the expected cycle and returns the FIFO place. As in RDAT, the
+expected message is written into the FIFO's tail in every cycle one is due,
+and the slice's valid only moves the write pointer and the count. The room
+of a destination counts the places that neither hold a message nor wait for
+one, and the last cycle's grants are taken off from flops when room is
+checked, so this cycle's grants never reach the count.
 
 Credits
 -------

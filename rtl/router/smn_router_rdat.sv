@@ -260,7 +260,8 @@ module smn_router_rdat
 
     // An atomic sends one beat marked last, which frees the second place.
     // Beat 0 always comes in the first cycle of a stream (BeatArrives), so
-    // the late valid is left out here and only moves the FIFO's counts.
+    // the late valid is left out here. It moves the FIFO's pointer and
+    // counts and loads the head's valid.
     assign short_line[a] = (stream_q[a] == StreamBeat0) && arriving.last;
 
     always_comb begin

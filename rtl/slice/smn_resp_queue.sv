@@ -5,8 +5,9 @@
 // a FIFO, and an agent that is slow to take its lines does not hold up the others. The router's
 // grant is registered at the slice's edge and streams the head line of one agent, beat 0 two cycles
 // after the grant and beat 1 right after it, or only beat 0 for an atomic. To win back the cycle of
-// that register, an agent shows pending from the cycle in which its line's beat 0 is written, one
-// cycle before the line is on its list. We also count each agent's lines from the admission of its
+// that register, an agent is pending from the cycle in which its line's beat 0 is written, one
+// cycle before the line is on its list. That pending bit is the router's own register, so the port
+// carries its next value, a cycle ahead. We also count each agent's lines from the admission of its
 // request and report the room below AGENT_LINES, so that an agent that stops taking its data holds
 // at most AGENT_LINES of the queue.
 
