@@ -2,18 +2,13 @@
 
 # A register-in port has 200 ps and a register-out port 350 ps for the flop
 # and the wire between it and the die's edge, so the flop must stand at its
-# pin. Every flop that is the register of an input port, or whose Q or QN
-# drives an output port through buffers and inverters alone, is put at its
-# pin's height against the core edge and fixed there while global placement
-# spreads the rest, so that the logic around it is pulled to the edge too.
-# port_flops_free.tcl lets them go again for legalization.
-#
-# A flop is an input port's register when the port reaches its D through
-# buffers, inverters and at most two gates, and every other input of those
-# gates comes straight from a flop of the flop's own unit (its hold value,
-# the ready that qualifies a valid). A flop behind deeper logic, or behind a
-# gate that another port or other logic feeds, is left to placement, since
-# pulling it to the edge only stretches its other paths.
+# pin. Every flop whose D an input port drives through buffers, inverters
+# and at most two gates (the enable of a register, a valid qualified by its
+# ready), or whose Q or QN drives an output port through buffers and
+# inverters alone, is put at its pin's height against the core edge and
+# fixed there while global placement spreads the rest, so that the logic
+# around it is pulled to the edge too. port_flops_free.tcl lets them go
+# again for legalization.
 
 set block [ord::get_db_block]
 set core [$block getCoreArea]
@@ -27,51 +22,8 @@ proc is_repeater {master} {
   return [expr {[string match BUF* $name] || [string match INV* $name] || [string match HB* $name]}]
 }
 
-# The flop or tie cell that drives a net through buffers and inverters, or
-# nothing for a port or a gate
-proc source_of {net depth} {
-  if {$depth > 6} {
-    return {}
-  }
-  foreach bterm [$net getBTerms] {
-    if {[$bterm getIoType] eq "INPUT"} {
-      return {}
-    }
-  }
-  foreach iterm [$net getITerms] {
-    if {[$iterm getIoType] ne "OUTPUT"} {
-      continue
-    }
-    set instance [$iterm getInst]
-    set master [$instance getMaster]
-    if {[is_flop $master] || [string match TIE* [$master getName]]} {
-      return [list $instance]
-    }
-    if {[is_repeater $master]} {
-      foreach input [$instance getITerms] {
-        if {[$input getIoType] eq "INPUT" && [$input getNet] ne "NULL"} {
-          return [source_of [$input getNet] [expr {$depth + 1}]]
-        }
-      }
-    }
-    return {}
-  }
-  return {}
-}
-
-# The unit is the slice's own instance that holds the cell, or the slice
-# itself for its own registers
-proc unit_of {instance} {
-  set name [$instance getName]
-  if {[string first . $name] < 0} {
-    return ""
-  }
-  return [lindex [split $name .] 0]
-}
-
-# Flops behind an input port, each with the flops that feed the gates on its
-# way. A gate with any other input from a port or from logic ends the search.
-proc flops_after {net depth gates sides} {
+# Flops behind an input port
+proc flops_after {net depth gates} {
   set flops {}
   if {$depth > 6} {
     return $flops
@@ -82,51 +34,17 @@ proc flops_after {net depth gates sides} {
     }
     set instance [$iterm getInst]
     set master [$instance getMaster]
-    if {[is_flop $master]} {
-      if {[[$iterm getMTerm] getName] ne "D"} {
-        continue
-      }
-      set unit [unit_of $instance]
-      set own 1
-      foreach side $sides {
-        if {![string match TIE* [[$side getMaster] getName]] && [unit_of $side] ne $unit} {
-          set own 0
-        }
-      }
-      if {$own} {
-        lappend flops $instance
-      }
-      continue
-    }
-    if {[$master isBlock]} {
-      continue
-    }
-    set passed $gates
-    set reached $sides
-    if {![is_repeater $master]} {
-      incr passed
+    if {[is_flop $master] && [[$iterm getMTerm] getName] eq "D"} {
+      lappend flops $instance
+    } elseif {![is_flop $master] && ![$master isBlock]} {
+      set passed [expr {$gates + ([is_repeater $master] ? 0 : 1)}]
       if {$passed > 2} {
         continue
       }
-      set plain 1
-      foreach other [$instance getITerms] {
-        if {[$other getIoType] ne "INPUT" || $other eq $iterm || [$other getNet] eq "NULL"} {
-          continue
+      foreach output [$instance getITerms] {
+        if {[$output getIoType] eq "OUTPUT" && [$output getNet] ne "NULL"} {
+          lappend flops {*}[flops_after [$output getNet] [expr {$depth + 1}] $passed]
         }
-        set source [source_of [$other getNet] 0]
-        if {[llength $source] == 0} {
-          set plain 0
-          break
-        }
-        lappend reached {*}$source
-      }
-      if {!$plain} {
-        continue
-      }
-    }
-    foreach output [$instance getITerms] {
-      if {[$output getIoType] eq "OUTPUT" && [$output getNet] ne "NULL"} {
-        lappend flops {*}[flops_after [$output getNet] [expr {$depth + 1}] $passed $reached]
       }
     }
   }
@@ -170,7 +88,7 @@ foreach bterm [$block getBTerms] {
     continue
   }
   if {[$bterm getIoType] eq "INPUT"} {
-    set flops [lsort -unique [flops_after $net 0 0 {}]]
+    set flops [lsort -unique [flops_after $net 0 0]]
   } else {
     set flops [flops_before $net 0]
   }
