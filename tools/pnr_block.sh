@@ -47,8 +47,14 @@ done
 for pattern in ${PNR_DONT_USE:-}; do
   args+=(--dont-use "$pattern")
 done
+# A block's synthesis.sdc adds constraints for synthesis alone, such as a
+# margin between registers. The flow and signoff never read it.
+sdc=(--sdc "$config/$PNR_BLOCK/constraint.sdc")
+if [ -e "$config/$PNR_BLOCK/synthesis.sdc" ]; then
+  sdc+=(--sdc "$config/$PNR_BLOCK/synthesis.sdc")
+fi
 if [ -n "${synthesize:-}" ]; then
-  gatesyn "${args[@]}" --sdc "$config/$PNR_BLOCK/constraint.sdc" \
+  gatesyn "${args[@]}" "${sdc[@]}" \
     --stages "$out/synth/stages" -o "$out/synth/netlist.v" \
     -f rtl/smn_llc.f -f rtl/common/macros/macros.f > "$out/synth/synth.log" 2>&1
   status=$?
