@@ -733,8 +733,9 @@ A check of the laid-out block from its ports and constraints found four
 faults of behaviour and one of the constraints. Every row has a top-level
 test that failed on the RTL before its fix (Verification, Tests of design
 fixes, in ``dv/README.rst``). Rows P6 to P8 were found in measurements of
-the router after its request buffers grew (P4). P6 has such a test, and P7
-and P8 are timing rows, covered by synthesis and layout.
+the router after its request buffers grew (P4), and P9 and P10 in the
+closure of the port budgets. P6 has such a test, and P7 to P10 are timing
+rows, covered by synthesis and layout.
 
 .. list-table::
    :header-rows: 1
@@ -862,3 +863,29 @@ and P8 are timing rows, covered by synthesis and layout.
        port's timing are unchanged. The router now misses by 272.0 ps.
      - ``make synth-router``, ``make pnr-router``, ``dv/unit/router/run.sh``,
        ``formal/router_rdat.sby``.
+   * - P9
+     - Under the port budgets the RDAT pending bits left a slice's flop,
+       crossed the 800 ps route and went through the first wavefront stage
+       in what was left of the cycle, and missed by 272.0 ps in the router
+       run and 168.3 ps in the whole-LLC run.
+     - Timing
+     - The flop moved to the router's side of the port: the slice drives
+       the next value of its pending flop, and the router registers it
+       before any logic. The router's register holds what the slice's
+       flop held, so the cycles at the LLC's ports are the same. The
+       interface's port table states the change.
+     - ``make synth``, ``dv/unit/router/run.sh`` (``rdat_pending``),
+       ``formal/router_rdat.sby``, port traces of eight top-level tests.
+   * - P10
+     - The RSP and SNP grants, which reach the slice after the route,
+       loaded the message registers on an enable reduced from the granted
+       pick and picked the payload by the grant's agent, and missed by
+       131.4 ps in synthesis and 366.34 ps in the slice's layout.
+     - Timing, open
+     - Each destination's next message is formed from registers, and the
+       decoded grant only picks one in front of the message register. The
+       slice meets synthesis by 15.0 ps, but its layout still misses by
+       45.72 ps on these grants, and the whole-LLC run by 4.0 ps on the
+       RSP pending bits into the router.
+     - ``make synth``, ``make pnr-slice``, the snoop engine's proofs, port
+       traces of eight top-level tests.
